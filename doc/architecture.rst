@@ -1,0 +1,258 @@
+Buttress-L2 microarchitecture
+=============================
+
+The L2 is four address-interleaved banks, each a complete home node for its lines. A bank holds
+the tags, the data, a slice of the snoop filter, its own miss and eviction buffers and its own
+MRAM controller, so every coherence decision for a line is taken in one place and two banks
+never need to agree on anything. Shared units sit around the banks.
+
+.. code-block:: text
+
+      core 0..3 ports (req, rsp, snp, snprsp)              APB4
+                 |                                          |
+           +-----------+                                +--------+
+           | bt_ingress|  credits, crossbar, egress      | bt_regs|--> bank_cfg, irq
+           +-----------+                                +--------+
+             |  |  |  |   bt_bank_port_if                   ^ events
+        +------+------+------+------+                        |
+        |bank 0|bank 1|bank 2|bank 3|  bt_bank: tag pipeline, snoop filter,
+        |      |      |      |      |  MSHRs, eviction, MRAM controller
+        +------+------+------+------+
+             |  |  |  |   bt_mem_if
+           +-----------+
+           |  bt_axi   |  AXI4 master, 256 bit
+           +-----------+
+
+The block runs on one clock with one synchronous reset. Bank clocks are gated through a
+clock-gate wrapper, which does not make a separate domain.
+
+Organization
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - banks
+     - 4, selected by the hash in doc/interface.rst
+   * - sets per bank
+     - 1,024 (``SETS_PER_BANK``)
+   * - ways
+     - 16: ways 0-3 SRAM in two gated pairs, ways 4-15 MRAM
+   * - snoop filter
+     - per bank ``SETS_PER_BANK/4`` sets of 8 ways (8,192 entries in all)
+   * - MSHRs, eviction entries, awaiting-write-response list
+     - 8, 8 and 16 per bank, plus one refetch entry
+   * - replay buffer, back-invalidation entries
+     - 8 and 4 per bank
+   * - MRAM
+     - 4 sub-arrays per bank, sub-array = ``set[1:0]``, row = ``set[9:2] * 12 + way``, 3,072 rows
+       of 512 data bits and 21 BCH check bits
+   * - MRAM write queue
+     - 16 lines per bank
+   * - predictor
+     - 1,024 entries in four per-core slices, decision bits copied in every bank
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - job
+   * - ``bt_ingress``
+     - 1
+     - core ports, bank hash, per-(core, bank) credits, request crossbar, response and snoop
+       crossbar that keeps each bank's per-core order
+   * - ``bt_bank``
+     - 4
+     - tag pipeline, tag and state arrays, replacement, hazards and replay, SRAM data, egress
+       streams; contains the three units below
+   * - ``bt_snoopf``
+     - 1 per bank
+     - snoop-filter rows, snoop issue, response collection, back-invalidation
+   * - ``bt_mshr``
+     - 1 per bank
+     - MSHRs with merging, eviction entries, awaiting-write-response list, refetch entry
+   * - ``bt_mramc``
+     - 1 per bank
+     - MRAM sub-array scheduling, write queue, forwarding, merging, compare-before-write,
+       write-verify and retirement
+   * - ``bt_ecc``
+     - codecs in every bank
+     - SECDED for tags, state, snoop-filter entries and SRAM words; DEC BCH for MRAM lines
+   * - ``bt_axi``
+     - 1
+     - AXI4 master, ID assignment, write ordering
+   * - ``bt_regs``
+     - 1
+     - APB4 registers, event counters, energy estimate, interrupts
+   * - ``bt_place``, ``bt_migrate``, ``bt_pwr``, ``bt_maint``
+     - 1 each
+     - predictor, migration, power sequencing, maintenance and atomics (see the README for what is
+       built)
+
+Inside ``bt_l2`` the units connect through interfaces with modports (``rtl/if``). The package
+``bt_pkg`` holds the shared widths, opcodes and message types. RAMs, clock gates and MRAM macros
+are reached only through the wrappers in ``rtl/lib``, whose behavioral views are in
+``dv/models``.
+
+Ingress and egress
+------------------
+
+A core's request is registered at the port and decoded to its bank. The ingress holds four
+credits per core and bank, one per slot of that bank's input queue for the core, and sends at
+most one request per bank per cycle, round-robin over the cores. A WriteBack is collected into a
+whole line before it is sent, so a bank always sees complete requests.
+
+Each bank keeps one ordered stream per core for its responses and snoops. An entry is allocated
+in P4 in decision order and its data may arrive later (two cycles for SRAM, about fifteen for
+MRAM), so the head waits for its data and order is kept. The ingress drains each stream into the
+core's response or snoop channel and takes the next message of a stream only when the previous
+one from that bank has been fully accepted. That is how a snoop can never overtake the data that
+installs a line. Streams of different banks interleave freely between the two channels.
+
+Bank pipeline
+-------------
+
+One pass enters the pipeline per cycle. Sources, highest priority first: snoop responses and
+back-invalidation completions, MSHR fills, migration steps, power and maintenance steps, the
+replay buffer, core requests (round-robin over cores), prefetches and scrub.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - P0
+     - source select, set-conflict stall, egress and queue reservations
+   * - P1
+     - read tag, way-state, replacement, snoop-filter and decision arrays; CAMs of MSHRs,
+       eviction entries, awaiting-write-response list, back-invalidation entries, migration
+       buffers and replay buffer
+   * - P2
+     - SECDED check and correction of tag, state and snoop-filter entries
+   * - P3
+     - 16-way and 8-way compares, hazard resolution, decision, victim choice, data read issue
+   * - P4
+     - array writes, table allocation, response, snoop and event issue
+
+A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
+covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
+on its set and the pipeline needs no bypass.
+
+The tag array (tag and signature index per way) and the SRAM data arrays are single-port and are
+written only on fills, evictions, migrations, retirements and maintenance. A P4 write takes the
+port, so P0 holds a read that would collide with it. Way state (MESI, dirty, poison, reused,
+prefetch, write count, frequency, retired), replacement state, snoop-filter rows and the bank's
+copy of the decision bits change on most passes and live in 1R1W arrays read in P1 and written in
+P4.
+
+Hazards and replay
+~~~~~~~~~~~~~~~~~~
+
+A request for a line held by an MSHR, an eviction entry, the awaiting-write-response list, a
+back-invalidation, a migration or an earlier waiting request enters the replay buffer with the ID
+of its blocker. Releases happen outside the pipeline, so every release is also compared with the
+passes in P2 to P4, and a pass whose blocker has gone enters the buffer already awake. Requests
+for one line replay in arrival order. A ReadShared or prefetch merges into an MSHR already reading
+the line for ReadShared or prefetch, one target per core, and every other conflict waits. A
+request leaves its input queue only when its pass commits or it enters the replay buffer, and the
+input queues hold while the buffer is full.
+
+Replacement
+~~~~~~~~~~~
+
+Invalid ways are taken first. Otherwise every way has a 2-bit access-frequency count that
+increments on a hit, and a region's counts halve when one saturates. The victim is the least
+recently used of the region's ways with the lowest count. Victim choice skips retired, gated and
+masked ways, every way whose line is held by an MSHR, eviction, back-invalidation or migration,
+and every way reserved for a pending fill. Fallback to the other region and bypass are decided
+from the usable ways (in the requester's mask, not gated, not retired). A pass waits only when a
+usable way exists but is held, because that wait is always ended by a release.
+
+Misses, evictions and memory
+----------------------------
+
+Every request that cannot finish in its pass holds an MSHR. The region and victim are chosen in
+the allocating pass, the victim is evicted at once and its way is reserved for the fill. A fill
+writes the array (SRAM directly, MRAM through the write queue), sends the response and frees the
+MSHR in the same pass. A dirty victim moves to an eviction entry, whose line buffer frees when the
+AXI master takes the line. The line then waits in the 16-deep awaiting-write-response list until
+its write response. A miss on a line in either structure issues no read until the response, and
+the MSHR checks the list again when it issues the read. The refetch entry reads a clean line whose
+data was uncorrectable, so recovery never waits for an MSHR.
+
+``bt_axi`` uses ARID ``{bank, entry}`` and one AWID per bank, so each bank's writes complete in
+order and the awaiting-write-response list is a FIFO. R and B are always ready.
+
+MRAM path
+---------
+
+``bt_mramc`` owns four sub-array macros per bank. Reads are tagged and go ahead of writes on each
+sub-array. A read returns the row as it was when the read was accepted, so a later write to the
+same row, such as the fill of the line that replaces the one being read, is never visible to it.
+The write queue keeps one entry per row. A later write merges into the entry, and if the entry's
+array write has already started it restarts with the new data when the current attempt ends.
+Fills write every word. A write into a line already in MRAM reads it first and writes only the
+64-bit words that changed. An entry frees only after its array write has verified. A failing
+write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire the way, pairing the
+entry's current data with the tag the bank holds at that moment.
+
+When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
+pause, and a WriteBack that hits an MRAM line moves it to an SRAM way.
+
+The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
+of issue, 13 of array and one of check.
+
+Placement
+---------
+
+The predictor is split into four 256-entry slices by core, each with its own training pipeline,
+behind a crossbar from the four banks, so it trains up to four events per cycle. Decision bits are
+copied into a small 1R1W array in each bank, rewritten whenever an entry's decision changes, so a
+pass reads its placement in P1 without a shared port. Each bank has an event FIFO and stalls P0
+when it is full, so no training event is lost. The fixed-point rules are in doc/interface.rst.
+
+Migration, power and maintenance
+--------------------------------
+
+At most one migration per set is in flight. A swap starts only when neither line is in M or held
+by an MSHR, eviction or back-invalidation, and the commit pass swaps the two tag entries as read
+in that pass. Set/way and flush passes wait while a migration in their set is in flight.
+
+A cluster power-down drains the bank and checkpoints each set's 12 MRAM tag entries, with a
+sequence number and a CRC-32, into a 384-bit record, four records to three 512-bit words, 768
+words per bank, written with the line BCH across four shadow sub-arrays in rotation (about 7,700
+cycles). A validity record written last makes the checkpoint usable. It is cleared and verified
+after a deny and after a restore, before any tag or MRAM line changes, so a later reset never
+restores stale tags.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+   * - SRAM read hit, accept to first beat
+     - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
+   * - MRAM read hit
+     - ingress 2, P0-P3 4, MRAM issue 1, array 13, BCH check 1, egress 2: 23 of 24
+   * - streaming hits
+     - one pass per cycle per bank, one line per cycle into the egress streams, each core
+       channel drains 128 bits per cycle
+   * - miss streams
+     - 80% of AXI read bandwidth is 0.4 lines per cycle, about 28 lines in flight at 60 cycles,
+       against 32 MSHRs that free at fill hand-off
+   * - MRAM writes
+     - 4 sub-arrays per bank at one line per 40 cycles, 0.1 lines per cycle per bank
+   * - checkpoint, restore
+     - about 7,700 of 32,000, about 2,600 of 8,000
+
+At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner, so tag ECC,
+the 16-way compare and the victim choice each get their own stage.

@@ -1,0 +1,179 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through it (operations meeting on the same state, full queues, errors and resets
+in mid-operation) and recomputed its budgets. A second reading of the plan against the
+requirements added six more cases. Every case below held for the plan as first written, and the
+plan now carries the fix. The last column names the test or run that covers the case, or says
+that none exists yet.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - O1. A request matches eviction entry E2 in P1, the write response frees E2 a cycle later,
+       and the pass enters replay at P4 waiting on E2, never to be woken.
+     - high
+     - Releases are compared with passes in P2-P4, and a pass whose blocker has gone enters
+       replay awake. The MSHR rechecks the awaiting-write-response list at AR issue. MRAM
+       forwarding is decided in ``bt_mramc`` at service time.
+     - bank test ``bank_o1_release`` (release offsets 0 to 6), pipeline model
+   * - O2. A WriteBack allocates SRAM way 2 while way 2's line is in a migration buffer, and the
+       commit later writes over the new line.
+     - high
+     - Victim, swap-partner and snoop-filter-victim choice skip every way or entry that is held
+       or reserved. No candidate means wait.
+     - bank test ``bank_o2_reserved_way``
+   * - O3. A core holding X in E issues an Atomic, only other holders are snooped, and the core
+       later writes over the atomic result.
+     - high
+     - An Atomic snoops every holder, the requester included.
+     - message model, top test ``top_o3_atomic_lock``
+   * - O4. Two cores' ReadShared requests merge into one MSHR and both are granted E.
+     - high
+     - A fill answering targets of more than one core grants S to all.
+     - message model, bank test ``bank_o4_merge``, top test ``top_o4_merge``
+   * - O5. A WriteBack crosses a SnpShared, is dropped, and leaves the writer listed for ever,
+       which blocks power-down.
+     - medium
+     - A dropped WriteBack clears the writer's presence bit.
+     - message model, bank test ``bank_o5_wb_cross``, top test ``top_o5_wb_cross``
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1. An MSHR reserved way 0 before a pair-gate request, the drain passed the set, the fill
+       landed afterwards and the pair was powered off holding a valid line.
+     - high
+     - The pair leaves allocation, swap and demotion first. The drain waits until nothing names
+       its ways, then walks.
+     - not yet written (way-pair gating is not built)
+   * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
+       the other line over it.
+     - high
+     - A swap starts only when neither line is in M or held. The commit swaps the entries as
+       read in the commit pass.
+     - message model (migration as an atomic move); RTL test not yet written (migration is not
+       built)
+   * - L3. One flipped bit in a tag-shadow word fails the CRC of two sets and loses their dirty
+       MRAM lines. The header did not fit and retries had little room.
+     - high
+     - Shadow words carry the line BCH, four sub-arrays are written in rotation, a word that
+       fails past the retry limit gets its sets' dirty lines written back, and a validity
+       record with a sequence number is written last.
+     - not yet written (power-down is not built)
+   * - L4. An uncorrectable clean hit needs an MSHR to refetch while all eight wait on snoops
+       queued behind that hit's response.
+     - medium
+     - One reserved refetch entry per bank outside the eight.
+     - not yet written (error injection at the top is not built)
+   * - L5. A set/way clean-invalidate races a swap in the same set, and the commit brings the
+       flushed lines back.
+     - medium
+     - Set/way and flush passes wait while a migration in their set is in flight.
+     - not yet written (maintenance and migration are not built)
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - B1. One training port takes one event per cycle against 1.8 from four streaming cores.
+     - high
+     - Four per-core slices, each with its own training pipeline, behind a crossbar.
+     - not yet written (the predictor is not built)
+   * - B2. Hits and Evicts wrote the single-port tag array, needing 0.9 to 1.1 port cycles per
+       cycle.
+     - high
+     - Frequently changed state lives in 1R1W arrays. The tag array is written only on fills,
+       evictions, migrations, retirements and maintenance.
+     - top bandwidth measurement, not yet written
+   * - B3. The checkpoint had about 32 spare writes per bank and no room for a header.
+     - high
+     - As L3.
+     - not yet written (power-down is not built)
+   * - B4. Eviction entries held their buffers until BRESP, capping dirty miss streams at about
+       65% of AXI read.
+     - medium
+     - The buffer frees when the AXI master takes the line, and the address waits in the
+       awaiting-write-response list.
+     - top bandwidth measurement, not yet written
+   * - B5. Read-modify-write streams over resident MRAM lines need 0.15 MRAM writes per cycle
+       per bank against 0.1.
+     - medium
+     - Above the write-queue threshold a WriteBack that hits MRAM moves the line to SRAM.
+     - not yet written
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1. The eviction read of dirty X in (s,7) waits for a busy sub-array while the fill of Y
+       into (s,7) enters the write queue. Forwarding at service time returns Y's data, so X is
+       written to memory with Y's data and X is lost.
+     - high
+     - A read returns the row as it was when the read was accepted. Writes accepted later for
+       the same row are invisible to it.
+     - ``mramc`` test of a read waiting behind a busy sub-array
+   * - R2. A scrub correction of X is written after a newer WriteBack of X was queued, and merges
+       over it.
+     - high
+     - Scrub holds a hazard on its line and way from the read until its rewrite, poison or
+       invalidation commits. A demand read that finds an error starts such a scrub instead of
+       rewriting its own data.
+     - not yet written (scrub is not built)
+   * - R3. During 160 cycles of failing verify a second write of the same row takes a second
+       entry. Retirement then moves the old data to memory and loses the new entry, or, after a
+       swap, writes X's data to C's address.
+     - high
+     - One queue entry per row. A write to a started entry replaces its data and restarts the
+       array write. Retirement pairs the current tag with the entry's current data.
+     - ``mramc`` retry and merge tests; retirement at the bank not yet written
+   * - R4. A power-down denied after its checkpoint leaves a valid checkpoint, and a reset in
+       later traffic restores old tags over new data.
+     - high
+     - After a deny and after a restore, the validity record is cleared and verified before any
+       port accepts a request or any tag or MRAM line changes.
+     - not yet written (power-down is not built)
+   * - R5. A core whose SRAM mask names only a gated pair misses with an SRAM placement and waits
+       for ever, because fallback happens only on an empty mask.
+     - high
+     - Fallback and bypass are decided from the usable ways (in the mask, not gated, not
+       retired). A pass waits only when a usable way is held.
+     - bank test ``bank_r5_mask`` (masks only; gating is not built)
+   * - R6. About one megabit of 1R1W state (way state and snoop-filter rows) has no macro and
+       would be flip-flops.
+     - medium
+     - Interleave the set-indexed state arrays over four single-port macros by the low set bits
+       and hold P0 on a collision with a P4 write in the same macro, counting the stalls in the
+       bandwidth budget.
+     - open, see the README's known issues

@@ -1,0 +1,844 @@
+Buttress-L2 interface specification
+===================================
+
+Buttress-L2 is a 4 MB, 16-way shared L2 for four cores. It is split into four banks, each the
+home node of a quarter of the lines, with 1,024 sets per bank. Ways 0 to 3 of a set are SRAM and
+ways 4 to 15 are STT-MRAM. Lines are 64 bytes. The cores reach it through four port sets, memory
+sits behind a 256-bit AXI4 master, and software configures it through APB4.
+
+This document is what is seen at the ports and registers of ``bt_l2``. It is written so that a
+reference model and the top-level tests can be built from it alone. Where two requests can meet
+on one line or resource, the outcome is given here, or it is stated that the order is free.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` (480 MHz target) with one synchronous active-low reset, ``rst_n``.
+APB is synchronous to ``clk``. There is no other clock domain.
+
+While ``rst_n`` is low, and afterwards until initialization ends, no port accepts a transfer:
+``core_req_ready``, ``core_snprsp_ready``, ``pready`` and the AXI ready outputs (``bready``,
+``rready``) are low, and no valid output is asserted. ``l2_ready`` rises when initialization has
+ended. Initialization writes every tag, state and snoop-filter entry invalid and takes about
+``SETS_PER_BANK`` cycles. A request presented in the first cycle in which ``l2_ready`` is high
+is accepted normally.
+
+A reset loses the contents of the L2 as seen by the cores: after reset every line is invalid and
+the next read of any address returns memory's data. MRAM arrays keep their bits across reset, but
+no MRAM line is reused unless a valid checkpoint is restored (see Power). The cores must drop
+their L1 contents when the L2 is reset, because the snoop filter starts empty. A reset in the
+middle of traffic abandons every transaction in flight, including AXI transactions, so the
+memory model must be reset with the L2.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``SETS_PER_BANK``
+     - 1024
+     - sets per bank, a power of two from 16 to 1024. Smaller values are used by tests to force
+       evictions. The snoop filter then has ``SETS_PER_BANK/4`` sets per bank.
+
+Address mapping
+---------------
+
+Addresses are 40-bit physical byte addresses. A line address is ``addr[39:6]``.
+
+* The bank is ``addr[7:6]`` XOR the exclusive-or of every 2-bit group ``addr[9:8]``,
+  ``addr[11:10]``, ..., ``addr[39:38]``. Power-of-two strides from 128 B to 64 KB therefore
+  spread over all four banks.
+* The set within the bank is ``addr[8 + S - 1 : 8]`` with ``S = log2(SETS_PER_BANK)``, and the tag
+  is the rest of ``addr[39:8]``.
+* The snoop-filter set is ``addr[8 + S - 3 : 8]``, the low bits of the set.
+
+Two lines are in the same set exactly when their bank and set fields match.
+
+Ports
+-----
+
+All per-core signals are packed arrays indexed by core number 0 to 3, for example
+``core_req_addr[c]``. Every channel is valid/ready: a transfer happens in a cycle where both are
+high, a valid output never waits for ready, and its payload is stable while valid is high and
+ready is low.
+
+Clock, reset and status
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``test_mode``
+     - in
+     - 1
+     - forces every internal clock gate open; tie low in functional use
+   * - ``l2_ready``
+     - out
+     - 1
+     - initialization or restore has ended; ports accept transfers
+   * - ``l2_restored``
+     - out
+     - 1
+     - valid with ``l2_ready``: MRAM tags were restored from a checkpoint
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``INT_STATUS & INT_ENABLE`` is non-zero
+
+Core request channel (core to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width per core
+     - meaning
+   * - ``core_req_valid``, ``core_req_ready``
+     - 1
+     - handshake
+   * - ``core_req_opcode``
+     - 4
+     - request opcode (table below)
+   * - ``core_req_id``
+     - 6
+     - transaction ID, returned in the response
+   * - ``core_req_addr``
+     - 40
+     - byte address; bits [5:0] are ignored except for Atomic
+   * - ``core_req_pc``
+     - 12
+     - PC hash of the instruction that caused the request
+   * - ``core_req_amo_op``
+     - 4
+     - atomic operation (Atomic only)
+   * - ``core_req_amo_size64``
+     - 1
+     - atomic size: 0 for 32 bits, 1 for 64 bits
+   * - ``core_req_poison``
+     - 1
+     - WriteBack only: the line is poisoned
+   * - ``core_req_data``
+     - 128
+     - WriteBack data beat, or Atomic operands
+   * - ``core_req_last``
+     - 1
+     - last beat of the request
+
+A WriteBack takes four consecutive beats with the same opcode, ID, address, PC and poison on
+every beat. Beat ``i`` carries bytes ``16*i`` to ``16*i+15`` of the line, and ``core_req_last`` is
+high on beat 3 only. Every other request is one beat with ``core_req_last`` high. Beats of one
+request are never interleaved with another request on the same port.
+
+For Atomic, ``core_req_data[63:0]`` is the operand (the compare value for compare-and-swap) and
+``core_req_data[127:64]`` is the swap value of compare-and-swap. A 32-bit atomic uses bits [31:0]
+of each. The address must be aligned to the size.
+
+.. list-table:: Request opcodes
+   :header-rows: 1
+
+   * - code
+     - request
+     - meaning
+     - response
+   * - 0
+     - ReadShared
+     - load miss
+     - Data, grant S or E
+   * - 1
+     - ReadUnique
+     - store miss
+     - Data, grant E
+   * - 2
+     - CleanUnique
+     - upgrade from S
+     - Ack with grant E, or Data with grant E
+   * - 3
+     - WriteBack
+     - eviction of a dirty line (4 beats)
+     - Ack
+   * - 4
+     - Evict
+     - eviction of a clean line
+     - Ack
+   * - 5
+     - Atomic
+     - far atomic
+     - AtomicData
+   * - 6
+     - CleanShared
+     - make the line clean at the point of coherence
+     - Ack
+   * - 7
+     - CleanInvalid
+     - clean the line and remove it from every cache
+     - Ack
+   * - 8-15
+     - reserved
+     - illegal
+     - Ack with ``error``
+
+.. list-table:: Atomic operations
+   :header-rows: 1
+
+   * - code
+     - operation
+     - new value
+   * - 0
+     - swap
+     - operand
+   * - 1
+     - add
+     - old + operand (wraps)
+   * - 2
+     - and
+     - old & operand
+   * - 3
+     - or
+     - old | operand
+   * - 4
+     - xor
+     - old ^ operand
+   * - 5
+     - smin
+     - signed minimum
+   * - 6
+     - smax
+     - signed maximum
+   * - 7
+     - umin
+     - unsigned minimum
+   * - 8
+     - umax
+     - unsigned maximum
+   * - 9
+     - cas
+     - swap value if old equals the compare value, else old
+   * - 10-15
+     - reserved
+     - Ack with ``error``, no change
+
+An Atomic with a reserved operation or a misaligned address is answered with Ack and ``error``
+and changes nothing.
+
+Core response channel (L2 to core)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width per core
+     - meaning
+   * - ``core_rsp_valid``, ``core_rsp_ready``
+     - 1
+     - handshake
+   * - ``core_rsp_opcode``
+     - 2
+     - 0 Data (4 beats), 1 Ack (1 beat), 2 AtomicData (1 beat)
+   * - ``core_rsp_id``
+     - 6
+     - the request's ID
+   * - ``core_rsp_grant``
+     - 2
+     - 0 none, 1 S, 2 E
+   * - ``core_rsp_data``
+     - 128
+     - data beat; for AtomicData the old value, zero-extended, in bits [63:0]
+   * - ``core_rsp_last``
+     - 1
+     - last beat
+   * - ``core_rsp_poison``
+     - 1
+     - the data is poisoned (uncorrectable error or memory error)
+   * - ``core_rsp_error``
+     - 1
+     - illegal request
+
+Data responses carry the line in four beats in the same order as WriteBack data. Every request
+receives exactly one response.
+
+Core snoop channel (L2 to core)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width per core
+     - meaning
+   * - ``core_snp_valid``, ``core_snp_ready``
+     - 1
+     - handshake
+   * - ``core_snp_opcode``
+     - 2
+     - 0 SnpShared, 1 SnpInvalid, 2 SnpClean
+   * - ``core_snp_id``
+     - 6
+     - snoop ID, returned in the snoop response
+   * - ``core_snp_addr``
+     - 40
+     - line address, bits [5:0] zero
+
+Snoop response channel (core to L2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width per core
+     - meaning
+   * - ``core_snprsp_valid``, ``core_snprsp_ready``
+     - 1
+     - handshake
+   * - ``core_snprsp_id``
+     - 6
+     - the snoop's ID
+   * - ``core_snprsp_resp``
+     - 2
+     - 0 miss, 1 hit clean, 2 hit dirty
+   * - ``core_snprsp_poison``
+     - 1
+     - hit dirty only: the data is poisoned
+   * - ``core_snprsp_data``
+     - 128
+     - data beat (hit dirty)
+   * - ``core_snprsp_last``
+     - 1
+     - last beat
+
+A hit-dirty response has four data beats, the others one beat with ``core_snprsp_last`` high.
+
+AXI4 master
+~~~~~~~~~~~
+
+The master has a 256-bit data bus and 6-bit IDs. Only these signals exist; the unlisted AXI
+signals take their defaults at the slave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - signals
+   * - AW
+     - ``m_axi_awvalid``, ``m_axi_awready``, ``m_axi_awid[5:0]``, ``m_axi_awaddr[39:0]``,
+       ``m_axi_awlen[7:0]``, ``m_axi_awsize[2:0]``, ``m_axi_awburst[1:0]``, ``m_axi_awcache[3:0]``,
+       ``m_axi_awprot[2:0]``
+   * - W
+     - ``m_axi_wvalid``, ``m_axi_wready``, ``m_axi_wdata[255:0]``, ``m_axi_wstrb[31:0]``,
+       ``m_axi_wlast``, ``m_axi_wuser[0:0]``
+   * - B
+     - ``m_axi_bvalid``, ``m_axi_bready``, ``m_axi_bid[5:0]``, ``m_axi_bresp[1:0]``
+   * - AR
+     - ``m_axi_arvalid``, ``m_axi_arready``, ``m_axi_arid[5:0]``, ``m_axi_araddr[39:0]``,
+       ``m_axi_arlen[7:0]``, ``m_axi_arsize[2:0]``, ``m_axi_arburst[1:0]``, ``m_axi_arcache[3:0]``,
+       ``m_axi_arprot[2:0]``
+   * - R
+     - ``m_axi_rvalid``, ``m_axi_rready``, ``m_axi_rid[5:0]``, ``m_axi_rdata[255:0]``,
+       ``m_axi_rresp[1:0]``, ``m_axi_rlast``
+
+Every transaction is one whole line: a line-aligned address, ``len`` 1 (two beats), ``size`` 5
+(32 bytes), INCR burst, cache 4'b0011, prot 3'b000, and ``wstrb`` all ones. Beat 0 carries bytes
+0 to 31. ``m_axi_wuser[0]`` is high on both beats of a poisoned line's write.
+
+* ARID is ``{bank, entry}``, with entry 0 to 7 for the bank's MSHRs and 8 for its refetch entry.
+  Reads of different IDs may complete in any order.
+* AWID is ``{bank, 4'b0000}``. The writes of one bank complete in order. W beats follow AW order.
+* ``m_axi_rready`` is high whenever the L2 is out of reset and initialized, because every read
+  owns its buffer. ``m_axi_bready`` is likewise always high.
+* No AR is issued for a line while an AW for the same line is outstanding (issued and without
+  its B response).
+* An RRESP other than OKAY on either beat poisons the line. A BRESP other than OKAY sets
+  ``INT_STATUS.axi_write_error``, and the data is lost.
+
+APB4 slave
+~~~~~~~~~~
+
+``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``,
+``pprot[2:0]`` in; ``prdata[31:0]``, ``pready``, ``pslverr`` out. Accesses are 32-bit and
+word-aligned. ``pstrb`` is honoured per byte on writes and ``pprot`` is ignored. ``pready`` is high
+in the access phase of every transfer (no wait states) once out of reset. An access to an
+unmapped address, or a write to a read-only register, completes with ``pslverr`` and has no
+effect; a read of an unmapped address returns zero.
+
+Power controller and way-pair enables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``pwr_req``
+     - in
+     - 1
+     - request cluster power-down; held until accept or deny
+   * - ``pwr_accept``
+     - out
+     - 1
+     - the L2 has checkpointed and may lose power; held until ``pwr_req`` falls
+   * - ``pwr_deny``
+     - out
+     - 1
+     - the request is refused; held until ``pwr_req`` falls
+   * - ``sram_pair_pwr_en``
+     - out
+     - 8
+     - power enable of SRAM way pair ``p`` of bank ``b`` at bit ``2*b + p``; high after reset
+
+Coherence protocol
+------------------
+
+The L2 keeps, per bank, a snoop filter that lists which cores may hold each line, with a
+presence bit per core and an exclusive flag. The filter is precise because clean evictions are
+announced with Evict. It is not inclusive with the L2 data: a line can be in an L1 and not in
+the L2, and the reverse.
+
+Each L2 way holds a line state as seen from the cluster: I, E (current, no core holds it),
+S (current, cores may hold shared copies) or M (one core was granted the line exclusively, so the
+L2 copy may be stale), and a dirty bit against memory.
+
+L1 obligations
+~~~~~~~~~~~~~~
+
+A core connected to the L2 must:
+
+* accept responses and snoops without waiting on its own requests;
+* answer a snoop for a line it does not hold with miss;
+* keep a line it is writing back and answer snoops for it from its write-back buffer until the
+  WriteBack is acknowledged (a snoop that hits the write-back buffer is answered hit-dirty with
+  the buffered data, and the buffered copy stays until the Ack);
+* never have two requests for one line outstanding;
+* hold a line in E or M only after a grant of E, and write it only in E or M;
+* send Evict for a clean line it drops and WriteBack for a dirty one.
+
+Grants and flows
+~~~~~~~~~~~~~~~~
+
+All requests for one line are ordered by the line's bank. The effect of each request, at the
+point the bank decides it, is as follows.
+
+ReadShared
+   If another core holds the line exclusively, it is sent SnpShared. Its dirty data, if any, is
+   returned to the requester and written into the L2 copy, or to memory when the L2 has no copy.
+   Otherwise the data comes from the L2 copy, or from memory on a miss. The grant is E when no
+   other core holds the line, else S. When ReadShared requests from several cores for one line
+   are answered by one memory read, every one of them is granted S.
+
+ReadUnique
+   Every other holder is sent SnpInvalid and the requester is granted E with the current data.
+
+CleanUnique
+   Every other holder is sent SnpInvalid. If the requester is still listed, the answer is Ack
+   with grant E. If it is no longer listed (its copy was invalidated while the request was in
+   flight), the answer is Data with grant E, as for ReadUnique.
+
+WriteBack
+   The data is taken only if the writer is listed as the exclusive holder. It updates the L2
+   copy, or allocates a line, or goes to memory when the placement decision is bypass. The writer
+   is removed from the snoop filter. If the writer is not the exclusive holder, a snoop has
+   already collected the data, so the WriteBack is acknowledged and dropped, and the writer's
+   presence bit is cleared.
+
+Evict
+   The core is removed from the snoop filter.
+
+Atomic
+   Every holder, the requester included, is sent SnpInvalid, and dirty data returned is merged
+   first. The operation is then performed on the L2 copy, allocating it if needed, and the old
+   value is returned. No core holds the line afterwards.
+
+CleanShared
+   An exclusive holder is sent SnpClean and keeps a clean copy in S. A dirty L2 copy is written to
+   memory and becomes clean. The Ack is sent after the write response.
+
+CleanInvalid
+   Every holder is sent SnpInvalid, dirty data is written to memory, and the L2 copy is
+   invalidated. The Ack is sent after the write response.
+
+After a snoop the core's state is: SnpShared, S if it held the line; SnpInvalid, I; SnpClean, S
+if it held the line. A snoop-response with data never allocates an L2 line.
+
+Ordering
+~~~~~~~~
+
+* Each bank keeps, per core, one ordered stream of responses and snoops. A snoop is never
+  presented to a core before every earlier response from the same bank to that core has been
+  fully accepted. There is no ordering between banks, and none between different cores.
+* Requests for one line from different cores are served in the order the bank accepts them,
+  which is free between ports.
+* A read returns the data of the latest write to its line that the bank ordered before it,
+  whether that write is in the SRAM, in the MRAM write queue, in migration or in memory.
+* A memory write for a line is always issued before any later memory read of that line, and the
+  read waits for the write response.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - outcome at the ports
+   * - reserved opcode, reserved atomic operation, misaligned atomic
+     - Ack with ``error``, no state change
+   * - single-bit error in a tag, state or snoop-filter entry
+     - corrected, no visible effect
+   * - uncorrectable tag or snoop-filter entry
+     - the way is dropped (a dirty line is lost), logged as fatal, ``INT_STATUS.ecc_fatal``
+   * - correctable error in SRAM or MRAM data (up to 1 bit per SRAM word, up to 2 per MRAM line)
+     - corrected data returned, counted
+   * - uncorrectable data error, clean line
+     - the line is invalidated and read again from memory; the requester sees good data
+   * - uncorrectable data error, dirty line
+     - the line is poisoned: every data response carries ``poison``, and its write-back carries
+       ``wuser`` poison
+   * - RRESP error
+     - the filled line is poisoned
+   * - BRESP error
+     - ``INT_STATUS.axi_write_error``
+
+Latency and bandwidth
+---------------------
+
+An unloaded read hit returns its first data beat within 12 cycles of the cycle its request is
+accepted when the line is in an SRAM way, and within 24 cycles when it is in an MRAM way. Four
+cores streaming read hits get at least 90% of their response channels. Miss streams reach at
+least 80% of AXI read bandwidth with a 60-cycle memory.
+
+Placement
+---------
+
+Every line has a region (SRAM ways 0-3 or MRAM ways 4-15) chosen when it is filled. In static
+mode (``CTRL.place_mode`` = 0) reads fill MRAM and writes fill SRAM: ReadShared, CleanUnique
+with data and prefetches go to MRAM, and ReadUnique, WriteBack and Atomic go to SRAM. In learned
+mode the predictor chooses per signature. The signature of a request is ``{core, pc[7:0] ^
+{4'b0, pc[11:8]}}``, a 10-bit index.
+
+The learned policy follows section 4 of "Energy optimization and evaluation of a hybrid cache
+based on reinforcement learning", with these fixed-point rules:
+
+* Energy weights are 16-bit unsigned picojoules (``E_*`` registers). Per access, two sums are
+  increased: the SRAM sum by the SRAM data energy on a short reuse (hit in SRAM), memory read
+  energy on a medium reuse (hit in MRAM), and tag, SRAM and memory read energies on a long reuse
+  (miss); the MRAM sum by the MRAM energy on a short reuse, tag and MRAM energies on a medium
+  reuse, and tag, MRAM and memory read energies on a long reuse. Reads use the read energies and
+  writes the write energies. Sums are 20 bits and saturate.
+* An entry counts its accesses. When the count reaches ``WINDOW`` the entry is classed read-only
+  (no writes), write-only (no reads) or read-write. The ratio test is
+  ``ratio * E_sram > E_mram`` with ratio 1 + 3/64 for read-only, 1 - 3/64 for write-only and 1 for
+  read-write, computed as ``E_sram + (E_sram >> 5) + (E_sram >> 6)`` and
+  ``E_sram - (E_sram >> 5) - (E_sram >> 6)``. When it holds, the MRAM log weight is increased by
+  the class's increment, else the SRAM log weight is. The increments are ``INC_RO``, ``INC_WO``
+  and ``INC_RW`` (1, 2 and 3 after reset). Then both 8-bit log weights are reduced by the larger
+  one, so the larger is zero and the other saturates at -255. Counters and sums clear.
+* The decision is the region with the larger log weight. On a tie, and for an entry not yet
+  trained, the static rule applies.
+* Each line has a reused bit. When a line leaves the L2, its signature's 2-bit dead counter is
+  incremented if the line was never reused after its fill and decremented otherwise. A signature
+  whose counter is 3 bypasses the L2, except that one bypass decision in 16 (a 4-bit counter per
+  bank) allocates anyway. A bypassed fill is returned to the requester and not allocated.
+* The write-queue threshold overrides the decision: while the MRAM write queue of the bank holds
+  ``WQ_THRESHOLD`` or more lines, fills go to SRAM.
+
+Register map
+------------
+
+Offsets are from the APB base. Fields not listed read zero and ignore writes. RW registers are
+read back as written. W1C bits clear when written with one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x42544C32
+     - block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - note 1
+     - [15:0] sets per bank, [19:16] banks, [23:20] ways
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x0
+     - [0] place_mode (0 static, 1 learned), [1] prefetch_en, [2] scrub_en, [3] clock_gate_en
+   * - 0x00C
+     - STATUS
+     - RO
+     - note 2
+     - [0] l2_ready, [1] l2_restored, [2] maint_busy, [3] pwr_busy
+   * - 0x010
+     - WQ_THRESHOLD
+     - RW
+     - 12
+     - [4:0] MRAM write-queue occupancy at which fills go to SRAM
+   * - 0x014
+     - RETRY_LIMIT
+     - RW
+     - 3
+     - [2:0] MRAM write-verify retries before retirement
+   * - 0x018
+     - WINDOW
+     - RW
+     - 20
+     - [7:0] predictor window length in accesses
+   * - 0x01C
+     - MIGRATE_THRESHOLD
+     - RW
+     - 3
+     - [1:0] MRAM write count that asks for a swap
+   * - 0x020
+     - GATE_IDLE
+     - RW
+     - 64
+     - [15:0] idle cycles before a bank clock stops
+   * - 0x024
+     - SCRUB_INTERVAL
+     - RW
+     - 0x10000
+     - [31:0] cycles between patrol-scrub reads in each bank
+   * - 0x028
+     - INC
+     - RW
+     - 0x030201
+     - [7:0] INC_RO, [15:8] INC_WO, [23:16] INC_RW
+   * - 0x030
+     - E_SRAM_RD
+     - RW
+     - 180
+     - [15:0] SRAM read energy, pJ
+   * - 0x034
+     - E_SRAM_WR
+     - RW
+     - 180
+     - [15:0] SRAM write energy, pJ
+   * - 0x038
+     - E_MRAM_RD
+     - RW
+     - 80
+     - [15:0] MRAM read energy, pJ
+   * - 0x03C
+     - E_MRAM_WR
+     - RW
+     - 690
+     - [15:0] MRAM write energy, pJ
+   * - 0x040
+     - E_TAG_RD
+     - RW
+     - 10
+     - [15:0] tag read energy, pJ
+   * - 0x044
+     - E_TAG_WR
+     - RW
+     - 10
+     - [15:0] tag write energy, pJ
+   * - 0x048
+     - E_MEM_RD
+     - RW
+     - 2000
+     - [15:0] memory line read energy, pJ
+   * - 0x04C
+     - E_MEM_WR
+     - RW
+     - 2000
+     - [15:0] memory line write energy, pJ
+   * - 0x050 + 4c
+     - WAY_MASK[c]
+     - RW
+     - 0x0FFF000F
+     - core c (0-3): [3:0] SRAM ways 0-3, [27:16] MRAM ways 4-15
+   * - 0x060
+     - MAINT_CMD
+     - RW
+     - 0x0
+     - [2:0] operation, [3] flush all, [31] start (reads 1 while busy)
+   * - 0x064
+     - MAINT_ADDR_LO
+     - RW
+     - 0x0
+     - [31:0] address bits [31:0], or [9:0] set and [19:16] way for set/way operations
+   * - 0x068
+     - MAINT_ADDR_HI
+     - RW
+     - 0x0
+     - [7:0] address bits [39:32]; [9:8] bank for set/way operations
+   * - 0x070
+     - PAIR_GATE
+     - RW
+     - 0x0
+     - bit ``2*b + p`` requests SRAM way pair ``p`` of bank ``b`` off
+   * - 0x074
+     - PAIR_STATUS
+     - RO
+     - 0x0
+     - bit ``2*b + p``: the pair is drained and off
+   * - 0x080
+     - INT_STATUS
+     - W1C
+     - 0x0
+     - [0] ecc_corrected, [1] ecc_uncorrectable, [2] ecc_fatal, [3] axi_write_error,
+       [4] restore_error, [5] maint_done, [6] counter_overflow
+   * - 0x084
+     - INT_ENABLE
+     - RW
+     - 0x0
+     - same bits as INT_STATUS
+   * - 0x090
+     - ERR_ADDR_LO
+     - RO
+     - 0x0
+     - first logged error: line address bits [31:6] in [31:6]
+   * - 0x094
+     - ERR_ADDR_HI
+     - RO
+     - 0x0
+     - [7:0] address bits [39:32]
+   * - 0x098
+     - ERR_INFO
+     - RO
+     - 0x0
+     - [0] valid, [2:1] type (0 corrected, 1 uncorrectable, 2 fatal), [5:3] store (0 tag,
+       1 snoop filter, 2 SRAM data, 3 MRAM data, 4 tag shadow), [9:6] way, [11:10] bank,
+       [31:16] syndrome
+   * - 0x09C
+     - ERR_COUNT
+     - RW
+     - 0x0
+     - [15:0] errors after the first, [31] overflow; any write clears the log
+   * - 0x0A0
+     - PRED_INDEX
+     - RW
+     - 0x0
+     - [9:0] predictor entry to read
+   * - 0x0A4
+     - PRED_DATA0
+     - RO
+     - 0x0
+     - [7:0] SRAM log weight, [15:8] MRAM log weight (two's complement), [17:16] dead counter,
+       [18] trained, [23:19] access count
+   * - 0x0A8
+     - PRED_DATA1
+     - RO
+     - 0x0
+     - [19:0] SRAM energy sum
+   * - 0x0AC
+     - PRED_DATA2
+     - RO
+     - 0x0
+     - [19:0] MRAM energy sum, [25:21] write count
+   * - 0x100 + 8n
+     - EVENT_LO[n]
+     - RW
+     - 0x0
+     - counter n bits [31:0]; a write sets it
+   * - 0x104 + 8n
+     - EVENT_HI[n]
+     - RW
+     - 0x0
+     - counter n bits [63:32]
+
+Note 1: the CONFIG value is ``SETS_PER_BANK | 4 << 16 | 16 << 20``. Note 2: STATUS follows the
+ports.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The 16 counters are 64 bits wide and count every event of all four banks. A counter wraps to
+zero and sets ``INT_STATUS.counter_overflow``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - event
+   * - 0
+     - read hits in SRAM (ReadShared, ReadUnique, CleanUnique with data)
+   * - 1
+     - read hits in MRAM
+   * - 2
+     - write hits in SRAM (WriteBack taken, Atomic)
+   * - 3
+     - write hits in MRAM
+   * - 4
+     - demand misses (a memory read for a request)
+   * - 5
+     - WriteBacks received
+   * - 6
+     - memory writes
+   * - 7
+     - snoops sent
+   * - 8
+     - back-invalidations
+   * - 9
+     - MRAM array line writes
+   * - 10
+     - migrations
+   * - 11
+     - bypassed fills
+   * - 12
+     - corrected ECC errors
+   * - 13
+     - uncorrectable ECC errors
+   * - 14
+     - tag array accesses
+   * - 15
+     - energy estimate in pJ: the weight of every tag, SRAM, MRAM and memory access as it
+       happens
+
+Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4.
+
+Maintenance
+-----------
+
+Software starts one operation at a time by writing MAINT_CMD with start set, after setting
+MAINT_ADDR. Operations: 0 clean by set/way, 1 clean-invalidate by set/way, 2 clean by address,
+3 clean-invalidate by address, 4 invalidate by set/way (discards dirty data). With flush all
+set, operation 1 is applied to every set and way of every bank. Start reads one until every
+write-back the operation caused has its write response; then ``INT_STATUS.maint_done`` is set.
+A clean writes a dirty L2 copy to memory and leaves it clean. A by-address operation also snoops
+the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop the cores.
+
+Power
+-----
+
+Way pairs. Setting a PAIR_GATE bit takes the pair out of allocation, migration and demotion.
+When no fill, migration or allocating WriteBack still names one of its ways, every line in the
+pair is drained (dirty lines are written back or demoted, clean lines dropped). Then the pair's
+``sram_pair_pwr_en`` bit falls and its PAIR_STATUS bit rises. Clearing the PAIR_GATE bit raises
+the enable again, and the pair's ways start invalid.
+
+Cluster power-down. ``pwr_req`` is answered with ``pwr_deny`` when any core request is
+outstanding or the snoop filter lists any line. Otherwise the L2 stops accepting requests,
+finishes its misses, writes back dirty SRAM lines, drains the MRAM write queue, and checkpoints
+the MRAM tags of every set into its tag-shadow MRAM. It then asserts ``pwr_accept``. A request
+arriving before accept makes the L2 deny and resume. On the next reset the L2 restores the
+checkpoint if it is intact, and ``l2_restored`` is high with ``l2_ready``. The lines held in MRAM
+ways then hit again with their data. A checkpoint is invalidated by any deny after it was taken
+and by every restore, so a reset that follows normal traffic always initializes.

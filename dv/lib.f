@@ -1,0 +1,2 @@
+dv/lib/bt_tb_pkg.sv
+dv/lib/bt_tb_watchdog.sv

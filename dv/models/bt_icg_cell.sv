@@ -1,0 +1,19 @@
+// Behavioral model of the ASAP7 integrated clock-gating cell (ICGx1_ASAP7_75t_R).
+module bt_icg_cell (
+    input  logic CLK,
+    input  logic ENA,
+    input  logic SE,
+    output logic GCLK
+);
+
+  logic enable_latched;
+
+  always_latch begin
+    if (!CLK) begin
+      enable_latched = ENA | SE;
+    end
+  end
+
+  assign GCLK = CLK & enable_latched;
+
+endmodule

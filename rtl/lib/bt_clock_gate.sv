@@ -1,0 +1,16 @@
+// Clock gate wrapper in front of the integrated clock-gating cell.
+module bt_clock_gate (
+    input  logic clk_i,
+    input  logic enable_i,
+    input  logic test_enable_i,
+    output logic clk_o
+);
+
+  bt_icg_cell u_icg (
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
+  );
+
+endmodule

@@ -1,0 +1,10 @@
+`verilator_config
+
+// The checker ports feed only the range assertion, which exists only for depths that are not a power of two.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bt_ram_addr_checker.sv"
+
+// The shared package holds the widths of every unit, and each unit uses a part.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bt_pkg.sv"
+
+// Address helpers in the shared package take the whole address and return one field.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/bt_pkg.sv" -match "Bits of function variable are not used: 'addr'*"
