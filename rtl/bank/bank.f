@@ -1,0 +1,12 @@
+rtl/bank/bt_bank_pkg.sv
+rtl/bank/bt_bank_inq.sv
+rtl/bank/bt_bank_replay.sv
+rtl/bank/bt_bank_egress.sv
+rtl/bank/bt_bank_place.sv
+rtl/bank/bt_bank_arrays.sv
+rtl/bank/bt_snoopf.sv
+rtl/bank/bt_mshr.sv
+rtl/bank/bt_bank_decide.sv
+rtl/bank/bt_bank.sv
+rtl/bank/bt_bank_checker.sv
+rtl/bank/bt_bank_bind.sv

@@ -1,0 +1,238 @@
+// Handshake, queue and coherence assertions bound into every bank.
+module bt_bank_checker
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+#(
+    parameter int SETS = 1024,
+    localparam int SET_W = $clog2(SETS),
+    localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
+    localparam int SF_SET_W = SET_W - 2,
+    localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bank_ready,
+
+    // core port
+    input logic                      req_valid,
+    // Records are bound whole, and the assertions read only some of their fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_req_t                 req,
+    input logic      [NUM_CORES-1:0] req_credit,
+    input logic                      srsp_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NUM_CORES-1:0] msg_valid,
+    input core_msg_t [NUM_CORES-1:0] msg,
+    input logic      [NUM_CORES-1:0] msg_ready,
+
+    // memory
+    input logic                   rd_valid,
+    input logic                   rd_ready,
+    input logic [LINE_ADDR_W-1:0] rd_line,
+    input logic [ RD_ENTRY_W-1:0] rd_entry,
+    input logic                   wr_valid,
+    input logic                   wr_ready,
+    input logic [LINE_ADDR_W-1:0] wr_line,
+    input logic                   fill_valid,
+    input logic [ RD_ENTRY_W-1:0] fill_entry,
+
+    // MRAM controller
+    input logic       mram_rd_valid,
+    input logic [4:0] mram_rd_space,
+    input logic       mram_rd_pushed,
+    input logic       mram_wr_valid,
+    input logic [4:0] mram_wr_space,
+    input logic       mram_wr_pushed,
+
+    // tables
+    input mshr_t         [          MSHRS-1:0]                  mshr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mshr_cmd_t                                            mshr_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [  EVICT_ENTRIES-1:0]                  evict_valid,
+    input logic          [  EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line,
+    input logic          [    AWR_ENTRIES-1:0]                  await_valid,
+    input logic          [    AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line,
+    input logic          [          EVICT_W:0]                  evict_free_count,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input evict_alloc_t                                         evict_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input backinv_t      [BACKINV_ENTRIES-1:0]                  backinv,
+    input logic                                                 backinv_alloc,
+    input logic          [      BACKINV_W-1:0]                  backinv_alloc_index,
+    input logic          [         REPLAY_W:0]                  replay_free_count,
+    input logic                                                 replay_insert,
+    input egress_alloc_t [      NUM_CORES-1:0]                  egress_first,
+    input egress_alloc_t [      NUM_CORES-1:0]                  egress_second,
+    input logic          [      NUM_CORES-1:0][EGRESS_SLOT_W:0] egress_free,
+
+    // P4 pass and its row writes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pass_t                                    p4_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                     p4_commit,
+    input logic       [NUM_WAYS-1:0]                tag_write,
+    input logic       [NUM_WAYS-1:0][    TAG_W-1:0] new_tag,
+    input way_state_t [NUM_WAYS-1:0]                new_state,
+    input logic       [ SF_WAYS-1:0]                new_sf_valid,
+    input logic       [ SF_WAYS-1:0]                new_sf_exclusive,
+    input logic       [ SF_WAYS-1:0][NUM_CORES-1:0] new_sf_presence,
+    input logic       [ SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // CREDITS AND INPUT QUEUES
+  logic [NUM_CORES-1:0][3:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        held[c] <= held[c] + 4'(req_valid && req.core == CORE_W'(c)) - 4'(req_credit[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    a_credit_not_early :
+    assert property (req_credit[c] |-> held[c] != '0 || (req_valid && req.core == CORE_W'(c)));
+    a_queue_bound :
+    assert property (held[c] <= 4'(INPUT_QUEUE_DEPTH));
+
+    a_msg_stable :
+    assert property (msg_valid[c] && !msg_ready[c] |=> msg_valid[c] && $stable(msg[c]));
+    a_egress_room :
+    assert property (
+        2'(egress_first[c].valid) + 2'(egress_second[c].valid) <= 2'(egress_free[c])
+        || egress_free[c] > 3'd2);
+    a_second_after_first :
+    assert property (egress_second[c].valid |-> egress_first[c].valid);
+  end
+
+  // NO TRANSFER BEFORE READY
+  a_msg_ready_bank :
+  assert property (msg_valid != '0 |-> bank_ready);
+  a_srsp_ready_bank :
+  assert property (srsp_ready |-> bank_ready);
+  a_credit_ready_bank :
+  assert property (req_credit != '0 |-> bank_ready);
+
+  // MEMORY HANDSHAKES
+  a_rd_stable :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_line) && $stable(rd_entry));
+  a_wr_stable :
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_line));
+  a_rd_entry :
+  assert property (rd_valid |-> rd_entry < RD_ENTRY_W'(MSHRS));
+
+  // A read of a line is never issued while a write of that line is outstanding.
+  logic read_after_write;
+
+  always_comb begin
+    read_after_write = 1'b0;
+    for (int e = 0; e < EVICT_ENTRIES; e++) begin
+      if (evict_valid[e] && evict_line[e] == rd_line) read_after_write = 1'b1;
+    end
+    for (int a = 0; a < AWR_ENTRIES; a++) begin
+      if (await_valid[a] && await_line[a] == rd_line) read_after_write = 1'b1;
+    end
+  end
+
+  a_no_read_over_write :
+  assert property (rd_valid |-> !read_after_write);
+
+  a_fill_owner :
+  assert property (fill_valid && fill_entry < RD_ENTRY_W'(MSHRS)
+                   |-> mshr[fill_entry[MSHR_W-1:0]].valid
+                       && mshr[fill_entry[MSHR_W-1:0]].phase == MSHR_FETCH);
+
+  // MRAM QUEUE SPACE
+  a_mram_read_space :
+  assert property (mram_rd_valid |-> mram_rd_space > 5'(mram_rd_pushed));
+  a_mram_write_space :
+  assert property (mram_wr_valid |-> mram_wr_space > 5'(mram_wr_pushed));
+
+  // TABLE ALLOCATION
+  a_mshr_alloc_free :
+  assert property (mshr_cmd.cmd == MSHR_CMD_ALLOC |-> !mshr[mshr_cmd.index].valid);
+  a_mshr_cmd_valid :
+  assert property (mshr_cmd.cmd inside {MSHR_CMD_FREE, MSHR_CMD_MERGE, MSHR_CMD_SNOOP_DONE,
+                                        MSHR_CMD_PHASE} |-> mshr[mshr_cmd.index].valid);
+  a_evict_room :
+  assert property (evict_alloc.valid |-> evict_free_count != '0);
+  a_backinv_alloc_free :
+  assert property (backinv_alloc |-> !backinv[backinv_alloc_index].valid);
+  a_replay_room :
+  assert property (replay_insert |-> replay_free_count != '0);
+
+  // Every snoop response belongs to a snoop still waiting for it.
+  a_srsp_expected :
+  assert property (
+      p4_pass.valid && p4_pass.source == SOURCE_SNOOP_RSP
+      |-> (p4_pass.index < 4'(BACKINV_SLOT_BASE))
+          ? (mshr[p4_pass.index[MSHR_W-1:0]].valid
+             && mshr[p4_pass.index[MSHR_W-1:0]].snoop_pending[p4_pass.core])
+          : (backinv[p4_pass.index[BACKINV_W-1:0]].valid
+             && backinv[p4_pass.index[BACKINV_W-1:0]].pending[p4_pass.core]));
+
+  // LINE PLACEMENT
+  // A tag written in P4 never names a line that another valid way of the set holds.
+  logic duplicate_way;
+
+  always_comb begin
+    duplicate_way = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int v = 0; v < NUM_WAYS; v++) begin
+        if (v != w && tag_write[w] && new_state[w].state != MESI_I
+            && new_state[v].state != MESI_I && new_tag[v] == new_tag[w]) begin
+          duplicate_way = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_way_per_line :
+  assert property (p4_pass.valid |-> !duplicate_way);
+
+  // COHERENCE STATE
+  // After a committed request that needed no MSHR, an E line has no filter holders and an
+  // M line has exactly one exclusive holder.
+  logic  line_in_l2;
+  mesi_e line_state;
+  logic  filter_listed;
+  logic  filter_exclusive_one;
+
+  always_comb begin
+    line_in_l2 = 1'b0;
+    line_state = MESI_I;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (new_state[w].state != MESI_I && new_tag[w] == p4_pass.line[LINE_ADDR_W-1-:TAG_W]) begin
+        line_in_l2 = 1'b1;
+        line_state = new_state[w].state;
+      end
+    end
+    filter_listed = 1'b0;
+    filter_exclusive_one = 1'b0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      if (new_sf_valid[w] && new_sf_tag[w] == p4_pass.line[LINE_ADDR_W-1-:SF_TAG_W]
+          && new_sf_presence[w] != '0) begin
+        filter_listed = 1'b1;
+        filter_exclusive_one = new_sf_exclusive[w] && $onehot(new_sf_presence[w]);
+      end
+    end
+  end
+
+  logic settled;
+  assign settled = p4_pass.valid && p4_commit && p4_pass.source == SOURCE_CORE
+      && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3];
+
+  a_exclusive_unlisted :
+  assert property (settled && line_in_l2 && line_state == MESI_E |-> !filter_listed);
+  a_modified_one_owner :
+  assert property (settled && line_in_l2 && line_state == MESI_M |-> filter_exclusive_one);
+
+endmodule
