@@ -1,0 +1,45 @@
+rtl/pkg/bt_pkg.sv
+rtl/if/bt_bank_port_if.sv
+rtl/if/bt_mem_if.sv
+rtl/if/bt_mram_if.sv
+rtl/if/bt_place_if.sv
+rtl/if/bt_pwr_if.sv
+rtl/if/bt_maint_if.sv
+-f rtl/lib.f
+rtl/ecc/bt_ecc_pkg.sv
+rtl/ecc/bt_ecc_bch_tables_pkg.sv
+rtl/ecc/bt_ecc_secded_enc.sv
+rtl/ecc/bt_ecc_secded_dec.sv
+rtl/ecc/bt_ecc_bch_enc.sv
+rtl/ecc/bt_ecc_bch_dec.sv
+rtl/ecc/bt_ecc_bch_dec_checker.sv
+rtl/mramc/bt_mramc_pkg.sv
+rtl/mramc/bt_mramc_fifo.sv
+rtl/mramc/bt_mramc_fifo_checker.sv
+rtl/mramc/bt_mramc_subarray.sv
+rtl/mramc/bt_mramc_subarray_checker.sv
+rtl/mramc/bt_mramc.sv
+rtl/mramc/bt_mramc_checker.sv
+rtl/mramc/bt_mramc_bind.sv
+-f rtl/bank/bank.f
+rtl/top/bt_rr_arbiter.sv
+rtl/top/bt_flop_fifo.sv
+rtl/top/bt_flop_fifo_checker.sv
+rtl/ingress/bt_ingress_req_port.sv
+rtl/ingress/bt_ingress_req_port_checker.sv
+rtl/ingress/bt_ingress_srsp_port.sv
+rtl/ingress/bt_ingress_srsp_port_checker.sv
+rtl/ingress/bt_ingress_egress.sv
+rtl/ingress/bt_ingress_egress_checker.sv
+rtl/ingress/bt_ingress.sv
+rtl/ingress/bt_ingress_checker.sv
+rtl/axi/bt_axi_read.sv
+rtl/axi/bt_axi_read_checker.sv
+rtl/axi/bt_axi_write.sv
+rtl/axi/bt_axi_write_checker.sv
+rtl/axi/bt_axi.sv
+rtl/regs/bt_regs_counters.sv
+rtl/regs/bt_regs.sv
+rtl/regs/bt_regs_checker.sv
+rtl/top/bt_l2.sv
+rtl/top/bt_l2_checker.sv

@@ -1,0 +1,108 @@
+// One core request port: beat collection, bank decode and a two-entry queue.
+module bt_ingress_req_port
+  import bt_pkg::*;
+#(
+    parameter int CORE = 0
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            enable,          // every bank is ready
+    input  logic                            req_valid,
+    output logic                            req_ready,
+    input  logic      [$bits(req_op_e)-1:0] req_opcode,
+    input  logic      [       REQ_ID_W-1:0] req_id,
+    input  logic      [         ADDR_W-1:0] req_addr,
+    input  logic      [           PC_W-1:0] req_pc,
+    input  logic      [$bits(amo_op_e)-1:0] req_amo_op,
+    input  logic                            req_amo_size64,
+    input  logic                            req_poison,
+    input  logic      [         BEAT_W-1:0] req_data,
+    input  logic                            req_last,
+    output logic                            head_valid,
+    output logic      [         BANK_W-1:0] head_bank,
+    output bank_req_t                       head_req,
+    input  logic                            head_pop,
+    output logic                            decode_valid,    // a beat was accepted this cycle
+    output logic      [         BANK_W-1:0] decode_bank
+);
+
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    bank_req_t         req;
+  } entry_t;
+
+  logic                                            accept;
+  logic   [        BEATS_PER_LINE-2:0][BEAT_W-1:0] beats_q;  // WriteBack beats before the last
+  logic   [$clog2(BEATS_PER_LINE)-1:0]             beat_q;
+  logic   [                LINE_W-1:0]             line;
+  logic                                            full;
+  entry_t                                          push_entry;
+  entry_t                                          head_entry;
+
+  assign req_ready = enable && !full;
+  assign accept = req_valid && req_ready;
+  assign decode_valid = accept;
+  assign decode_bank = bank_of(req_addr);
+
+  // BEAT COLLECTION
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (accept) begin
+      beat_q <= req_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !req_last) begin
+      beats_q[beat_q] <= req_data;
+    end
+  end
+
+  // The beat that carries last lands at its own position, so a one-beat request keeps its
+  // operands in bits [127:0] and a WriteBack gets the whole line.
+  always_comb begin
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      if (beat == int'(beat_q)) begin
+        line[beat*BEAT_W+:BEAT_W] = req_data;
+      end else if (beat < int'(beat_q)) begin
+        line[beat*BEAT_W+:BEAT_W] = beats_q[beat];
+      end else begin
+        line[beat*BEAT_W+:BEAT_W] = '0;
+      end
+    end
+  end
+
+  // QUEUE
+  always_comb begin
+    push_entry.bank = decode_bank;
+    push_entry.req.core = CORE_W'(CORE);
+    push_entry.req.opcode = req_op_e'(req_opcode);
+    push_entry.req.id = req_id;
+    push_entry.req.addr = req_addr;
+    push_entry.req.pc = req_pc;
+    push_entry.req.amo_op = amo_op_e'(req_amo_op);
+    push_entry.req.amo_size64 = req_amo_size64;
+    push_entry.req.prefetch = 1'b0;
+    push_entry.req.poison = req_poison;
+    push_entry.req.data = line;
+  end
+
+  bt_flop_fifo #(
+      .T    (entry_t),
+      .DEPTH(2)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (accept && req_last),
+      .push_data (push_entry),
+      .full      (full),
+      .pop       (head_pop),
+      .head_valid(head_valid),
+      .head      (head_entry)
+  );
+
+  assign head_bank = head_entry.bank;
+  assign head_req  = head_entry.req;
+
+endmodule

@@ -1,0 +1,444 @@
+// APB4 register block with the event counters and the interrupt.
+module bt_regs
+  import bt_pkg::*;
+#(
+    parameter int SETS_PER_BANK = DEFAULT_SETS_PER_BANK
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+
+    // STATUS AND EVENTS
+    input logic                                    l2_ready,
+    input logic                                    l2_restored,
+    input logic                                    maint_busy,
+    input logic                                    maint_done,
+    input logic                                    pwr_busy,
+    input logic                                    restore_error,
+    input logic         [NUM_BANKS*SRAM_PAIRS-1:0] pair_status,
+    input logic                                    axi_write_error,
+    input bank_events_t [           NUM_BANKS-1:0] bank_events,
+
+    // ERROR LOG FEED
+    input logic                   err_valid,
+    input logic [LINE_ADDR_W-1:0] err_line,
+    input logic [            1:0] err_type,
+    input logic [            2:0] err_store,
+    input logic [      WAY_W-1:0] err_way,
+    input logic [     BANK_W-1:0] err_bank,
+    input logic [           15:0] err_syndrome,
+
+    // PREDICTOR READ
+    input logic [2:0][31:0] pred_data,
+
+    // CONTROLS
+    output bank_cfg_t cfg,
+    output logic      irq
+);
+
+  localparam int Counters = 16;
+  localparam int IntBits = 7;
+
+  // WORD OFFSETS
+  localparam logic [9:0] AddrId = 10'h000;
+  localparam logic [9:0] AddrConfig = 10'h001;
+  localparam logic [9:0] AddrCtrl = 10'h002;
+  localparam logic [9:0] AddrStatus = 10'h003;
+  localparam logic [9:0] AddrWqThreshold = 10'h004;
+  localparam logic [9:0] AddrRetryLimit = 10'h005;
+  localparam logic [9:0] AddrWindow = 10'h006;
+  localparam logic [9:0] AddrMigrateThreshold = 10'h007;
+  localparam logic [9:0] AddrGateIdle = 10'h008;
+  localparam logic [9:0] AddrScrubInterval = 10'h009;
+  localparam logic [9:0] AddrInc = 10'h00A;
+  localparam logic [9:0] AddrEnergy = 10'h00C;  // eight words
+  localparam logic [9:0] AddrWayMask = 10'h014;  // four words
+  localparam logic [9:0] AddrMaintCmd = 10'h018;
+  localparam logic [9:0] AddrMaintAddrLo = 10'h019;
+  localparam logic [9:0] AddrMaintAddrHi = 10'h01A;
+  localparam logic [9:0] AddrPairGate = 10'h01C;
+  localparam logic [9:0] AddrPairStatus = 10'h01D;
+  localparam logic [9:0] AddrIntStatus = 10'h020;
+  localparam logic [9:0] AddrIntEnable = 10'h021;
+  localparam logic [9:0] AddrErrAddrLo = 10'h024;
+  localparam logic [9:0] AddrErrAddrHi = 10'h025;
+  localparam logic [9:0] AddrErrInfo = 10'h026;
+  localparam logic [9:0] AddrErrCount = 10'h027;
+  localparam logic [9:0] AddrPredIndex = 10'h028;
+  localparam logic [9:0] AddrPredData = 10'h029;  // three words
+  localparam logic [9:0] AddrEvent = 10'h040;  // 32 words
+
+  // RESET VALUES AND WRITABLE BITS
+  localparam logic [31:0] IdValue = 32'h4254_4C32;
+  localparam logic [31:0] ConfigValue = SETS_PER_BANK | (NUM_BANKS << 16) | (NUM_WAYS << 20);
+  localparam logic [31:0] CtrlMask = 32'h0000_000F;
+  localparam logic [31:0] WqThresholdReset = 32'd12;
+  localparam logic [31:0] WqThresholdMask = 32'h0000_001F;
+  localparam logic [31:0] RetryLimitReset = 32'd3;
+  localparam logic [31:0] RetryLimitMask = 32'h0000_0007;
+  localparam logic [31:0] WindowReset = 32'd20;
+  localparam logic [31:0] WindowMask = 32'h0000_00FF;
+  localparam logic [31:0] MigrateThresholdReset = 32'd3;
+  localparam logic [31:0] MigrateThresholdMask = 32'h0000_0003;
+  localparam logic [31:0] GateIdleReset = 32'd64;
+  localparam logic [31:0] HalfMask = 32'h0000_FFFF;
+  localparam logic [31:0] ScrubIntervalReset = 32'h0001_0000;
+  localparam logic [31:0] IncReset = 32'h0003_0201;
+  localparam logic [31:0] IncMask = 32'h00FF_FFFF;
+  localparam logic [7:0][31:0] EnergyReset = {
+    32'd2000, 32'd2000, 32'd10, 32'd10, 32'd690, 32'd80, 32'd180, 32'd180
+  };
+  localparam logic [31:0] WayMaskReset = 32'h0FFF_000F;
+  localparam logic [31:0] MaintCmdMask = 32'h0000_000F;
+  localparam logic [31:0] MaintAddrHiMask = 32'h0000_03FF;
+  localparam logic [31:0] PairMask = 32'h0000_00FF;
+  localparam logic [31:0] IntMask = 32'h0000_007F;
+  localparam logic [31:0] PredIndexMask = 32'h0000_03FF;
+
+  // interrupt bits
+  localparam int IntEccCorrected = 0;
+  localparam int IntEccUncorrectable = 1;
+  localparam int IntEccFatal = 2;
+  localparam int IntAxiWriteError = 3;
+  localparam int IntRestoreError = 4;
+  localparam int IntMaintDone = 5;
+  localparam int IntCounterOverflow = 6;
+
+  localparam logic [1:0] ErrCorrected = 2'd0;
+  localparam logic [1:0] ErrUncorrectable = 2'd1;
+  localparam logic [1:0] ErrFatal = 2'd2;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe, input logic [31:0] mask);
+    logic [31:0] bytes;
+    for (int lane = 0; lane < 4; lane++) bytes[8*lane+:8] = {8{strobe[lane]}};
+    return ((old & ~bytes) | (data & bytes)) & mask;
+  endfunction
+
+  // APB PHASES
+  // The read word and the error flag are registered in the setup phase, since paddr is
+  // already stable then, and returned in the access phase.
+  logic        setup;
+  logic        access;
+  logic        write;
+  logic [ 9:0] word;
+  logic        mapped;
+  logic        aligned;
+  logic        read_only;
+  logic [31:0] read_value;
+  logic [31:0] prdata_q;
+  logic        pslverr_q;
+
+  assign setup = psel && !penable;
+  assign access = psel && penable && pready;
+  assign word = paddr[11:2];
+  assign aligned = paddr[1:0] == 2'b00;
+  assign write = access && pwrite && !pslverr_q;
+  assign pready = l2_ready;
+
+  // STORAGE
+  logic [31:0] ctrl_q;
+  logic [31:0] wq_threshold_q;
+  logic [31:0] retry_limit_q;
+  logic [31:0] window_q;
+  logic [31:0] migrate_threshold_q;
+  logic [31:0] gate_idle_q;
+  logic [31:0] scrub_interval_q;
+  logic [31:0] inc_q;
+  logic [7:0][31:0] energy_q;
+  logic [NUM_CORES-1:0][31:0] way_mask_q;
+  logic [31:0] maint_cmd_q;
+  logic [31:0] maint_addr_lo_q;
+  logic [31:0] maint_addr_hi_q;
+  logic [31:0] pair_gate_q;
+  logic [31:0] int_status_q;
+  logic [31:0] int_enable_q;
+  logic [31:0] pred_index_q;
+  logic [7:0][ENERGY_WEIGHT_W-1:0] energy_weight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_q              <= '0;
+      wq_threshold_q      <= WqThresholdReset;
+      retry_limit_q       <= RetryLimitReset;
+      window_q            <= WindowReset;
+      migrate_threshold_q <= MigrateThresholdReset;
+      gate_idle_q         <= GateIdleReset;
+      scrub_interval_q    <= ScrubIntervalReset;
+      inc_q               <= IncReset;
+      energy_q            <= EnergyReset;
+      maint_cmd_q         <= '0;
+      maint_addr_lo_q     <= '0;
+      maint_addr_hi_q     <= '0;
+      pair_gate_q         <= '0;
+      int_enable_q        <= '0;
+      pred_index_q        <= '0;
+      for (int core = 0; core < NUM_CORES; core++) begin
+        way_mask_q[core] <= WayMaskReset;
+      end
+    end else begin
+      if (write) begin
+        case (word)
+          AddrCtrl: ctrl_q <= merge(ctrl_q, pwdata, pstrb, CtrlMask);
+          AddrWqThreshold: wq_threshold_q <= merge(wq_threshold_q, pwdata, pstrb, WqThresholdMask);
+          AddrRetryLimit: retry_limit_q <= merge(retry_limit_q, pwdata, pstrb, RetryLimitMask);
+          AddrWindow: window_q <= merge(window_q, pwdata, pstrb, WindowMask);
+          AddrMigrateThreshold:
+          migrate_threshold_q <= merge(migrate_threshold_q, pwdata, pstrb, MigrateThresholdMask);
+          AddrGateIdle: gate_idle_q <= merge(gate_idle_q, pwdata, pstrb, HalfMask);
+          AddrScrubInterval: scrub_interval_q <= merge(scrub_interval_q, pwdata, pstrb, '1);
+          AddrInc: inc_q <= merge(inc_q, pwdata, pstrb, IncMask);
+          AddrMaintCmd: maint_cmd_q <= merge(maint_cmd_q, pwdata, pstrb, MaintCmdMask);
+          AddrMaintAddrLo: maint_addr_lo_q <= merge(maint_addr_lo_q, pwdata, pstrb, '1);
+          AddrMaintAddrHi:
+          maint_addr_hi_q <= merge(maint_addr_hi_q, pwdata, pstrb, MaintAddrHiMask);
+          AddrPairGate: pair_gate_q <= merge(pair_gate_q, pwdata, pstrb, PairMask);
+          AddrIntEnable: int_enable_q <= merge(int_enable_q, pwdata, pstrb, IntMask);
+          AddrPredIndex: pred_index_q <= merge(pred_index_q, pwdata, pstrb, PredIndexMask);
+          default: ;
+        endcase
+        for (int index = 0; index < 8; index++) begin
+          if (int'(word) == int'(AddrEnergy) + index) begin
+            energy_q[index] <= merge(energy_q[index], pwdata, pstrb, HalfMask);
+          end
+        end
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (int'(word) == int'(AddrWayMask) + core) begin
+            way_mask_q[core] <= merge(way_mask_q[core], pwdata, pstrb, WayMaskReset);
+          end
+        end
+      end
+    end
+  end
+
+  // ERROR LOG
+  logic                   err_logged_q;
+  logic [LINE_ADDR_W-1:0] err_line_q;
+  logic [            1:0] err_type_q;
+  logic [            2:0] err_store_q;
+  logic [      WAY_W-1:0] err_way_q;
+  logic [     BANK_W-1:0] err_bank_q;
+  logic [           15:0] err_syndrome_q;
+  logic [           15:0] err_count_q;
+  logic                   err_overflow_q;
+  logic                   err_clear;
+
+  assign err_clear = write && word == AddrErrCount;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || err_clear) begin
+      err_logged_q   <= 1'b0;
+      err_line_q     <= '0;
+      err_type_q     <= '0;
+      err_store_q    <= '0;
+      err_way_q      <= '0;
+      err_bank_q     <= '0;
+      err_syndrome_q <= '0;
+      err_count_q    <= '0;
+      err_overflow_q <= 1'b0;
+    end else if (err_valid) begin
+      if (!err_logged_q) begin
+        err_logged_q   <= 1'b1;
+        err_line_q     <= err_line;
+        err_type_q     <= err_type;
+        err_store_q    <= err_store;
+        err_way_q      <= err_way;
+        err_bank_q     <= err_bank;
+        err_syndrome_q <= err_syndrome;
+      end else if (err_count_q == '1) begin
+        err_overflow_q <= 1'b1;
+      end else begin
+        err_count_q <= err_count_q + 1'b1;
+      end
+    end
+  end
+
+  // EVENT COUNTERS
+  logic [Counters-1:0][63:0] counter_value;
+  logic                      counter_overflow;
+  logic                      counter_write;
+
+  assign counter_write = write && word[9:5] == AddrEvent[9:5];
+
+  bt_regs_counters #(
+      .COUNTERS(Counters)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .events       (bank_events),
+      .energy_weight(energy_weight),
+      .write_lo     (counter_write && !word[0]),
+      .write_hi     (counter_write && word[0]),
+      .write_index  (word[4:1]),
+      .write_value  (merge(counter_word(word[4:0]), pwdata, pstrb, '1)),
+      .value        (counter_value),
+      .overflow     (counter_overflow)
+  );
+
+  function automatic logic [31:0] counter_word(input logic [4:0] index);
+    return index[0] ? counter_value[index[4:1]][63:32] : counter_value[index[4:1]][31:0];
+  endfunction
+
+  // INTERRUPTS
+  logic [IntBits-1:0] int_set;
+  logic               any_corrected;
+  logic               any_uncorrectable;
+
+  always_comb begin
+    any_corrected = err_valid && err_type == ErrCorrected;
+    any_uncorrectable = err_valid && err_type == ErrUncorrectable;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      any_corrected = any_corrected || bank_events[bank].ecc_corrected;
+      any_uncorrectable = any_uncorrectable || bank_events[bank].ecc_uncorrectable;
+    end
+    int_set = '0;
+    int_set[IntEccCorrected] = any_corrected;
+    int_set[IntEccUncorrectable] = any_uncorrectable;
+    int_set[IntEccFatal] = err_valid && err_type == ErrFatal;
+    int_set[IntAxiWriteError] = axi_write_error;
+    int_set[IntRestoreError] = restore_error;
+    int_set[IntMaintDone] = maint_done;
+    int_set[IntCounterOverflow] = counter_overflow;
+  end
+
+  // A new event in the cycle of a clear keeps its bit set.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+    end else begin
+      if (write && word == AddrIntStatus) begin
+        int_status_q <= (int_status_q & ~merge('0, pwdata, pstrb, IntMask)) | 32'(int_set);
+      end else begin
+        int_status_q <= int_status_q | 32'(int_set);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(int_status_q & int_enable_q);
+    end
+  end
+
+  // READ DECODE
+  always_comb begin
+    read_value = '0;
+    mapped = 1'b1;
+    read_only = 1'b0;
+    case (word)
+      AddrId: begin
+        read_value = IdValue;
+        read_only  = 1'b1;
+      end
+      AddrConfig: begin
+        read_value = ConfigValue;
+        read_only  = 1'b1;
+      end
+      AddrCtrl: read_value = ctrl_q;
+      AddrStatus: begin
+        read_value = {28'd0, pwr_busy, maint_busy, l2_restored, l2_ready};
+        read_only  = 1'b1;
+      end
+      AddrWqThreshold: read_value = wq_threshold_q;
+      AddrRetryLimit: read_value = retry_limit_q;
+      AddrWindow: read_value = window_q;
+      AddrMigrateThreshold: read_value = migrate_threshold_q;
+      AddrGateIdle: read_value = gate_idle_q;
+      AddrScrubInterval: read_value = scrub_interval_q;
+      AddrInc: read_value = inc_q;
+      AddrMaintCmd: read_value = maint_cmd_q | {maint_busy, 31'd0};
+      AddrMaintAddrLo: read_value = maint_addr_lo_q;
+      AddrMaintAddrHi: read_value = maint_addr_hi_q;
+      AddrPairGate: read_value = pair_gate_q;
+      AddrPairStatus: begin
+        read_value = 32'(pair_status);
+        read_only  = 1'b1;
+      end
+      AddrIntStatus: read_value = int_status_q;
+      AddrIntEnable: read_value = int_enable_q;
+      AddrErrAddrLo: begin
+        read_value = {err_line_q[31-OFFSET_W:0], OFFSET_W'(0)};
+        read_only  = 1'b1;
+      end
+      AddrErrAddrHi: begin
+        read_value = 32'(err_line_q[LINE_ADDR_W-1:32-OFFSET_W]);
+        read_only  = 1'b1;
+      end
+      AddrErrInfo: begin
+        read_value = {
+          err_syndrome_q, 4'd0, err_bank_q, err_way_q, err_store_q, err_type_q, err_logged_q
+        };
+        read_only = 1'b1;
+      end
+      AddrErrCount: read_value = {err_overflow_q, 15'd0, err_count_q};
+      AddrPredIndex: read_value = pred_index_q;
+      default: begin
+        mapped = 1'b0;
+        for (int index = 0; index < 8; index++) begin
+          if (int'(word) == int'(AddrEnergy) + index) begin
+            read_value = energy_q[index];
+            mapped = 1'b1;
+          end
+        end
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (int'(word) == int'(AddrWayMask) + core) begin
+            read_value = way_mask_q[core];
+            mapped = 1'b1;
+          end
+        end
+        for (int index = 0; index < 3; index++) begin
+          if (int'(word) == int'(AddrPredData) + index) begin
+            read_value = pred_data[index];
+            mapped = 1'b1;
+            read_only = 1'b1;
+          end
+        end
+        if (word[9:5] == AddrEvent[9:5]) begin
+          read_value = counter_word(word[4:0]);
+          mapped = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q  <= mapped && aligned ? read_value : '0;
+      pslverr_q <= !mapped || !aligned || (pwrite && read_only);
+    end
+  end
+
+  assign prdata  = prdata_q;
+  assign pslverr = pslverr_q && psel && penable;
+
+  // OUTPUTS
+  always_comb begin
+    cfg.place_learned = ctrl_q[0];
+    cfg.wq_threshold = wq_threshold_q[4:0];
+    cfg.retry_limit = retry_limit_q[2:0];
+    cfg.migrate_threshold = migrate_threshold_q[1:0];
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cfg.sram_way_mask[core] = way_mask_q[core][SRAM_WAYS-1:0];
+      cfg.mram_way_mask[core] = way_mask_q[core][16+:MRAM_WAYS];
+    end
+    for (int index = 0; index < 8; index++) begin
+      energy_weight[index] = energy_q[index][ENERGY_WEIGHT_W-1:0];
+    end
+  end
+
+endmodule
