@@ -6,13 +6,7 @@ rtl/if/bt_place_if.sv
 rtl/if/bt_pwr_if.sv
 rtl/if/bt_maint_if.sv
 -f rtl/lib.f
-rtl/ecc/bt_ecc_pkg.sv
-rtl/ecc/bt_ecc_bch_tables_pkg.sv
-rtl/ecc/bt_ecc_secded_enc.sv
-rtl/ecc/bt_ecc_secded_dec.sv
-rtl/ecc/bt_ecc_bch_enc.sv
-rtl/ecc/bt_ecc_bch_dec.sv
-rtl/ecc/bt_ecc_bch_dec_checker.sv
+-f rtl/ecc/ecc.f
 rtl/mramc/bt_mramc_pkg.sv
 rtl/mramc/bt_mramc_fifo.sv
 rtl/mramc/bt_mramc_fifo_checker.sv

@@ -96,8 +96,9 @@ def run(test, root, timeout):
         out.write(" ".join(command) + "\n")
         out.flush()
         try:
+            # Run from the repository root, where test inputs are named relative to it.
             status = subprocess.call(command, stdout=out, stderr=subprocess.STDOUT,
-                                     cwd=directory, timeout=timeout)
+                                     timeout=timeout)
             reason = None if status == 0 else f"exit status {status}"
         except subprocess.TimeoutExpired:
             reason = f"wall-clock time-out after {timeout} s"
