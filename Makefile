@@ -18,7 +18,7 @@ FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: ci lint elab test model format format-check coverage formal mutants synth pnr clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # LINT
 lint:
@@ -93,9 +93,15 @@ format-check:
 	[[ $$failed -eq 0 ]]
 
 # FLOWS NOT SET UP
-coverage formal mutants synth pnr:
+# MUTANTS
+# Each row of dv/mutants.tsv is applied to a copy of the tree and run against its test.
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(JOBS)
+
+coverage formal synth pnr:
 	@echo "$@: this flow is not set up yet"
 	@exit 1
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/mutants
