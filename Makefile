@@ -55,7 +55,7 @@ elab:
 	@failed=0; count=0; \
 	while read -r top flist; do \
 	  dir=$(BUILD)/elab/$$top; mkdir -p $$dir; count=$$((count + 1)); \
-	  python3 scripts/flist.py $$flist $(MODELS_F) > $$dir/files.f; \
+	  python3 scripts/flist.py $$flist syn/elab_models.f > $$dir/files.f; \
 	  if ELAB_TOP=$$top ELAB_FLIST=$$dir/files.f $(YOSYS) -q -l $$dir/yosys.log -c syn/elab.tcl \
 	    > /dev/null 2>&1; then \
 	    printf 'elab  %-28s ok\n' $$top; \

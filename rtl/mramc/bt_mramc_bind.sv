@@ -1,0 +1,64 @@
+// Binds the MRAM controller checkers.
+`ifndef SYNTHESIS
+bind bt_mramc bt_mramc_checker #(
+    .SET_W  (SET_W),
+    .ENTRIES(ENTRIES),
+    .SLOTS  (SLOTS),
+    .SPACE_W(SPACE_W)
+) u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rd_valid        (mram_if.rd_valid),
+    .rd_space        (mram_if.rd_space),
+    .wr_valid        (mram_if.wr_valid),
+    .wr_space        (mram_if.wr_space),
+    .rsp_valid       (mram_if.rsp_valid),
+    .rsp_status      (mram_if.rsp_status),
+    .occupancy       (mram_if.occupancy),
+    .retire_valid    (mram_if.retire_valid),
+    .retire_ready    (mram_if.retire_ready),
+    .retire_set      (mram_if.retire_set),
+    .retire_way      (mram_if.retire_way),
+    .rd_space_q      (rd_space_q),
+    .rd_in_valid_q   (rd_in_valid_q),
+    .new_slot_found  (new_slot_found),
+    .wr_alloc        (wr_alloc),
+    .alloc_found     (alloc_found),
+    .rsp_slot        (rsp_slot),
+    .slot_valid_q    (slot_valid_q),
+    .dec_in_valid    (dec_in_valid),
+    .dec_in_ready    (dec_in_ready),
+    .dec_in_tag      (dec_in_tag),
+    .dec_out_valid   (dec_out_valid),
+    .dec_out_status  (dec_out_status),
+    .dec_out_errors  (dec_out_errors),
+    .wq_valid_q      (wq_valid_q),
+    .wq_set_q        (wq_set_q),
+    .wq_way_q        (wq_way_q),
+    .sub_return_valid(sub_return_valid)
+);
+
+bind bt_mramc_subarray bt_mramc_subarray_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_valid     (cmd_valid),
+    .macro_busy    (macro_busy),
+    .macro_rd_valid(macro_rd_valid),
+    .macro_wr_done (macro_wr_done),
+    .inflight_empty(inflight_empty),
+    .read_issue_i  (read_issue_i),
+    .compare_issue (compare_issue),
+    .write_issue   (write_issue),
+    .write_waiting (state_q == ENGINE_WRITE_WAIT)
+);
+
+bind bt_mramc_fifo bt_mramc_fifo_checker u_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .push_i (push_i),
+    .pop_i  (pop_i),
+    .empty_o(empty_o),
+    .full_o (count_q == ($clog2(DEPTH) + 1)'(unsigned'(DEPTH)))
+);
+
+`endif
