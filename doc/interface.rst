@@ -375,8 +375,8 @@ APB4 slave
 ``pprot[2:0]`` in; ``prdata[31:0]``, ``pready``, ``pslverr`` out. Accesses are 32-bit and
 word-aligned. ``pstrb`` is honoured per byte on writes and ``pprot`` is ignored. ``pready`` is high
 in the access phase of every transfer (no wait states) once out of reset. An access to an
-unmapped address, or a write to a read-only register, completes with ``pslverr`` and has no
-effect; a read of an unmapped address returns zero.
+unmapped address, an access with ``paddr[1:0]`` not zero, or a write to a read-only register
+completes with ``pslverr`` and has no effect. Such a read returns zero.
 
 Power controller and way-pair enables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -583,7 +583,7 @@ read back as written. W1C bits clear when written with one.
      - CONFIG
      - RO
      - note 1
-     - [15:0] sets per bank, [19:16] banks, [23:20] ways
+     - [15:0] sets per bank, [19:16] banks, [27:20] ways
    * - 0x008
      - CTRL
      - RW

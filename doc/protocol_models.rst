@@ -129,8 +129,8 @@ eight minutes.
      - time
      - result
    * - coherence.m
-     - 757,637
-     - 56 s
+     - 566,535
+     - 37 s
      - no error, liveness holds
    * - pipeline.m
      - 986,206
@@ -228,10 +228,9 @@ Coherence:
 * A request that needs a filter entry waits while the only candidate entry's line is held.
 * A ReadShared merges only into an MSHR that waits for memory data, not one that waits for
   snoop replies. Grants are computed from the presence bits before any target is listed.
-* SnpShared: a hit keeps the core listed as a sharer, a miss clears its bit. SnpInvalid: every
-  reply clears the bit. SnpClean: a hit keeps the core listed with its exclusive flag, a miss
-  clears the bit.
-* SnpClean leaves M as E. A write-back buffer answers SnpShared or SnpClean with its data once
+* SnpShared and SnpClean: a hit keeps the core listed as a sharer and clears the exclusive flag,
+  a miss clears its bit. SnpInvalid: every reply clears the bit.
+* SnpClean leaves M or E as S, as the interface specification states. A write-back buffer answers SnpShared or SnpClean with its data once
   and is clean afterwards. After SnpInvalid it answers miss until the WriteBack is acknowledged.
 * A WriteBack is taken only from the listed exclusive holder. Taken or dropped, it clears the
   writer's bit, and it is always acknowledged. An Evict from a core not listed is acknowledged

@@ -699,10 +699,8 @@ ruleset c: Core do
         if m.snoop = SnpInvalid then
           undefine l1[c][l].data;
           l1[c][l].state := I;
-        elsif m.snoop = SnpShared then
+        else
           l1[c][l].state := S;
-        elsif l1[c][l].state = M then
-          l1[c][l].state := E;
         endif;
       elsif l1[c][l].buffer = BufferDirty | l1[c][l].buffer = BufferClean then
         assert l1[c][l].bufferData "snoop answered with stale buffer data";
@@ -796,7 +794,7 @@ ruleset c: Core; l: Line do
 
     if transaction[l].snoop = SnpInvalid | reply = ReplyMiss then
       RemoveHolder(c, l);
-    elsif transaction[l].snoop = SnpShared & Listed(c, l) then
+    elsif (transaction[l].snoop = SnpShared | transaction[l].snoop = SnpClean) & Listed(c, l) then
       filter.exclusive := false;
     endif;
 
