@@ -163,6 +163,19 @@ the line for ReadShared or prefetch, one target per core, and every other confli
 request leaves its input queue only when its pass commits or it enters the replay buffer, and the
 input queues hold while the buffer is full.
 
+The protocol models settled a few details of this scheme:
+
+* Releases are compared with passes in P1 as well as P2 to P4. A write response that frees an
+  awaiting-write-response entry in the same cycle as a request's P1 lookup would otherwise leave
+  the request asleep.
+* The P1 lookup checks for an earlier waiting request for the line first, so requests for one
+  line replay in arrival order.
+* A pass that lacks an MSHR, eviction entry, queue slot or victim commits nothing. A core request
+  stays in its input queue and a replayed one stays in its slot, awake.
+* A read hit takes its place in the core's ordered stream in P4, and the MRAM controller returns
+  the row as it was when the read was accepted, so a later write of the line or of its row
+  cannot change what the read returns.
+
 Replacement
 ~~~~~~~~~~~
 

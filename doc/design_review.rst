@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it (operations meeting on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second reading of the plan against the
-requirements added six more cases. Every case below held for the plan as first written, and the
+requirements added six more cases, and the protocol models (doc/protocol_models.rst) found two
+more. Every case below held for the plan as first written, and the
 plan now carries the fix. The last column names the test or run that covers the case, or says
 that none exists yet.
 
@@ -177,3 +178,28 @@ Second reading
        and hold P0 on a collision with a P4 write in the same macro, counting the stalls in the
        bandwidth budget.
      - open, see the README's known issues
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - P1. As O1, but the write response frees the awaiting-write-response entry of X in the same
+       cycle as R1's P1 lookup. Releases compared only with P2-P4 leave R1 asleep.
+     - high
+     - Releases are compared with passes in P1 to P4.
+     - pipeline model; bank tests ``bank_o1_write``, ``bank_o1_snoop`` and ``bank_o1_mram`` sweep
+       the release offset from 0
+   * - P2. R0's MRAM read hit of X waits in the controller. X is then evicted by a fill of Y into
+       the same way, and R1 writes X into SRAM. R0 is answered from X's old queue entry.
+     - high
+     - The read returns the row as it was when it was accepted, and its response holds its place
+       in R0's ordered stream from P4, so the invalidating snoop reaches R0 after the old data.
+     - pipeline model (with an MRAM hit as a hazard, a stronger rule than the RTL needs);
+       ``mramc`` read and write race tests
