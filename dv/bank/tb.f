@@ -1,0 +1,24 @@
+rtl/pkg/bt_pkg.sv
+rtl/if/bt_bank_port_if.sv
+rtl/if/bt_mem_if.sv
+rtl/if/bt_mram_if.sv
+rtl/if/bt_place_if.sv
+rtl/if/bt_pwr_if.sv
+rtl/if/bt_maint_if.sv
+-f rtl/lib.f
+-f dv/models.f
+-f rtl/ecc/ecc.f
+rtl/mramc/bt_mramc_pkg.sv
+rtl/mramc/bt_mramc_fifo.sv
+rtl/mramc/bt_mramc_subarray.sv
+rtl/mramc/bt_mramc.sv
+rtl/mramc/bt_mramc_fifo_checker.sv
+rtl/mramc/bt_mramc_subarray_checker.sv
+rtl/mramc/bt_mramc_checker.sv
+rtl/mramc/bt_mramc_bind.sv
+-f rtl/bank/bank.f
+-f dv/lib.f
++incdir+dv/bank
+dv/bank/tb_bank_pkg.sv
+dv/bank/tb_bank_memory.sv
+dv/bank/tb_bank.sv

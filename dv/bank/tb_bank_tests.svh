@@ -1,0 +1,553 @@
+// Directed and random tests of tb_bank, included inside the module.
+
+  task automatic expect_that(input bit condition, input string message);
+    if (!condition) fail(message);
+  endtask
+
+  // SMOKE
+  task automatic test_smoke();
+    line_t x = make_line(2, 11);
+    line_t y = make_line(2, 12);
+    send_percent = 100;
+
+    do_op(0, OP_LOAD, x);
+    expect_that(last_grant[0] == GRANT_E, $sformatf("lone ReadShared of %h got %s, not E", x,
+                                                    last_grant[0].name()));
+    do_op(1, OP_LOAD, x);
+    expect_that(last_grant[1] == GRANT_S, $sformatf("second ReadShared of %h got %s, not S", x,
+                                                    last_grant[1].name()));
+    do_op(0, OP_STORE, x);
+    do_op(1, OP_LOAD, x);
+    do_op(2, OP_STORE, x);
+    do_op(3, OP_LOAD, x);
+    do_op(0, OP_STORE, y);
+    do_op(0, OP_EVICT, y);
+    do_op(1, OP_LOAD, y);
+    do_op(1, OP_CLEAN_SHARED, y);
+    do_op(2, OP_CLEAN_INVALID, x);
+
+    begin
+      op_t op = new_op(OP_ATOMIC, y);
+      op.amo = AMO_ADD;
+      op.size64 = 1;
+      op.offset = 8;
+      op.operand = 64'd5;
+      push(3, op);
+      wait_core(3);
+      op = new_op(OP_ATOMIC, y);
+      op.amo = AMO_CAS;
+      op.size64 = 0;
+      op.offset = 4;
+      op.operand = {32'h0, golden_line(y)[63:32]};
+      op.swap = 64'h1234_5678;
+      push(0, op);
+      wait_core(0);
+    end
+    do_op(2, OP_LOAD, y);
+    evict_all();
+    read_back('{x, y});
+  endtask
+
+  // O1: WRITE RESPONSE AGAINST A READ OF THE SAME LINE
+  task automatic test_o1_write();
+    int unsigned set = 3;
+    bit covered[int];
+    send_percent = 100;
+    done_latency_min = 2;
+    done_latency_max = 8;
+    for (int offset = -6; offset <= 6; offset++) begin
+      line_t x = make_line(set, 100 + offset + 6);
+      longint unsigned release_at;
+      int fills = 0;
+      int achieved;
+
+      do_op(0, OP_STORE, x);
+      hold_line = x;
+      hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+      hold_armed = 1;
+      push_kind(0, OP_EVICT, x);
+      while (!hold_active && !core_idle(0)) tick();
+      while (!hold_active) begin
+        line_t filler = make_line(set, 1000 + (offset + 6) * 64 + fills);
+        do_op(1, OP_STORE, filler);
+        do_op(1, OP_EVICT, filler);
+        fills++;
+        if (fills > 48) fail($sformatf("line %h was not written back after %0d fills of its set", x,
+                                       fills));
+      end
+
+      release_at = cycle + 12;
+      hold_release = release_at;
+      while (longint'(cycle) + 1 < longint'(release_at) + longint'(offset)) tick();
+      push_kind(2, OP_LOAD, x);
+      wait_core(2);
+      while (hold_active) tick();
+      achieved = int'(last_sent[2]) - int'(done_cycle_of[x]);
+      covered[achieved] = 1;
+      $display("o1_write: line %h, ReadShared sampled %0d cycles after its wr_done, latency %0d",
+               x, achieved, last_latency[2]);
+      do_op(3, OP_STORE, x);
+      do_op(2, OP_LOAD, x);
+      do_op(1, OP_LOAD, x);
+      evict_all();
+    end
+    for (int offset = -6; offset <= 6; offset++)
+      expect_that(covered.exists(offset), $sformatf("o1_write: offset %0d was not reached",
+                                                    offset));
+  endtask
+
+  // O1: SNOOP RESPONSE AGAINST A READ OF THE SAME LINE
+  task automatic test_o1_snoop();
+    int unsigned set = 6;
+    bit covered[int];
+    send_percent = 100;
+    for (int offset = -6; offset <= 6; offset++) begin
+      line_t x = make_line(set, 200 + offset + 6);
+      longint unsigned release_at;
+      longint unsigned start;
+      int achieved;
+      bit pushed;
+
+      do_op(0, OP_STORE, x);
+      answer_hold[0] = 1;
+      push_kind(1, OP_LOAD, x);
+      start = cycle;
+      while (answer_queue[0].size() == 0) begin
+        if (cycle - start > 2000) fail($sformatf("no snoop reached core 0 for line %h", x));
+        tick();
+      end
+      release_at = cycle + 12;
+      pushed = 0;
+      while (answer_hold[0] || !pushed) begin
+        if (cycle + 1 >= release_at) answer_hold[0] = 0;
+        if (longint'(cycle) + 1 == longint'(release_at) + longint'(offset)) begin
+          push_kind(2, OP_LOAD, x);
+          pushed = 1;
+        end
+        tick();
+      end
+      wait_all();
+      achieved = int'(last_sent[2]) - int'(answer_taken_cycle[0]);
+      covered[achieved] = 1;
+      $display("o1_snoop: line %h, ReadShared sampled %0d cycles after the snoop response",
+               x, achieved);
+      do_op(3, OP_STORE, x);
+      do_op(1, OP_LOAD, x);
+      evict_all();
+    end
+    for (int offset = -6; offset <= 6; offset++)
+      expect_that(covered.exists(offset), $sformatf("o1_snoop: offset %0d was not reached",
+                                                    offset));
+  endtask
+
+  // O1: MRAM WRITE COMPLETION AGAINST A READ OF THE SAME LINE
+  // The MRAM completion is inside the bank, so the read is swept over a window of 0 to 60 cycles
+  // after the WriteBack that queued the write, with the fill's own write either still queued or
+  // already done.
+  task automatic test_o1_mram();
+    send_percent = 100;
+    for (int gap = 0; gap <= 80; gap += 80) begin
+      for (int delay = 0; delay <= 60; delay++) begin
+        line_t x = make_line(delay, 300 + gap + delay);
+        do_op(0, OP_LOAD, x);
+        tick(gap);
+        do_op(0, OP_STORE, x);
+        do_op(0, OP_EVICT, x);
+        tick(delay);
+        do_op(1, OP_LOAD, x);
+        do_op(1, OP_EVICT, x);
+        if (delay % 4 == 0) begin
+          do_op(2, OP_STORE, x);
+          do_op(2, OP_EVICT, x);
+          tick(delay);
+          do_op(3, OP_LOAD, x);
+          do_op(3, OP_EVICT, x);
+        end
+      end
+    end
+    evict_all();
+  endtask
+
+  // O2: ONE SET UNDER FILLS AND WRITEBACKS
+  task automatic test_o2();
+    int unsigned set = 5;
+    line_t owned[NUM_CORES][$];
+    line_t every[$];
+    send_percent = 100;
+    fill_latency_min = 120;
+    fill_latency_max = 220;
+
+    for (int core = 0; core < 2; core++)
+      for (int i = 0; i < 4; i++) begin
+        line_t line = make_line(set, 400 + core * 16 + i);
+        owned[core].push_back(line);
+        every.push_back(line);
+        do_op(core, OP_STORE, line);
+      end
+
+    // fills and allocating WriteBacks at once
+    for (int i = 0; i < 4; i++) begin
+      for (int core = 2; core < 4; core++) begin
+        line_t line = make_line(set, 500 + core * 16 + i);
+        every.push_back(line);
+        push_kind(core, OP_STORE, line);
+      end
+      for (int core = 0; core < 2; core++) push_kind(core, OP_EVICT, owned[core][i]);
+    end
+    for (int i = 0; i < 8; i++) begin
+      line_t line = make_line(set, 600 + i);
+      every.push_back(line);
+      push_kind(i % NUM_CORES, OP_LOAD, line);
+    end
+    wait_all();
+
+    fill_latency_min = 80;
+    fill_latency_max = 200;
+    send_percent = 85;
+    begin
+      line_t footprint[$];
+      footprint_of('{set}, 40, footprint);
+      foreach (footprint[i]) every.push_back(footprint[i]);
+      random_traffic(1500, footprint, 60);
+    end
+    wait_all();
+    evict_all();
+    read_back(every);
+  endtask
+
+  // O2: SWAPS FORCED IN ONE SET WHILE OTHER LINES OF IT ARE FILLED AND WRITTEN BACK
+  task automatic test_o2_migrate();
+    int unsigned set = 5;
+    line_t every[$];
+    line_t hot;
+    int unsigned migrations_before = event_count[5];
+    send_percent = 100;
+    // an MRAM line written past the migrate threshold while the set is busy
+    fill_latency_min = 30;
+    fill_latency_max = 90;
+    for (int round = 0; round < 3; round++) begin
+      hot = make_line(set, 700 + round);
+      every.push_back(hot);
+      do_op(0, OP_LOAD, hot);
+      for (int write = 0; write < 5; write++) begin
+        do_op(0, OP_STORE, hot);
+        push_kind(0, OP_EVICT, hot);
+        for (int core = 1; core < NUM_CORES; core++) begin
+          line_t line = make_line(set, 800 + round * 32 + write * 4 + core);
+          every.push_back(line);
+          push_kind(core, (core == 2) ? OP_STORE : OP_LOAD, line);
+          push_kind(core, OP_EVICT, line);
+        end
+        wait_all();
+        do_op(0, OP_LOAD, hot);
+      end
+    end
+    evict_all();
+
+    read_back(every);
+    $display("o2_migrate: %0d migrations", event_count[5] - migrations_before);
+    expect_that(event_count[5] != migrations_before,
+                "o2_migrate: no migration happened, so the swap case was not produced");
+  endtask
+
+  // O4: SAME-LINE READSHARED FROM SEVERAL CORES, THEN STORES
+  task automatic test_o4();
+    send_percent = 100;
+    fill_latency_min = 60;
+    fill_latency_max = 60;
+    for (int round = 0; round < 8; round++) begin
+      int cores = (round % 2 == 0) ? 2 : 4;
+      line_t x = make_line(round, 900 + round);
+      int unsigned snooped = 0;
+      int grants_s = 0;
+      int grants_e = 0;
+      for (int core = 0; core < cores; core++) push_kind(core, OP_LOAD, x);
+      for (int core = 0; core < cores; core++) wait_core(core);
+      for (int core = 0; core < cores; core++) begin
+        if (snoops_to.exists(key(core, x))) snooped += snoops_to[key(core, x)];
+        if (last_grant[core] == GRANT_S) grants_s++;
+        if (last_grant[core] == GRANT_E) grants_e++;
+      end
+      $display("o4: %0d cores read line %h together: %0d S, %0d E, %0d snoops, %0d memory reads",
+               cores, x, grants_s, grants_e, snooped, reads_of.exists(x) ? reads_of[x] : 0);
+      // One memory read and no snoop means every target was answered by the same fill.
+      if (snooped == 0 && reads_of.exists(x) && reads_of[x] == 1)
+        expect_that(grants_e == 0, $sformatf("o4: merged fill of %h granted E", x));
+      expect_that(grants_e <= 1, $sformatf("o4: %0d cores granted E on %h", grants_e, x));
+
+      for (int core = 0; core < cores; core++) push_kind(core, OP_STORE, x);
+      wait_all();
+      for (int core = 0; core < cores; core++) push_kind(core, OP_LOAD, x);
+      wait_all();
+      evict_all();
+    end
+  endtask
+
+  // O5: WRITEBACK CROSSING SNPSHARED
+  task automatic test_o5();
+    int unsigned crossings = 0;
+    send_percent = 100;
+    for (int offset = -2; offset <= 4; offset++) begin
+      line_t x = make_line(7, 1100 + offset + 2);
+      int unsigned answers_before;
+      do_op(0, OP_STORE, x);
+      answers_before = buffer_answers;
+      if (offset >= 0) begin
+        push_kind(1, OP_LOAD, x);
+        tick(offset);
+        push_kind(0, OP_EVICT, x);
+      end else begin
+        push_kind(0, OP_EVICT, x);
+        tick(-offset);
+        push_kind(1, OP_LOAD, x);
+      end
+      wait_all();
+      if (buffer_answers != answers_before) crossings++;
+      $display("o5: offset %0d, snoop answered from the write-back buffer: %0d", offset,
+               buffer_answers != answers_before);
+      // Core 0 is quiet for x now, so any snoop to it for x fails in the monitor.
+      do_op(1, OP_STORE, x);
+      do_op(1, OP_EVICT, x);
+      do_op(1, OP_STORE, x);
+      do_op(2, OP_LOAD, x);
+      do_op(3, OP_STORE, x);
+      evict_all();
+    end
+    expect_that(crossings != 0, "o5: no WriteBack crossed a snoop, so the case was not produced");
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_footprint(output line_t footprint[$]);
+    int unsigned tags;
+    if (SETS <= 16) begin
+      tags = 14;
+      footprint_of('{1, 5, 9, 2}, tags, footprint);
+    end else begin
+      tags = 20;
+      footprint_of('{3, 3 + SETS / 4, 3 + SETS / 2, 7}, tags, footprint);
+    end
+  endtask
+
+  task automatic test_random();
+    line_t footprint[$];
+    int unsigned operations = 4000;
+    void'($value$plusargs("ops=%d", operations));
+    fill_latency_min = 10;
+    fill_latency_max = 80;
+    done_latency_min = 4;
+    done_latency_max = 60;
+    rd_ready_percent = 75;
+    wr_ready_percent = 75;
+    random_footprint(footprint);
+    random_traffic(operations, footprint, 60);
+    wait_all();
+    evict_all();
+    read_back(footprint);
+
+    // the footprint is sized so that these happen, so none of them means the run missed its aim
+    expect_that(total_writes != 0, "random: no dirty line left the bank");
+    if (SETS <= 16)
+      expect_that(event_count[7] != 0, "random: no snoop-filter back-invalidation happened");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    line_t footprint[$];
+    line_t first;
+    int unsigned operations = 1500;
+    void'($value$plusargs("ops=%d", operations));
+    random_footprint(footprint);
+    for (int round = 0; round < 3; round++) begin
+      random_traffic(operations, footprint, 70);
+      tick(below(40));
+      $display("reset: asserted at cycle %0d with %0d requests outstanding", cycle,
+               outstanding.size());
+      rst_n = 0;
+      clear_models();
+      foreach (golden[line]) golden[line] = memory_line(line);
+      foreach (version[line]) version[line]++;
+      tick(3 + below(5));
+      send_percent = 100;
+      first = footprint[below(footprint.size())];
+      push_kind(round % NUM_CORES, OP_LOAD, first);
+      rst_n = 1;
+      wait_core(round % NUM_CORES);
+      expect_that(last_sent[round%NUM_CORES] == ready_cycle,
+                  $sformatf("reset: first request sampled at cycle %0d, bank_ready first seen at %0d",
+                            last_sent[round%NUM_CORES], ready_cycle));
+      $display("reset: bank_ready at cycle %0d, first ReadShared of %h sampled in that cycle",
+               ready_cycle, first);
+      send_percent = 85;
+    end
+    random_traffic(operations, footprint, 60);
+    wait_all();
+    evict_all();
+    read_back(footprint);
+  endtask
+
+  // IDLE LATENCY
+  task automatic test_latency();
+    longint unsigned worst_sram = 0;
+    longint unsigned worst_mram = 0;
+    msg_ready_percent = 100;
+    send_percent = 100;
+    answer_delay_max = 0;
+    for (int round = 0; round < 4; round++) begin
+      line_t x = make_line(10 + round, 77);
+      line_t y = make_line(20 + round, 78);
+
+      do_op(0, OP_STORE, x);
+      do_op(0, OP_EVICT, x);
+      do_op(1, OP_LOAD, y);
+      do_op(1, OP_EVICT, y);
+      tick(400);
+
+      mark_events();
+      do_op(0, OP_LOAD, x);
+      $display("latency: SRAM read hit of %h, msg_valid %0d cycles after req_valid", x,
+               last_latency[0]);
+      expect_that(events_since(EV_READ_HIT_SRAM) == 1,
+                  $sformatf("latency: read of %h was not a single SRAM hit (%0d SRAM, %0d MRAM hits)",
+                            x, events_since(EV_READ_HIT_SRAM), events_since(EV_READ_HIT_MRAM)));
+      if (last_latency[0] > worst_sram) worst_sram = last_latency[0];
+      tick(50);
+
+      mark_events();
+      do_op(1, OP_LOAD, y);
+      $display("latency: MRAM read hit of %h, msg_valid %0d cycles after req_valid", y,
+               last_latency[1]);
+      expect_that(events_since(EV_READ_HIT_MRAM) == 1,
+                  $sformatf("latency: read of %h was not a single MRAM hit (%0d SRAM, %0d MRAM hits)",
+                            y, events_since(EV_READ_HIT_SRAM), events_since(EV_READ_HIT_MRAM)));
+      if (last_latency[1] > worst_mram) worst_mram = last_latency[1];
+      evict_all();
+      tick(50);
+    end
+    $display("latency: worst SRAM read hit %0d cycles (limit 6), worst MRAM read hit %0d cycles (limit 19)",
+             worst_sram, worst_mram);
+    expect_that(worst_sram <= 6, $sformatf("latency: SRAM read hit took %0d cycles", worst_sram));
+    expect_that(worst_mram <= 19, $sformatf("latency: MRAM read hit took %0d cycles", worst_mram));
+  endtask
+
+  // WAY MASKS
+  task automatic test_masks();
+    line_t x = make_line(4, 31);
+    line_t y = make_line(4, 32);
+    line_t z = make_line(4, 33);
+    line_t footprint[$];
+    int unsigned reads_before;
+    send_percent = 100;
+
+    cfg.sram_way_mask[0] = '0;
+    cfg.mram_way_mask[1] = '0;
+    cfg.sram_way_mask[2] = '0;
+    cfg.mram_way_mask[2] = '0;
+    tick(2);
+
+    do_op(0, OP_STORE, x);
+    do_op(0, OP_EVICT, x);
+    tick(300);
+    mark_events();
+    do_op(0, OP_LOAD, x);
+    expect_that(events_since(EV_READ_HIT_MRAM) == 1 && events_since(EV_READ_HIT_SRAM) == 0,
+                $sformatf("masks: core 0 has no SRAM ways, yet its line %h was not an MRAM hit", x));
+
+    do_op(1, OP_LOAD, y);
+    do_op(1, OP_EVICT, y);
+    tick(300);
+    mark_events();
+    do_op(1, OP_LOAD, y);
+    expect_that(events_since(EV_READ_HIT_SRAM) == 1 && events_since(EV_READ_HIT_MRAM) == 0,
+                $sformatf("masks: core 1 has no MRAM ways, yet its line %h was not an SRAM hit", y));
+
+    mark_events();
+    do_op(2, OP_LOAD, z);
+    expect_that(events_since(EV_BYPASS) >= 1,
+                $sformatf("masks: core 2 has no ways, yet its fill of %h was not bypassed", z));
+    do_op(2, OP_EVICT, z);
+    tick(100);
+    reads_before = reads_of.exists(z) ? reads_of[z] : 0;
+    do_op(2, OP_LOAD, z);
+    expect_that(reads_of.exists(z) && reads_of[z] == reads_before + 1,
+                $sformatf("masks: bypassed line %h was found in the L2", z));
+    evict_all();
+
+    for (int core = 0; core < NUM_CORES; core++) begin
+      cfg.sram_way_mask[core] = SRAM_WAYS'(1 << below(SRAM_WAYS));
+      cfg.mram_way_mask[core] = MRAM_WAYS'(rng()) | MRAM_WAYS'(1);
+    end
+    cfg.mram_way_mask[3] = '0;
+    tick(2);
+    send_percent = 85;
+    footprint_of('{4, 8}, 12, footprint);
+    random_traffic(2000, footprint, 60);
+    wait_all();
+    evict_all();
+    read_back(footprint);
+  endtask
+
+  // ILLEGAL REQUESTS AND POISON
+  task automatic test_errors();
+    line_t x = make_line(9, 41);
+    line_t y = make_line(9, 42);
+    op_t op;
+    send_percent = 100;
+
+    do_op(0, OP_STORE, x);
+    for (int code = 8; code < 16; code += 7) begin
+      op = new_op(OP_RAW, x);
+      op.raw_opcode = 4'(code);
+      op.expect_error = 1;
+      push(1, op);
+      wait_core(1);
+    end
+    op = new_op(OP_ATOMIC, x);
+    op.amo = amo_op_e'(10);
+    op.expect_error = 1;
+    push(1, op);
+    wait_core(1);
+    op = new_op(OP_ATOMIC, x);
+    op.size64 = 1;
+    op.offset = 4;
+    op.expect_error = 1;
+    push(2, op);
+    wait_core(2);
+    op = new_op(OP_ATOMIC, x);
+    op.size64 = 0;
+    op.offset = 2;
+    op.expect_error = 1;
+    push(3, op);
+    wait_core(3);
+    do_op(0, OP_LOAD, x);
+    do_op(1, OP_LOAD, x);
+    evict_all();
+
+    fill_error_line = y;
+    fill_error_armed = 1;
+    poison_expected[y] = 1;
+    do_op(1, OP_LOAD, y);
+    expect_that(last_poison[1], $sformatf("errors: fill of %h with fill_error was not poisoned", y));
+    fill_error_armed = 0;
+    evict_all();
+  endtask
+
+  task automatic run_test(input string name);
+    start_bank();
+    case (name)
+      "smoke": test_smoke();
+      "o1_write": test_o1_write();
+      "o1_snoop": test_o1_snoop();
+      "o1_mram": test_o1_mram();
+      "o2": test_o2();
+      "o2_migrate": test_o2_migrate();
+      "o4": test_o4();
+      "o5": test_o5();
+      "random": test_random();
+      "reset": test_reset();
+      "latency": test_latency();
+      "masks": test_masks();
+      "errors": test_errors();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    wait_all();
+  endtask
