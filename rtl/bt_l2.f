@@ -7,14 +7,7 @@ rtl/if/bt_pwr_if.sv
 rtl/if/bt_maint_if.sv
 -f rtl/lib.f
 -f rtl/ecc/ecc.f
-rtl/mramc/bt_mramc_pkg.sv
-rtl/mramc/bt_mramc_fifo.sv
-rtl/mramc/bt_mramc_fifo_checker.sv
-rtl/mramc/bt_mramc_subarray.sv
-rtl/mramc/bt_mramc_subarray_checker.sv
-rtl/mramc/bt_mramc.sv
-rtl/mramc/bt_mramc_checker.sv
-rtl/mramc/bt_mramc_bind.sv
+-f rtl/mramc/mramc.f
 -f rtl/bank/bank.f
 rtl/top/bt_rr_arbiter.sv
 rtl/top/bt_flop_fifo.sv

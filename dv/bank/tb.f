@@ -8,14 +8,7 @@ rtl/if/bt_maint_if.sv
 -f rtl/lib.f
 -f dv/models.f
 -f rtl/ecc/ecc.f
-rtl/mramc/bt_mramc_pkg.sv
-rtl/mramc/bt_mramc_fifo.sv
-rtl/mramc/bt_mramc_subarray.sv
-rtl/mramc/bt_mramc.sv
-rtl/mramc/bt_mramc_fifo_checker.sv
-rtl/mramc/bt_mramc_subarray_checker.sv
-rtl/mramc/bt_mramc_checker.sv
-rtl/mramc/bt_mramc_bind.sv
+-f rtl/mramc/mramc.f
 -f rtl/bank/bank.f
 -f dv/lib.f
 +incdir+dv/bank
