@@ -16,12 +16,15 @@ Clock and reset
 Everything runs on ``clk`` (480 MHz target) with one synchronous active-low reset, ``rst_n``.
 APB is synchronous to ``clk``. There is no other clock domain.
 
-While ``rst_n`` is low, and afterwards until initialization ends, no port accepts a transfer:
-``core_req_ready``, ``core_snprsp_ready``, ``pready`` and the AXI ready outputs (``bready``,
-``rready``) are low, and no valid output is asserted. ``l2_ready`` rises when initialization has
-ended. Initialization writes every tag, state and snoop-filter entry invalid and takes about
-``SETS_PER_BANK`` cycles. A request presented in the first cycle in which ``l2_ready`` is high
-is accepted normally.
+While ``rst_n`` is low, and afterwards until initialization ends, no port accepts a transfer.
+``core_req_ready``, ``core_snprsp_ready``, ``pready``, ``l2_ready`` and the AXI ready outputs
+(``bready``, ``rready``) are low in every cycle in which ``rst_n`` is low, including the first.
+Valid outputs are low from the first rising edge of ``clk`` at which ``rst_n`` is low until
+initialization ends. ``l2_ready`` rises when initialization has ended. Initialization writes every
+tag, state, snoop-filter and placement-decision entry invalid and takes about
+``max(SETS_PER_BANK, 1024)`` cycles. A request presented in the first cycle in which ``l2_ready``
+is high is accepted in that cycle. Event counters read zero after reset, and the initialization
+walk is not counted.
 
 A reset loses the contents of the L2 as seen by the cores: after reset every line is invalid and
 the next read of any address returns memory's data. MRAM arrays keep their bits across reset, but
@@ -272,7 +275,8 @@ Core response channel (L2 to core)
      - illegal request
 
 Data responses carry the line in four beats in the same order as WriteBack data. Every request
-receives exactly one response.
+receives exactly one response. An Ack carries grant 0 (none), except the Ack to CleanUnique,
+which carries E.
 
 Core snoop channel (L2 to core)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,7 +366,8 @@ Every transaction is one whole line: a line-aligned address, ``len`` 1 (two beat
   Reads of different IDs may complete in any order.
 * AWID is ``{bank, 4'b0000}``. The writes of one bank complete in order. W beats follow AW order.
 * ``m_axi_rready`` is high whenever the L2 is out of reset and initialized, because every read
-  owns its buffer. ``m_axi_bready`` is likewise always high.
+  owns its buffer. ``m_axi_bready`` is likewise always high. R beats of different IDs may be
+  interleaved. AW is issued no later than its first W beat.
 * No AR is issued for a line while an AW for the same line is outstanding (issued and without
   its B response).
 * An RRESP other than OKAY on either beat poisons the line. A BRESP other than OKAY sets
@@ -513,7 +518,8 @@ Errors
      - the line is poisoned: every data response carries ``poison``, and its write-back carries
        ``wuser`` poison
    * - RRESP error
-     - the filled line is poisoned
+     - the filled line is poisoned. A later full-line write (a taken WriteBack) replaces the
+       poison bit with the writer's ``core_req_poison``
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
 
@@ -549,8 +555,9 @@ based on reinforcement learning", with these fixed-point rules:
   read-write, computed as ``E_sram + (E_sram >> 5) + (E_sram >> 6)`` and
   ``E_sram - (E_sram >> 5) - (E_sram >> 6)``. When it holds, the MRAM log weight is increased by
   the class's increment, else the SRAM log weight is. The increments are ``INC_RO``, ``INC_WO``
-  and ``INC_RW`` (1, 2 and 3 after reset). Then both 8-bit log weights are reduced by the larger
-  one, so the larger is zero and the other saturates at -255. Counters and sums clear.
+  and ``INC_RW`` (1, 2 and 3 after reset). Each log weight is non-positive and is held as an
+  8-bit magnitude ``m`` meaning ``-m``. After the increase both are reduced by the larger, so the
+  larger is zero and the other saturates at -255. Counters and sums clear.
 * The decision is the region with the larger log weight. On a tie, and for an entry not yet
   trained, the static rule applies.
 * Each line has a reused bit. When a line leaves the L2, its signature's 2-bit dead counter is
@@ -731,7 +738,8 @@ read back as written. W1C bits clear when written with one.
      - ERR_COUNT
      - RW
      - 0x0
-     - [15:0] errors after the first, [31] overflow; any write clears the log
+     - [15:0] errors after the first, [31] overflow. Any write clears the whole log, so this
+       register reads zero afterwards
    * - 0x0A0
      - PRED_INDEX
      - RW
@@ -741,7 +749,7 @@ read back as written. W1C bits clear when written with one.
      - PRED_DATA0
      - RO
      - 0x0
-     - [7:0] SRAM log weight, [15:8] MRAM log weight (two's complement), [17:16] dead counter,
+     - [7:0] SRAM log weight magnitude, [15:8] MRAM log weight magnitude, [17:16] dead counter,
        [18] trained, [23:19] access count
    * - 0x0A8
      - PRED_DATA1

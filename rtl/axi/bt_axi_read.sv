@@ -123,7 +123,8 @@ module bt_axi_read
     end
   end
 
-  assign m_axi_arvalid = ar_valid_q;
+  // The reset gates the valid directly, so AR is quiet from the first cycle of a reset.
+  assign m_axi_arvalid = rst_n && ar_valid_q;
   assign m_axi_arid    = ar_q.id;
   assign m_axi_araddr  = {ar_q.line, OFFSET_W'(0)};
   assign m_axi_arlen   = 8'(AXI_BEATS_PER_LINE - 1);

@@ -199,7 +199,9 @@ module bt_l2
     assign maint_if[bank].line            = '0;
   end
 
-  assign l2_ready = &bank_ready;
+  // Gated with the reset itself so that no port is ready in the first cycle of a reset, before
+  // the first edge has cleared the bank flops.
+  assign l2_ready = rst_n && (&bank_ready);
 
   // AXI MASTER
   bt_axi u_axi (
