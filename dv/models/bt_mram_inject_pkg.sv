@@ -5,20 +5,22 @@ package bt_mram_inject_pkg;
   localparam int ROW_W = bt_pkg::MRAM_ROW_W;
 
   // CONTROLS
-  int unsigned busy_cycles[MAX_INSTANCES];  // force busy for this many cycles
-  int unsigned fail_writes[MAX_INSTANCES];  // the next writes fail verify
-  bit fail_row_enable[MAX_INSTANCES];
-  int unsigned fail_row[MAX_INSTANCES];  // every write to this row fails
-  bit flip_row_request[MAX_INSTANCES];
-  int unsigned flip_row_index[MAX_INSTANCES];
-  logic [ROW_W-1:0] flip_row_mask[MAX_INSTANCES];
-  logic [ROW_W-1:0] flip_read_mask[MAX_INSTANCES];  // applied to the next read only
+  // Every control starts cleared, so that a testbench run from random initial state gets no
+  // injected faults unless it asks for them.
+  int unsigned busy_cycles[MAX_INSTANCES] = '{default: 0};  // force busy for this many cycles
+  int unsigned fail_writes[MAX_INSTANCES] = '{default: 0};  // the next writes fail verify
+  bit fail_row_enable[MAX_INSTANCES] = '{default: 0};
+  int unsigned fail_row[MAX_INSTANCES] = '{default: 0};  // every write to this row fails
+  bit flip_row_request[MAX_INSTANCES] = '{default: 0};
+  int unsigned flip_row_index[MAX_INSTANCES] = '{default: 0};
+  logic [ROW_W-1:0] flip_row_mask[MAX_INSTANCES] = '{default: 0};
+  logic [ROW_W-1:0] flip_read_mask[MAX_INSTANCES] = '{default: 0};  // applied to the next read only
 
   // COUNTERS
-  longint reads_done[MAX_INSTANCES];
-  longint writes_done[MAX_INSTANCES];
-  longint write_fails[MAX_INSTANCES];
-  longint words_written[MAX_INSTANCES];  // 64-bit data words, failed writes too
+  longint reads_done[MAX_INSTANCES] = '{default: 0};
+  longint writes_done[MAX_INSTANCES] = '{default: 0};
+  longint write_fails[MAX_INSTANCES] = '{default: 0};
+  longint words_written[MAX_INSTANCES] = '{default: 0};  // 64-bit data words, failed writes too
 
   // Macro numbers are plain ints for the testbench, and only their low bits index the arrays.
   /* verilator lint_off UNUSEDSIGNAL */

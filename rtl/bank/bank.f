@@ -6,7 +6,15 @@ rtl/bank/bt_bank_place.sv
 rtl/bank/bt_bank_arrays.sv
 rtl/bank/bt_snoopf.sv
 rtl/bank/bt_mshr.sv
+rtl/bank/bt_bank_atomic.sv
+rtl/bank/bt_bank_refetch.sv
+rtl/bank/bt_bank_select.sv
+rtl/bank/bt_bank_match.sv
+rtl/bank/bt_bank_victim.sv
+rtl/bank/bt_bank_complete.sv
+rtl/bank/bt_bank_request.sv
 rtl/bank/bt_bank_decide.sv
+rtl/bank/bt_bank_decision.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_bind.sv

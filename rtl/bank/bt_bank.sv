@@ -89,18 +89,13 @@ module bt_bank
   );
 
   // STAGE REGISTERS
-  typedef struct packed {
-    pass_t                pass;
-    logic [NUM_CORES-1:0] egress;  // reserved entries, one per core
-    logic                 evict;   // reserved eviction entry
-  } stage_t;
-
+  stage_t p0;
   stage_t p1;
   stage_t p2;
   stage_t p3;
   stage_t p4;
-  stage_t p0;
   logic p0_go;
+  logic [WORD_W-1:0] p3_amo_old;
 
   // TABLES
   mshr_t [MSHRS-1:0] mshr;
@@ -117,10 +112,6 @@ module bt_bank
   logic [WRITE_SEQ_W-1:0] write_done_count;
   logic [MSHRS-1:0] mshr_freed;
   logic evict_freed;
-  // Write-response errors are logged and raised as an interrupt by the AXI master.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic write_error;
-  /* verilator lint_on UNUSEDSIGNAL */
   backinv_t [BACKINV_ENTRIES-1:0] backinv;
   logic [BACKINV_ENTRIES-1:0] backinv_freed;
   logic [REPLAY_ENTRIES-1:0] replay_valid;
@@ -148,8 +139,6 @@ module bt_bank
       .TAG_W(MRAM_TAG_W)
   ) mram_if ();
 
-  // The controller's per-sub-array events go to the event counters, which are not wired yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [MRAM_SUBARRAYS-1:0] mram_event_write;
   logic [MRAM_SUBARRAYS-1:0] mram_event_skip;
   logic [MRAM_SUBARRAYS-1:0] mram_event_verify_fail;
@@ -157,7 +146,6 @@ module bt_bank
   logic mram_event_forward;
   logic mram_event_corrected;
   logic mram_event_uncorrectable;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bt_mramc #(
       .BANK (BANK),
@@ -176,202 +164,80 @@ module bt_bank
       .evt_uncorrectable_o(mram_event_uncorrectable)
   );
 
-  assign mram_if.threshold = cfg.wq_threshold;
+  assign mram_if.threshold   = cfg.wq_threshold;
   assign mram_if.retry_limit = cfg.retry_limit;
-  assign mram_if.retire_ready = 1'b0;
 
-  // RESOURCE ACCOUNTING
-  // Every pass in flight may still push one MRAM read (P3), one MRAM write (P4) and two events.
-  logic [2:0] inflight_p13;
-  logic [2:0] inflight_p14;
-  logic [2:0] inflight_core;
-  logic [NUM_CORES-1:0][2:0] egress_reserved;
-  logic [3:0] evict_reserved;
+  // RESOURCES
   logic mram_read_pushed;
   logic mram_write_pushed;
-  logic resources_ok;
-  logic [NUM_CORES-1:0] egress_room;
-  logic evict_room;
   logic [NUM_CORES-1:0] egress_spare;
   logic evict_spare;
   egress_alloc_t [NUM_CORES-1:0] p4_egress_first;
   egress_alloc_t [NUM_CORES-1:0] p4_egress_second;
   evict_alloc_t p4_evict_alloc;
 
-  always_comb begin
-    inflight_p13 = 3'(p1.pass.valid) + 3'(p2.pass.valid) + 3'(p3.pass.valid);
-    inflight_p14 = inflight_p13 + 3'(p4.pass.valid);
-    inflight_core = 3'(p1.pass.valid && p1.pass.source == SOURCE_CORE)
-        + 3'(p2.pass.valid && p2.pass.source == SOURCE_CORE)
-        + 3'(p3.pass.valid && p3.pass.source == SOURCE_CORE)
-        + 3'(p4.pass.valid && p4.pass.source == SOURCE_CORE);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      egress_reserved[c] = 3'(p1.egress[c]) + 3'(p2.egress[c]) + 3'(p3.egress[c])
-          + 3'(p4_egress_first[c].valid) + 3'(p4_egress_second[c].valid);
-      egress_room[c] = 4'(egress_free[c]) >= 4'(egress_reserved[c]) + 4'd1;
-      egress_spare[c] = 4'(egress_free[c]) >= 4'(egress_reserved[c]) + 4'd2;
-    end
-    evict_reserved = 4'(p1.evict) + 4'(p2.evict) + 4'(p3.evict) + 4'(p4_evict_alloc.valid);
-    evict_room = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd1;
-    evict_spare = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd2;
-    resources_ok = bank_ready
-        && (6'(mram_if.rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p13) + 6'd1)
-        && (6'(mram_if.wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1)
-        && (6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2);
-  end
-
   // P0 SOURCE SELECTION
-  // Sources in priority order: snoop responses, MSHR completions, replay, then cores in turn.
   // A pass waits in P0 while any pass in P1-P4 has its snoop-filter set, and while P4 writes
   // the tag array, whose single port it would need.
   logic p4_tag_write;
-  logic [CORE_W-1:0] round_robin;
   logic replay_pick_valid;
   logic [REPLAY_W-1:0] replay_pick_index;
   bank_req_t replay_pick_req;
   logic replay_take;
+  logic retire_take;
+  logic retire_inflight;
+  logic refetch_drop;
+  logic refetch_take;
+  logic [LINE_ADDR_W-1:0] refetch_line;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic set_busy(input logic [LINE_ADDR_W-1:0] line, input stage_t s1,
-                                    input stage_t s2, input stage_t s3, input stage_t s4);
-    logic [SF_SET_W-1:0] set;
-    set = sf_set_of(line);
-    return (s1.pass.valid && sf_set_of(
-        s1.pass.line
-    ) == set) || (s2.pass.valid && sf_set_of(
-        s2.pass.line
-    ) == set) || (s3.pass.valid && sf_set_of(
-        s3.pass.line
-    ) == set) || (s4.pass.valid && sf_set_of(
-        s4.pass.line
-    ) == set);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  bt_bank_select #(
+      .SETS(SETS)
+  ) u_select (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .p1               (p1),
+      .p2               (p2),
+      .p3               (p3),
+      .p4               (p4),
+      .srsp_head_valid  (srsp_head_valid),
+      .srsp_head        (srsp_head),
+      .srsp_pop         (srsp_pop),
+      .mshr             (mshr),
+      .mshr_buffer      (mshr_buffer),
+      .backinv          (backinv),
+      .retire_valid     (mram_if.retire_valid && !retire_inflight),
+      .retire_set       (mram_if.retire_set),
+      .retire_way       (mram_if.retire_way),
+      .retire_take      (retire_take),
+      .refetch_valid    (refetch_drop),
+      .refetch_line     (refetch_line),
+      .refetch_take     (refetch_take),
+      .replay_pick_valid(replay_pick_valid),
+      .replay_pick_index(replay_pick_index),
+      .replay_pick_req  (replay_pick_req),
+      .replay_take      (replay_take),
+      .head_valid       (head_valid),
+      .head             (head),
+      .head_pop         (head_pop),
+      .bank_ready       (bank_ready),
+      .tag_port_busy    (p4_tag_write),
+      .egress_free      (egress_free),
+      .p4_egress_first  (p4_egress_first),
+      .p4_egress_second (p4_egress_second),
+      .evict_free_count (evict_free_count),
+      .p4_evict         (p4_evict_alloc.valid),
+      .mram_rd_space    (mram_if.rd_space),
+      .mram_wr_space    (mram_if.wr_space),
+      .mram_read_pushed (mram_read_pushed),
+      .mram_write_pushed(mram_write_pushed),
+      .event_free       (event_free),
+      .replay_free_count(replay_free_count),
+      .egress_spare     (egress_spare),
+      .evict_spare      (evict_spare),
+      .p0               (p0)
+  );
 
-  function automatic pass_t pass_of_request(input bank_req_t req, input source_e source,
-                                            input logic [3:0] index);
-    pass_t pass;
-    pass = '0;
-    pass.valid = 1'b1;
-    pass.source = source;
-    pass.index = index;
-    pass.core = req.core;
-    pass.opcode = req.opcode;
-    pass.id = req.id;
-    pass.line = req.addr[ADDR_W-1:OFFSET_W];
-    pass.offset = req.addr[OFFSET_W-1:0];
-    pass.pc = req.pc;
-    pass.amo_op = req.amo_op;
-    pass.amo_size64 = req.amo_size64;
-    pass.prefetch = req.prefetch;
-    pass.poison = req.poison;
-    pass.data = req.data;
-    return pass;
-  endfunction
-
-  function automatic logic room_for(input logic [NUM_CORES-1:0] need,
-                                    input logic [NUM_CORES-1:0] room);
-    return (need & ~room) == '0;
-  endfunction
-
-  always_comb begin
-    logic [LINE_ADDR_W-1:0] srsp_line;
-    logic mshr_found;
-    logic [MSHR_W-1:0] mshr_pick;
-    logic [NUM_CORES-1:0] mshr_need;
-    logic core_found;
-    logic [CORE_W-1:0] core_pick;
-
-    p0 = '0;
-    p0_go = 1'b0;
-    head_pop = '0;
-    srsp_pop = 1'b0;
-    replay_take = 1'b0;
-    mshr_found = 1'b0;
-    mshr_pick = '0;
-    core_found = 1'b0;
-    core_pick = '0;
-
-    // snoop response
-    if (srsp_head.slot >= 4'(BACKINV_SLOT_BASE)) begin
-      srsp_line = backinv[srsp_head.slot[BACKINV_W-1:0]].line;
-    end else begin
-      srsp_line = mshr[srsp_head.slot[MSHR_W-1:0]].line;
-    end
-
-    // MSHR completion
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr[m].valid && (mshr[m].phase == MSHR_READY || mshr[m].phase == MSHR_ACK)) begin
-        mshr_found = 1'b1;
-        mshr_pick  = MSHR_W'(m);
-      end
-    end
-    mshr_need = mshr[mshr_pick].target | (NUM_CORES'(1) << mshr[mshr_pick].core);
-
-    // cores in turn
-    for (int i = NUM_CORES - 1; i >= 0; i--) begin
-      logic [CORE_W-1:0] c;
-      c = round_robin + CORE_W'(i);
-      if (head_valid[c] && egress_room[c] && !set_busy(
-              head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
-          )) begin
-        core_found = 1'b1;
-        core_pick  = c;
-      end
-    end
-
-    if (resources_ok && !p4_tag_write) begin
-      if (srsp_head_valid && !set_busy(
-              srsp_line, p1, p2, p3, p4
-          ) && (srsp_head.resp != SRSP_HIT_DIRTY || evict_room)) begin
-        p0.pass.valid = 1'b1;
-        p0.pass.source = SOURCE_SNOOP_RSP;
-        p0.pass.index = srsp_head.slot;
-        p0.pass.core = srsp_head.core;
-        p0.pass.line = srsp_line;
-        p0.pass.snoop_rsp = srsp_head.resp;
-        p0.pass.poison = srsp_head.poison;
-        p0.pass.data = srsp_head.data;
-        p0.evict = srsp_head.resp == SRSP_HIT_DIRTY;
-        srsp_pop = 1'b1;
-      end else if (mshr_found && room_for(
-              mshr_need, egress_room
-          ) && !set_busy(
-              mshr[mshr_pick].line, p1, p2, p3, p4
-          )) begin
-        p0.pass.valid = 1'b1;
-        p0.pass.source = SOURCE_MSHR;
-        p0.pass.index = 4'(mshr_pick);
-        p0.pass.core = mshr[mshr_pick].core;
-        p0.pass.opcode = mshr[mshr_pick].opcode;
-        p0.pass.line = mshr[mshr_pick].line;
-        p0.pass.poison = mshr[mshr_pick].poison;
-        p0.pass.data = mshr_buffer[mshr_pick];
-        p0.egress = mshr_need;
-      end else if (replay_pick_valid && egress_room[replay_pick_req.core] && !set_busy(
-              replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
-          )) begin
-        p0.pass = pass_of_request(replay_pick_req, SOURCE_REPLAY, 4'(replay_pick_index));
-        p0.egress = NUM_CORES'(1) << replay_pick_req.core;
-        replay_take = 1'b1;
-      end else if (core_found && (4'(replay_free_count) >= 4'(inflight_core) + 4'd1)) begin
-        p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
-        p0.egress = NUM_CORES'(1) << core_pick;
-        head_pop[core_pick] = 1'b1;
-      end
-    end
-    p0_go = p0.pass.valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      round_robin <= '0;
-    end else if (|head_pop) begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (head_pop[c]) round_robin <= CORE_W'(c + 1);
-      end
-    end
-  end
+  assign p0_go = p0.pass.valid;
 
   // P0 ARRAY READS
   logic [SET_W-1:0] p0_set;
@@ -381,46 +247,52 @@ module bt_bank
   assign p0_sig = {p0.pass.core, p0.pass.pc[7:0] ^ {4'b0, p0.pass.pc[11:8]}};
 
   // P1 ADDRESS MATCHES
-  typedef struct packed {
-    logic [MSHRS-1:0]           mshr;
-    logic                       write;
-    logic [WRITE_SEQ_W-1:0]     write_seq;
-    logic [BACKINV_ENTRIES-1:0] backinv;
-    logic [REPLAY_ENTRIES-1:0]  replay;
-  } match_t;
-
-  match_t   p1_match;
-  match_t   p2_match;
-  match_t   p3_match;
+  match_t p1_match;
+  match_t p2_match;
+  match_t p3_match;
   release_t p2_released;
   release_t p3_released;
   release_t p4_released;
+  logic [NUM_WAYS-1:0] way_held;
+  logic [SF_WAYS-1:0] sf_held;
 
-  always_comb begin
-    p1_match = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      p1_match.mshr[m] = mshr[m].valid && mshr[m].line == p1.pass.line;
-    end
-    for (int e = 0; e < EVICT_ENTRIES; e++) begin
-      if (evict_valid[e] && evict_line[e] == p1.pass.line) begin
-        p1_match.write = 1'b1;
-        p1_match.write_seq = evict_seq[e];
-      end
-    end
-    for (int a = 0; a < AWR_ENTRIES; a++) begin
-      if (await_valid[a] && await_line[a] == p1.pass.line && !p1_match.write) begin
-        p1_match.write = 1'b1;
-        p1_match.write_seq = await_seq[a];
-      end
-    end
-    for (int b = 0; b < BACKINV_ENTRIES; b++) begin
-      p1_match.backinv[b] = backinv[b].valid && backinv[b].line == p1.pass.line;
-    end
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      p1_match.replay[i] = replay_valid[i] && replay_line[i] == p1.pass.line
-          && !(p1.pass.source == SOURCE_REPLAY && p1.pass.index == 4'(i));
-    end
-  end
+  bt_bank_match #(
+      .SETS(SETS)
+  ) u_match (
+      .p1_pass     (p1.pass),
+      .p3_pass     (p3.pass),
+      .mshr        (mshr),
+      .evict_valid (evict_valid),
+      .evict_line  (evict_line),
+      .evict_seq   (evict_seq),
+      .await_valid (await_valid),
+      .await_line  (await_line),
+      .await_seq   (await_seq),
+      .backinv     (backinv),
+      .replay_valid(replay_valid),
+      .replay_line (replay_line),
+      .p1_match    (p1_match),
+      .way_held    (way_held),
+      .sf_held     (sf_held)
+  );
+
+  // P2 ATOMIC ALU
+  // An atomic completion carries its line in the pass data, and P3 sees the result in its place.
+  logic [LINE_W-1:0] amo_line;
+  logic [WORD_W-1:0] amo_old;
+  logic p2_atomic;
+
+  bt_bank_atomic u_atomic (
+      .line     (p2.pass.data),
+      .offset   (p2.pass.offset[OFFSET_W-1:2]),
+      .op       (p2.pass.amo_op),
+      .size64   (p2.pass.amo_size64),
+      .operand  (p2.pass.operand),
+      .new_line (amo_line),
+      .old_value(amo_old)
+  );
+
+  assign p2_atomic = p2.pass.source == SOURCE_MSHR && p2.pass.opcode == REQ_ATOMIC;
 
   // PIPELINE ADVANCE
   // P1-P4 never stall, so each stage register simply follows the one before it.
@@ -434,6 +306,7 @@ module bt_bank
       p1 <= p0;
       p2 <= p1;
       p3 <= p2;
+      if (p2_atomic) p3.pass.data <= amo_line;
       p4 <= p3;
     end
   end
@@ -441,6 +314,7 @@ module bt_bank
   always_ff @(posedge clk) begin
     p2_match <= p1_match;
     p3_match <= p2_match;
+    p3_amo_old <= amo_old;
     p2_released <= releases;
     p3_released <= p2_released | releases;
     p4_released <= p3_released | releases;
@@ -459,39 +333,12 @@ module bt_bank
   logic sram_corrected;
   logic sram_uncorrectable;
 
-  logic d_commit;
-  logic d_wait;
-  blocker_t d_blocker;
-  way_state_t [NUM_WAYS-1:0] d_state;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] d_age;
-  logic [NUM_WAYS-1:0] d_tag_write;
-  logic [NUM_WAYS-1:0][TAG_W-1:0] d_tag;
-  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] d_sig;
-  logic [SF_WAYS-1:0] d_sf_valid;
-  logic [SF_WAYS-1:0] d_sf_exclusive;
-  logic [SF_WAYS-1:0][NUM_CORES-1:0] d_sf_presence;
-  logic [SF_WAYS-1:0][SF_TAG_W-1:0] d_sf_tag;
-  mshr_cmd_t d_mshr_cmd;
-  evict_alloc_t d_evict_alloc;
-  logic d_backinv_alloc;
-  logic [BACKINV_W-1:0] d_backinv_index;
-  logic [LINE_ADDR_W-1:0] d_backinv_line;
-  logic [NUM_CORES-1:0] d_backinv_pending;
-  logic d_backinv_done;
-  egress_alloc_t [NUM_CORES-1:0] d_egress_first;
-  egress_alloc_t [NUM_CORES-1:0] d_egress_second;
   logic d_sram_valid;
   logic d_sram_write;
   logic [1:0] d_sram_way;
   logic d_mram_read;
-  logic d_mram_write;
-  logic d_mram_full;
   logic [MRAM_WAY_W-1:0] d_mram_way;
   logic [MRAM_TAG_W-1:0] d_mram_tag;
-  logic [1:0] d_event_push;
-  place_event_t [1:0] d_event_data;
-  logic d_bypass_tick;
-  bank_events_t d_events;
 
   // P4 registers of the decision
   logic q_commit;
@@ -568,27 +415,6 @@ module bt_bank
   logic [SF_WAY_W-1:0] sf_victim_way;
   logic sf_corrected;
   logic sf_uncorrectable;
-  logic [NUM_WAYS-1:0] way_held;
-  logic [SF_WAYS-1:0] sf_held;
-
-  // Ways and filter entries named by an MSHR of this set are never victims.
-  always_comb begin
-    way_held = '0;
-    sf_held  = '0;
-    for (int m = 0; m < MSHRS; m++) begin
-      if (mshr[m].valid && mshr[m].hold_way && set_of(mshr[m].line) == set_of(p3.pass.line)) begin
-        way_held[mshr[m].way] = 1'b1;
-      end
-      if (mshr[m].valid && mshr[m].hold_sf && sf_set_of(
-              mshr[m].line
-          ) == sf_set_of(
-              p3.pass.line
-          )) begin
-        sf_held[mshr[m].sf_way] = 1'b1;
-      end
-    end
-  end
-
   bt_snoopf #(
       .SETS(SETS)
   ) u_snoopf (
@@ -652,92 +478,84 @@ module bt_bank
     else if (p4.pass.valid && q_bypass_tick) bypass_count <= bypass_count + 4'd1;
   end
 
+  // P3 DECISION AND ITS P4 REGISTERS
+  logic q_refetch_ok;
+  logic [EGRESS_SLOT_W-1:0] q_reply_slot;
 
-  // P3 DECISION
-  logic [MSHRS-1:0] mshr_free;
-  logic [BACKINV_ENTRIES-1:0] backinv_free;
-
-  always_comb begin
-    for (int m = 0; m < MSHRS; m++) mshr_free[m] = !mshr[m].valid;
-    if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC) mshr_free[q_mshr_cmd.index] = 1'b0;
-    for (int b = 0; b < BACKINV_ENTRIES; b++) backinv_free[b] = !backinv[b].valid;
-    if (q_backinv_alloc) backinv_free[q_backinv_index] = 1'b0;
-  end
-
-  bt_bank_decide #(
+  bt_bank_decision #(
       .BANK(BANK),
       .SETS(SETS)
-  ) u_decide (
-      .pass                 (p3.pass),
-      .cfg                  (cfg),
-      .over_threshold       (mram_if.over_threshold),
-      .tag                  (row_tag),
-      .sig                  (row_sig),
-      .tag_corrected        (row_tag_corrected),
-      .tag_uncorrectable    (row_tag_uncorrectable),
-      .state                (row_state),
-      .age                  (row_age),
-      .way_held             (way_held),
-      .sf_valid             (sf_valid),
-      .sf_exclusive         (sf_exclusive),
-      .sf_presence          (sf_presence),
-      .sf_tag               (sf_tag),
-      .sf_hit               (sf_hit),
-      .sf_hit_way           (sf_hit_way),
-      .sf_free_found        (sf_free_found),
-      .sf_free_way          (sf_free_way),
-      .sf_victim_found      (sf_victim_found),
-      .sf_victim_way        (sf_victim_way),
-      .decision             (decision),
-      .bypass_count         (bypass_count),
-      .mshr_match           (p3_match.mshr),
-      .write_match          (p3_match.write),
-      .write_match_seq      (p3_match.write_seq),
-      .backinv_match        (p3_match.backinv),
-      .replay_match         (p3_match.replay),
-      .replay_older         (replay_older),
-      .mshr                 (mshr),
-      .mshr_free            (mshr_free),
-      .backinv              (backinv),
-      .backinv_free         (backinv_free),
-      .egress_spare         (egress_spare),
-      .egress_next_slot     (egress_next_slot),
-      .evict_spare          (evict_spare),
-      .evict_next_index     (evict_next_index),
-      .next_write_seq       (next_write_seq),
-      .commit               (d_commit),
-      .wait_replay          (d_wait),
-      .blocker              (d_blocker),
-      .new_state            (d_state),
-      .new_age              (d_age),
-      .tag_write            (d_tag_write),
-      .new_tag              (d_tag),
-      .new_sig              (d_sig),
-      .new_sf_valid         (d_sf_valid),
-      .new_sf_exclusive     (d_sf_exclusive),
-      .new_sf_presence      (d_sf_presence),
-      .new_sf_tag           (d_sf_tag),
-      .mshr_cmd             (d_mshr_cmd),
-      .evict_alloc          (d_evict_alloc),
-      .backinv_alloc        (d_backinv_alloc),
-      .backinv_alloc_index  (d_backinv_index),
-      .backinv_alloc_line   (d_backinv_line),
-      .backinv_alloc_pending(d_backinv_pending),
-      .backinv_done         (d_backinv_done),
-      .egress_first         (d_egress_first),
-      .egress_second        (d_egress_second),
-      .sram_valid           (d_sram_valid),
-      .sram_write           (d_sram_write),
-      .sram_way             (d_sram_way),
-      .mram_read            (d_mram_read),
-      .mram_write           (d_mram_write),
-      .mram_full            (d_mram_full),
-      .mram_way             (d_mram_way),
-      .mram_tag             (d_mram_tag),
-      .event_push           (d_event_push),
-      .event_data           (d_event_data),
-      .bypass_tick          (d_bypass_tick),
-      .events               (d_events)
+  ) u_decision (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .pass               (p3.pass),
+      .cfg                (cfg),
+      .over_threshold     (mram_if.over_threshold),
+      .amo_old            (p3_amo_old),
+      .tag                (row_tag),
+      .sig                (row_sig),
+      .tag_corrected      (row_tag_corrected),
+      .tag_uncorrectable  (row_tag_uncorrectable),
+      .state              (row_state),
+      .age                (row_age),
+      .way_held           (way_held),
+      .sf_valid           (sf_valid),
+      .sf_exclusive       (sf_exclusive),
+      .sf_presence        (sf_presence),
+      .sf_tag             (sf_tag),
+      .sf_hit             (sf_hit),
+      .sf_hit_way         (sf_hit_way),
+      .sf_free_found      (sf_free_found),
+      .sf_free_way        (sf_free_way),
+      .sf_victim_found    (sf_victim_found),
+      .sf_victim_way      (sf_victim_way),
+      .decision           (decision),
+      .bypass_count       (bypass_count),
+      .match              (p3_match),
+      .replay_older       (replay_older),
+      .mshr               (mshr),
+      .backinv            (backinv),
+      .egress_spare       (egress_spare),
+      .egress_next_slot   (egress_next_slot),
+      .evict_spare        (evict_spare),
+      .evict_next_index   (evict_next_index),
+      .next_write_seq     (next_write_seq),
+      .sram_valid         (d_sram_valid),
+      .sram_write         (d_sram_write),
+      .sram_way           (d_sram_way),
+      .mram_read          (d_mram_read),
+      .mram_read_way      (d_mram_way),
+      .mram_tag           (d_mram_tag),
+      .q_commit           (q_commit),
+      .q_wait             (q_wait),
+      .q_blocker          (q_blocker),
+      .q_state            (q_state),
+      .q_age              (q_age),
+      .q_tag_write        (q_tag_write),
+      .q_tag              (q_tag),
+      .q_sig              (q_sig),
+      .q_sf_valid         (q_sf_valid),
+      .q_sf_exclusive     (q_sf_exclusive),
+      .q_sf_presence      (q_sf_presence),
+      .q_sf_tag           (q_sf_tag),
+      .q_mshr_cmd         (q_mshr_cmd),
+      .q_evict_alloc      (p4_evict_alloc),
+      .q_backinv_alloc    (q_backinv_alloc),
+      .q_backinv_index    (q_backinv_index),
+      .q_backinv_line     (q_backinv_line),
+      .q_backinv_pending  (q_backinv_pending),
+      .q_backinv_done     (q_backinv_done),
+      .q_egress_first     (p4_egress_first),
+      .q_egress_second    (p4_egress_second),
+      .q_mram_write       (q_mram_write),
+      .q_mram_full        (q_mram_full),
+      .q_mram_way         (q_mram_way),
+      .q_event_push       (q_event_push),
+      .q_event_data       (q_event_data),
+      .q_bypass_tick      (q_bypass_tick),
+      .q_events           (q_events),
+      .q_refetch_ok       (q_refetch_ok),
+      .q_reply_slot       (q_reply_slot)
   );
 
   // MRAM read issue in P3
@@ -756,55 +574,17 @@ module bt_bank
     end
   end
 
-  // P4 REGISTERS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      q_commit <= 1'b0;
-      q_wait <= 1'b0;
-      q_tag_write <= '0;
-      q_mshr_cmd <= '0;
-      p4_evict_alloc <= '0;
-      q_backinv_alloc <= 1'b0;
-      q_backinv_done <= 1'b0;
-      p4_egress_first <= '0;
-      p4_egress_second <= '0;
-      q_mram_write <= 1'b0;
-      q_event_push <= '0;
-      q_bypass_tick <= 1'b0;
-      q_events <= '0;
-    end else begin
-      q_commit <= d_commit;
-      q_wait <= d_wait;
-      q_tag_write <= d_tag_write;
-      q_mshr_cmd <= d_mshr_cmd;
-      p4_evict_alloc <= d_evict_alloc;
-      q_backinv_alloc <= d_backinv_alloc;
-      q_backinv_done <= d_backinv_done;
-      p4_egress_first <= d_egress_first;
-      p4_egress_second <= d_egress_second;
-      q_mram_write <= d_mram_write;
-      q_event_push <= d_event_push;
-      q_bypass_tick <= d_bypass_tick;
-      q_events <= d_events;
-    end
-  end
+  // RETIREMENT HANDSHAKE
+  // One retirement pass at a time, and the controller is answered when the pass commits.
+  logic retire_done;
+
+  assign retire_done = p4.pass.valid && p4.pass.source == SOURCE_RETIRE;
+  assign mram_if.retire_ready = retire_done && q_commit;
 
   always_ff @(posedge clk) begin
-    q_blocker <= d_blocker;
-    q_state <= d_state;
-    q_age <= d_age;
-    q_tag <= d_tag;
-    q_sig <= d_sig;
-    q_sf_valid <= d_sf_valid;
-    q_sf_exclusive <= d_sf_exclusive;
-    q_sf_presence <= d_sf_presence;
-    q_sf_tag <= d_sf_tag;
-    q_backinv_index <= d_backinv_index;
-    q_backinv_line <= d_backinv_line;
-    q_backinv_pending <= d_backinv_pending;
-    q_mram_full <= d_mram_full;
-    q_mram_way <= d_mram_way;
-    q_event_data <= d_event_data;
+    if (!rst_n) retire_inflight <= 1'b0;
+    else if (retire_take) retire_inflight <= 1'b1;
+    else if (retire_done) retire_inflight <= 1'b0;
   end
 
   // P4 MRAM WRITE
@@ -816,21 +596,75 @@ module bt_bank
 
   // MRAM READ DATA
   logic mram_to_evict;
+  logic mram_to_mshr;
   logic mram_to_egress;
   logic [NUM_CORES-1:0] mram_core_select;
   logic mram_poison;
 
-  assign mram_to_evict = mram_if.rsp_valid && mram_if.rsp_tag[MRAM_TAG_W-1];
-  assign mram_to_egress = mram_if.rsp_valid && !mram_if.rsp_tag[MRAM_TAG_W-1];
+  assign mram_to_evict = mram_if.rsp_valid && mram_if.rsp_tag[MRAM_TAG_EVICT]
+      && !mram_if.rsp_tag[MRAM_TAG_MSHR];
+  assign mram_to_mshr = mram_if.rsp_valid && mram_if.rsp_tag[MRAM_TAG_EVICT]
+      && mram_if.rsp_tag[MRAM_TAG_MSHR];
+  assign mram_to_egress = mram_if.rsp_valid && !mram_if.rsp_tag[MRAM_TAG_EVICT];
   assign mram_core_select = NUM_CORES'(1) << mram_if.rsp_tag[EGRESS_SLOT_W+:CORE_W];
   assign mram_poison = mram_if.rsp_status == ECC_UNCORRECTABLE;
 
+  // REFETCH ENTRY
+  logic [NUM_CORES-1:0] sram_hold;
+  logic mram_hold;
+  logic refetch_read;
+  logic refetch_issued;
+  logic late_valid;
+  logic [NUM_CORES-1:0] late_core_select;
+  logic [EGRESS_SLOT_W-1:0] late_slot;
+  logic [LINE_W-1:0] late_data;
+  logic late_poison;
+  logic p4_reply_data;
+
+  assign p4_reply_data = p4.pass.valid && q_commit && p4_egress_first[p4.pass.core].valid
+      && !p4_egress_first[p4.pass.core].msg.is_snoop
+      && p4_egress_first[p4.pass.core].msg.rsp_op == RSP_DATA;
+
+  bt_bank_refetch u_refetch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .p4_reply          (p4_reply_data && q_refetch_ok),
+      .p4_source         (p4_reply_data ? p4_egress_first[p4.pass.core].source : DATA_NONE),
+      .p4_core           (p4.pass.core),
+      .p4_slot           (q_reply_slot),
+      .p4_line           (p4.pass.line),
+      .sram_uncorrectable(sram_uncorrectable),
+      .sram_hold         (sram_hold),
+      .mram_valid        (mram_to_egress),
+      .mram_core         (mram_if.rsp_tag[EGRESS_SLOT_W+:CORE_W]),
+      .mram_slot         (mram_if.rsp_tag[EGRESS_SLOT_W-1:0]),
+      .mram_uncorrectable(mram_poison),
+      .mram_hold         (mram_hold),
+      .drop_valid        (refetch_drop),
+      .line              (refetch_line),
+      .drop_take         (refetch_take),
+      .read_valid        (refetch_read),
+      .read_issued       (refetch_issued),
+      .fill_valid        (mem_if.fill_valid),
+      .fill_entry        (mem_if.fill_entry),
+      .fill_data         (mem_if.fill_data),
+      .fill_error        (mem_if.fill_error),
+      .late_valid        (late_valid),
+      .late_core_select  (late_core_select),
+      .late_slot         (late_slot),
+      .late_data         (late_data),
+      .late_poison       (late_poison)
+  );
+
   // MSHRS AND EVICTIONS
+  // A retired line leaves with the queue entry's data as the controller hands it over.
   logic [LINE_W-1:0] evict_data;
   evict_alloc_t evict_alloc_fixed;
 
   always_comb begin
-    evict_data = (p4_evict_alloc.source == DATA_SRAM) ? sram_line : p4.pass.data;
+    if (p4_evict_alloc.source == DATA_SRAM) evict_data = sram_line;
+    else if (p4.pass.source == SOURCE_RETIRE) evict_data = mram_if.retire_data;
+    else evict_data = p4.pass.data;
     evict_alloc_fixed = p4_evict_alloc;
     if (p4_evict_alloc.source == DATA_SRAM) begin
       evict_alloc_fixed.poison = p4_evict_alloc.poison || sram_uncorrectable;
@@ -844,10 +678,17 @@ module bt_bank
       .cmd_data        (p4.pass.data),
       .evict_alloc     (evict_alloc_fixed),
       .evict_data      (evict_data),
+      .sram_data       (sram_line),
+      .sram_poison     (sram_uncorrectable),
       .mram_valid      (mram_to_evict),
       .mram_index      (mram_if.rsp_tag[EVICT_W-1:0]),
+      .mram_mshr_valid (mram_to_mshr),
+      .mram_mshr_index (mram_if.rsp_tag[MSHR_W-1:0]),
       .mram_data       (mram_if.rsp_data),
       .mram_poison     (mram_poison),
+      .refetch_read    (refetch_read),
+      .refetch_line    (refetch_line),
+      .refetch_issued  (refetch_issued),
       .mem_if          (mem_if),
       .entry           (mshr),
       .buffer          (mshr_buffer),
@@ -862,8 +703,7 @@ module bt_bank
       .next_write_seq  (next_write_seq),
       .write_done_count(write_done_count),
       .mshr_freed      (mshr_freed),
-      .evict_freed     (evict_freed),
-      .write_error     (write_error)
+      .evict_freed     (evict_freed)
   );
 
   // EGRESS
@@ -874,11 +714,18 @@ module bt_bank
       .alloc_second    (p4_egress_second),
       .sram_data       (sram_line),
       .sram_poison     (sram_uncorrectable),
+      .sram_hold       (sram_hold),
       .mram_valid      (mram_to_egress),
       .mram_core_select(mram_core_select),
       .mram_slot       (mram_if.rsp_tag[EGRESS_SLOT_W-1:0]),
       .mram_data       (mram_if.rsp_data),
       .mram_poison     (mram_poison),
+      .mram_hold       (mram_hold),
+      .late_valid      (late_valid),
+      .late_core_select(late_core_select),
+      .late_slot       (late_slot),
+      .late_data       (late_data),
+      .late_poison     (late_poison),
       .msg_valid       (port_if.msg_valid),
       .msg             (port_if.msg),
       .msg_ready       (port_if.msg_ready),
@@ -919,23 +766,6 @@ module bt_bank
       .free_event_index(replay_free_index)
   );
 
-  // Source, index and snoop fields of a pass do not go back into a request.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bank_req_t request_of_pass(input pass_t pass);
-    bank_req_t req;
-    req.core = pass.core;
-    req.opcode = pass.opcode;
-    req.id = pass.id;
-    req.addr = {pass.line, pass.offset};
-    req.pc = pass.pc;
-    req.amo_op = pass.amo_op;
-    req.amo_size64 = pass.amo_size64;
-    req.prefetch = pass.prefetch;
-    req.poison = pass.poison;
-    req.data = pass.data;
-    return req;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // CREDITS
   // An input-queue entry is freed when its pass commits or enters the replay buffer.
@@ -947,8 +777,18 @@ module bt_bank
   end
 
   // EVENTS
+  // The controller's skip, verify, retire and forward events have no counter of their own.
   logic p4_row_corrected;
   logic p4_row_uncorrectable;
+  // Write-response errors reach the registers from the AXI master, not through the bank, and
+  // wake is for bank clock gating, which is not built.
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused;
+  `pragma diagnostic pop
+
+  assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
+                    mram_event_forward, mem_if.wr_error, port_if.wake};
 
   always_ff @(posedge clk) begin
     p4_row_corrected <= p3.pass.valid && (row_state_corrected || sf_corrected);
@@ -957,6 +797,7 @@ module bt_bank
 
   always_comb begin
     events = p4.pass.valid ? q_events : '0;
+    events.mram_write = |mram_event_write;
     events.ecc_corrected = events.ecc_corrected || (p4.pass.valid && sram_corrected)
         || p4_row_corrected || mram_event_corrected;
     events.ecc_uncorrectable = events.ecc_uncorrectable || (p4.pass.valid && sram_uncorrectable)
@@ -970,7 +811,8 @@ module bt_bank
   always_comb begin
     idle = !p1.pass.valid && !p2.pass.valid && !p3.pass.valid && !p4.pass.valid
         && head_valid == '0 && !srsp_head_valid && replay_valid == '0
-        && evict_valid == '0 && await_valid == '0 && mram_if.occupancy == '0;
+        && evict_valid == '0 && await_valid == '0 && mram_if.occupancy == '0
+        && !refetch_drop && !refetch_read;
     for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) idle = 1'b0;
   end
 

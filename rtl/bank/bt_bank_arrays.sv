@@ -1,7 +1,6 @@
 // Tag, way-state, replacement and SRAM data arrays of one bank, with their SECDED.
 module bt_bank_arrays
   import bt_pkg::*;
-  import bt_bank_pkg::*;
 #(
     parameter  int SETS  = 1024,
     localparam int SET_W = $clog2(SETS),
@@ -60,6 +59,22 @@ module bt_bank_arrays
   localparam int DATA_ROW_W = WORDS_PER_LINE * WORD_CODE_W;
   localparam int AGE_ROW_W = NUM_WAYS * WAY_W;
 
+  // DECODER SIDE OUTPUTS
+  // Check bits and syndromes are not logged by the bank, so they only feed the reduction below.
+  logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] tag_check_unused;
+  logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] tag_syndrome_unused;
+  logic [NUM_WAYS-1:0][STATE_CHECK_W-1:0] state_check_unused;
+  logic [NUM_WAYS-1:0][STATE_CHECK_W-1:0] state_syndrome_unused;
+  logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_check_unused;
+  logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_syndrome_unused;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused;
+  `pragma diagnostic pop
+
+  assign unused = ^{tag_check_unused, tag_syndrome_unused, state_check_unused,
+                    state_syndrome_unused, word_check_unused, word_syndrome_unused};
+
   // TAG ARRAY
   // One single-port RAM per way, so that a fill writes only its own way.
   logic [NUM_WAYS-1:0][TAG_CODE_W-1:0] tag_read;
@@ -71,8 +86,6 @@ module bt_bank_arrays
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag
     logic [TAG_ENTRY_W-1:0] plain;
     logic [TAG_CHECK_W-1:0] check;
-    logic [TAG_CHECK_W-1:0] check_unused;
-    logic [TAG_CHECK_W-1:0] syndrome_unused;
     logic write;
 
     assign plain = init_valid ? '0 : {write_tag[w], write_sig[w]};
@@ -103,10 +116,10 @@ module bt_bank_arrays
         .data_i    (tag_stage[w][TAG_ENTRY_W-1:0]),
         .check_i   (tag_stage[w][TAG_CODE_W-1:TAG_ENTRY_W]),
         .data_o    (tag_fixed[w]),
-        .check_o   (check_unused),
+        .check_o   (tag_check_unused[w]),
         .single_o  (tag_single[w]),
         .double_o  (tag_double[w]),
-        .syndrome_o(syndrome_unused)
+        .syndrome_o(tag_syndrome_unused[w])
     );
   end
 
@@ -121,8 +134,6 @@ module bt_bank_arrays
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_state
     way_state_t plain;
     logic [STATE_CHECK_W-1:0] check;
-    logic [STATE_CHECK_W-1:0] check_unused;
-    logic [STATE_CHECK_W-1:0] syndrome_unused;
 
     assign plain = init_valid ? '0 : write_state[w];
 
@@ -140,10 +151,10 @@ module bt_bank_arrays
         .data_i    (state_stage[w*STATE_CODE_W+:STATE_W]),
         .check_i   (state_stage[w*STATE_CODE_W+STATE_W+:STATE_CHECK_W]),
         .data_o    (state_fixed[w]),
-        .check_o   (check_unused),
+        .check_o   (state_check_unused[w]),
         .single_o  (state_single[w]),
         .double_o  (state_double[w]),
-        .syndrome_o(syndrome_unused)
+        .syndrome_o(state_syndrome_unused[w])
     );
   end
 
@@ -221,8 +232,6 @@ module bt_bank_arrays
 
   for (genvar i = 0; i < WORDS_PER_LINE; i++) begin : g_word
     logic [WORD_CHECK_W-1:0] check;
-    logic [WORD_CHECK_W-1:0] check_unused;
-    logic [WORD_CHECK_W-1:0] syndrome_unused;
     logic [ WORD_CODE_W-1:0] word_read;
 
     bt_ecc_secded_enc #(
@@ -240,10 +249,10 @@ module bt_bank_arrays
         .data_i    (word_read[WORD_W-1:0]),
         .check_i   (word_read[WORD_CODE_W-1:WORD_W]),
         .data_o    (data_out[i*WORD_W+:WORD_W]),
-        .check_o   (check_unused),
+        .check_o   (word_check_unused[i]),
         .single_o  (word_single[i]),
         .double_o  (word_double[i]),
-        .syndrome_o(syndrome_unused)
+        .syndrome_o(word_syndrome_unused[i])
     );
   end
 

@@ -1,4 +1,5 @@
 // Binds the bank checker into every bank.
+`ifndef SYNTHESIS
 bind bt_bank bt_bank_checker #(
     .SETS(SETS)
 ) u_checker (
@@ -21,12 +22,13 @@ bind bt_bank bt_bank_checker #(
     .wr_line            (mem_if.wr_line),
     .fill_valid         (mem_if.fill_valid),
     .fill_entry         (mem_if.fill_entry),
+    .refetch_read       (refetch_read),
     .mram_rd_valid      (mram_if.rd_valid),
     .mram_rd_space      (mram_if.rd_space),
-    .mram_rd_pushed     (mram_read_pushed),
     .mram_wr_valid      (mram_if.wr_valid),
     .mram_wr_space      (mram_if.wr_space),
-    .mram_wr_pushed     (mram_write_pushed),
+    .retire_valid       (mram_if.retire_valid),
+    .retire_ready       (mram_if.retire_ready),
     .mshr               (mshr),
     .mshr_cmd           (q_mshr_cmd),
     .evict_valid        (evict_valid),
@@ -53,3 +55,4 @@ bind bt_bank bt_bank_checker #(
     .new_sf_presence    (q_sf_presence),
     .new_sf_tag         (q_sf_tag)
 );
+`endif

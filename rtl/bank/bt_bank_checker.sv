@@ -1,4 +1,5 @@
 // Handshake, queue and coherence assertions bound into every bank.
+`ifndef SYNTHESIS
 module bt_bank_checker
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -35,14 +36,15 @@ module bt_bank_checker
     input logic [LINE_ADDR_W-1:0] wr_line,
     input logic                   fill_valid,
     input logic [ RD_ENTRY_W-1:0] fill_entry,
+    input logic                   refetch_read,
 
     // MRAM controller
     input logic       mram_rd_valid,
     input logic [4:0] mram_rd_space,
-    input logic       mram_rd_pushed,
     input logic       mram_wr_valid,
     input logic [4:0] mram_wr_space,
-    input logic       mram_wr_pushed,
+    input logic       retire_valid,
+    input logic       retire_ready,
 
     // tables
     input mshr_t         [          MSHRS-1:0]                  mshr,
@@ -111,6 +113,11 @@ module bt_bank_checker
         || egress_free[c] > 3'd2);
     a_second_after_first :
     assert property (egress_second[c].valid |-> egress_first[c].valid);
+
+    // An atomic response carries the old value zero-extended.
+    a_atomic_zero_extended :
+    assert property (msg_valid[c] && !msg[c].is_snoop && msg[c].rsp_op == RSP_ATOMIC
+                     |-> msg[c].data[LINE_W-1:WORD_W] == '0);
   end
 
   // NO TRANSFER BEFORE READY
@@ -127,7 +134,8 @@ module bt_bank_checker
   a_wr_stable :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable(wr_line));
   a_rd_entry :
-  assert property (rd_valid |-> rd_entry < RD_ENTRY_W'(MSHRS));
+  assert property (rd_valid |-> rd_entry < RD_ENTRY_W'(MSHRS)
+                   || (rd_entry == RD_ENTRY_W'(REFETCH_ENTRY) && refetch_read));
 
   // A read of a line is never issued while a write of that line is outstanding.
   logic read_after_write;
@@ -151,10 +159,18 @@ module bt_bank_checker
                        && mshr[fill_entry[MSHR_W-1:0]].phase == MSHR_FETCH);
 
   // MRAM QUEUE SPACE
+  // Both spaces already count the previous cycle's push.
   a_mram_read_space :
-  assert property (mram_rd_valid |-> mram_rd_space > 5'(mram_rd_pushed));
+  assert property (mram_rd_valid |-> mram_rd_space != '0);
   a_mram_write_space :
-  assert property (mram_wr_valid |-> mram_wr_space > 5'(mram_wr_pushed));
+  assert property (mram_wr_valid |-> mram_wr_space != '0);
+
+  // RETIREMENT
+  a_retire_handshake :
+  assert property (retire_ready |-> retire_valid);
+  a_retired_not_victim :
+  assert property (mshr_cmd.cmd == MSHR_CMD_ALLOC && mshr_cmd.entry.allocate
+                   |-> !new_state[mshr_cmd.entry.way].retired);
 
   // TABLE ALLOCATION
   a_mshr_alloc_free :
@@ -226,13 +242,22 @@ module bt_bank_checker
     end
   end
 
+  // Refused requests (reserved opcodes and illegal atomics) skip the hazard checks, so they
+  // can meet a line whose back-invalidation is still in flight.
   logic settled;
   assign settled = p4_pass.valid && p4_commit && p4_pass.source == SOURCE_CORE
-      && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3];
+      && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3] && p4_pass.opcode != REQ_ATOMIC;
 
   a_exclusive_unlisted :
   assert property (settled && line_in_l2 && line_state == MESI_E |-> !filter_listed);
   a_modified_one_owner :
   assert property (settled && line_in_l2 && line_state == MESI_M |-> filter_exclusive_one);
 
+  // No core holds the line after an atomic has been performed.
+  a_atomic_no_holder :
+  assert property (p4_pass.valid && p4_commit && p4_pass.source == SOURCE_MSHR
+                   && p4_pass.opcode == REQ_ATOMIC && mshr_cmd.cmd == MSHR_CMD_FREE
+                   |-> !filter_listed);
+
 endmodule
+`endif

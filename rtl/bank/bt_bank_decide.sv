@@ -1,4 +1,4 @@
-// P3 decision of one pass: lookup results, hazards, coherence action, placement and victim.
+// P3 decision of one pass: lookup, hazards, request flows, snoops and the pass outcome.
 module bt_bank_decide
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -12,10 +12,11 @@ module bt_bank_decide
 ) (
     // Records arrive whole, and each flow reads only its own fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input pass_t     pass,
-    input bank_cfg_t cfg,
+    input pass_t                  pass,
+    input bank_cfg_t              cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      over_threshold,
+    input logic                   over_threshold,
+    input logic      [WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
 
     // L2 row
     input logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
@@ -102,7 +103,8 @@ module bt_bank_decide
     output logic         [1:0] event_push,
     output place_event_t [1:0] event_data,
     output logic               bypass_tick,
-    output bank_events_t       events
+    output bank_events_t       events,
+    output logic               refetch_ok    // the reply reads a clean hit, so it can be refetched
 );
 
   // ADDRESS
@@ -110,32 +112,28 @@ module bt_bank_decide
   logic [SF_TAG_W-1:0] line_sf_tag;
   logic [NUM_CORES-1:0] core_bit;
   logic [SIG_INDEX_W-1:0] request_sig;
+  logic [WAY_W-1:0] pass_way;
 
   assign line_tag = pass.line[LINE_ADDR_W-1-:TAG_W];
   assign line_sf_tag = pass.line[LINE_ADDR_W-1-:SF_TAG_W];
   assign core_bit = NUM_CORES'(1) << pass.core;
-  assign request_sig = {pass.core, pass.pc[7:0] ^ {4'b0, pc_high(pass.pc)}};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [3:0] pc_high(input logic [PC_W-1:0] pc);
-    return pc[11:8];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign request_sig = {pass.core, pass.pc[7:0] ^ {4'b0, pass.pc[PC_W-1:8]}};
+  assign pass_way = pass.index[WAY_W-1:0];
 
   // L2 LOOKUP
   logic [NUM_WAYS-1:0] way_valid;
   logic [NUM_WAYS-1:0] way_match;
   logic l2_hit;
   logic [WAY_W-1:0] hit_way;
-  /* verilator lint_off UNUSEDSIGNAL */
   way_state_t hit_state;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic hit_mram;
+  way_state_t [NUM_WAYS-1:0] row_state;  // as read, with uncorrectable ways dropped
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       way_valid[w] = state[w].state != MESI_I && !tag_uncorrectable[w];
       way_match[w] = way_valid[w] && tag[w] == line_tag;
+      row_state[w] = tag_uncorrectable[w] ? '0 : state[w];
     end
     l2_hit  = |way_match;
     hit_way = '0;
@@ -158,141 +156,51 @@ module bt_bank_decide
   end
 
   // PLACEMENT AND VICTIM
-  typedef enum logic [1:0] {
-    REGION_SRAM   = 2'd0,
-    REGION_MRAM   = 2'd1,
-    REGION_BYPASS = 2'd2
-  } region_e;
-
+  // A WriteBack that hits MRAM above the write-queue threshold moves the line into SRAM.
   logic static_mram;
-  region_e preferred;
-  region_e region;
-  logic [NUM_WAYS-1:0] usable;
-  logic [NUM_WAYS-1:0] candidates;
+  logic move_to_sram;
+  logic bypass;
   logic victim_found;
+  logic held_by_backinv;
   logic [WAY_W-1:0] victim_way;
   logic victim_valid;
   logic victim_dirty;
+  logic learned_dead;
+  logic sram_region;
 
-  always_comb begin
-    logic [SRAM_WAYS-1:0] sram_usable;
-    logic [MRAM_WAYS-1:0] mram_usable;
-    logic [NUM_WAYS-1:0] invalid_candidates;
-    logic [1:0] lowest;
-    logic [NUM_WAYS-1:0] lowest_candidates;
-    logic [WAY_W-1:0] oldest_age;
+  assign static_mram = pass.opcode == REQ_READ_SHARED
+      || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
+  assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
 
-    static_mram = pass.opcode == REQ_READ_SHARED
-        || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
-    if (cfg.place_learned && decision.valid) begin
-      if (decision.dead && bypass_count != 4'hf) begin
-        preferred = REGION_BYPASS;
-      end else begin
-        preferred = decision.mram ? REGION_MRAM : REGION_SRAM;
-      end
-    end else begin
-      preferred = static_mram ? REGION_MRAM : REGION_SRAM;
-    end
-    if (preferred == REGION_MRAM && over_threshold) preferred = REGION_SRAM;
+  bt_bank_victim #(
+      .SETS(SETS)
+  ) u_victim (
+      .set            (pass.line[2+:SET_W]),
+      .core           (pass.core),
+      .static_mram    (static_mram),
+      .force_sram     (move_to_sram),
+      .cfg            (cfg),
+      .over_threshold (over_threshold),
+      .decision       (decision),
+      .bypass_count   (bypass_count),
+      .tag            (tag),
+      .state          (state),
+      .age            (age),
+      .way_valid      (way_valid),
+      .way_held       (way_held),
+      .backinv        (backinv),
+      .bypass         (bypass),
+      .victim_found   (victim_found),
+      .held_by_backinv(held_by_backinv),
+      .victim_way     (victim_way),
+      .victim_valid   (victim_valid),
+      .victim_dirty   (victim_dirty),
+      .learned_dead   (learned_dead)
+  );
 
-    for (int w = 0; w < SRAM_WAYS; w++) begin
-      sram_usable[w] = cfg.sram_way_mask[pass.core][w] && !state[w].retired;
-    end
-    for (int w = 0; w < MRAM_WAYS; w++) begin
-      mram_usable[w] = cfg.mram_way_mask[pass.core][w] && !state[SRAM_WAYS+w].retired;
-    end
+  assign sram_region = victim_found && victim_way < WAY_W'(SRAM_WAYS);
 
-    // A region with no usable way falls back to the other one, then to bypass.
-    region = preferred;
-    if (preferred == REGION_SRAM && sram_usable == '0) begin
-      region = (mram_usable != '0) ? REGION_MRAM : REGION_BYPASS;
-    end else if (preferred == REGION_MRAM && mram_usable == '0) begin
-      region = (sram_usable != '0) ? REGION_SRAM : REGION_BYPASS;
-    end
-
-    case (region)
-      REGION_SRAM: usable = {{MRAM_WAYS{1'b0}}, sram_usable};
-      REGION_MRAM: usable = {mram_usable, {SRAM_WAYS{1'b0}}};
-      default: usable = '0;
-    endcase
-    candidates = usable & ~way_held;
-
-    // Invalid ways first, then the oldest of the ways with the lowest frequency.
-    invalid_candidates = candidates & ~way_valid;
-    lowest = 2'd3;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (candidates[w] && state[w].frequency < lowest) lowest = state[w].frequency;
-    end
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      lowest_candidates[w] = candidates[w] && state[w].frequency == lowest;
-    end
-    victim_found = candidates != '0;
-    victim_way   = '0;
-    oldest_age   = '0;
-    if (invalid_candidates != '0) begin
-      for (int w = NUM_WAYS - 1; w >= 0; w--) if (invalid_candidates[w]) victim_way = WAY_W'(w);
-    end else begin
-      for (int w = 0; w < NUM_WAYS; w++) begin
-        if (lowest_candidates[w] && (age[w] >= oldest_age)) begin
-          oldest_age = age[w];
-          victim_way = WAY_W'(w);
-        end
-      end
-    end
-    victim_valid = way_valid[victim_way];
-    victim_dirty = victim_valid && state[victim_way].dirty;
-  end
-
-  // ROW HELPERS
-  function automatic logic [NUM_WAYS-1:0][WAY_W-1:0] touch(
-      input logic [NUM_WAYS-1:0][WAY_W-1:0] ages, input logic [WAY_W-1:0] way);
-    logic [NUM_WAYS-1:0][WAY_W-1:0] result;
-    logic way_mram;
-    result   = ages;
-    way_mram = way >= WAY_W'(SRAM_WAYS);
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if ((w >= SRAM_WAYS) == way_mram && ages[w] < ages[way]) result[w] = ages[w] + WAY_W'(1);
-    end
-    result[way] = '0;
-    return result;
-  endfunction
-
-  function automatic mesi_e state_from_filter(input logic valid, input logic excl,
-                                              input logic [NUM_CORES-1:0] holders);
-    if (!valid || holders == '0) return MESI_E;
-    if (excl) return MESI_M;
-    return MESI_S;
-  endfunction
-
-  function automatic core_msg_t response(input rsp_op_e op, input logic [REQ_ID_W-1:0] id,
-                                         input grant_e grant, input logic error);
-    core_msg_t msg;
-    msg = '0;
-    msg.rsp_op = op;
-    msg.id = id;
-    msg.grant = grant;
-    msg.error = error;
-    return msg;
-  endfunction
-
-  function automatic core_msg_t snoop(input snp_op_e op, input logic [SNP_SLOT_W-1:0] slot,
-                                      input logic [LINE_ADDR_W-1:0] line);
-    core_msg_t msg;
-    msg = '0;
-    msg.is_snoop = 1'b1;
-    msg.snp_op = op;
-    msg.snp_slot = slot;
-    msg.line_addr = line;
-    return msg;
-  endfunction
-
-  // DECISION
-  logic ok;
-  logic [NUM_CORES-1:0] snoop_mask;
-  snp_op_e snoop_op;
-  logic [SNP_SLOT_W-1:0] snoop_slot;
-  egress_alloc_t [NUM_CORES-1:0] reply;
-  logic [NUM_CORES-1:0] bi_mask;
+  // TABLE PICKS
   logic [BACKINV_W-1:0] bi_index;
   logic bi_free_found;
   logic [MSHR_W-1:0] mshr_index;
@@ -301,18 +209,8 @@ module bt_bank_decide
   logic [REPLAY_W-1:0] replay_block;
   logic replay_blocked;
   logic [BACKINV_W-1:0] backinv_index;
-  /* verilator lint_off UNUSEDSIGNAL */
   mshr_t match_entry;
   mshr_t current;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic filter_touched;
-  logic [SF_WAY_W-1:0] filter_way;
-  logic [LINE_W-1:0] unused_data;
-
-  // Picks the read of the line in its L2 way for a reply.
-  function automatic data_source_e hit_source(input logic mram);
-    return mram ? DATA_MRAM : DATA_SRAM;
-  endfunction
 
   always_comb begin
     mshr_index = '0;
@@ -354,36 +252,211 @@ module bt_bank_decide
     end
   end
 
-  always_comb begin
-    mshr_t alloc;
-    logic need_filter_entry;
-    logic need_mshr;
-    logic read_hit;
-    logic allocate;
-    logic do_victim;
-    logic [NUM_CORES-1:0] demand;
-    logic single;
-    grant_e grant;
-    logic [NUM_CORES-1:0] holders_after;
-    logic last;
-    logic wants_data;
-    logic taken;
-    logic dirty_data;
+  // COMPLETIONS
+  logic c_ok;
+  way_state_t [NUM_WAYS-1:0] c_state;
+  logic [NUM_WAYS-1:0][WAY_W-1:0] c_age;
+  logic c_fill;
+  logic [SF_WAYS-1:0] c_sf_valid;
+  logic [SF_WAYS-1:0] c_sf_exclusive;
+  logic [SF_WAYS-1:0][NUM_CORES-1:0] c_sf_presence;
+  mshr_cmd_t c_mshr_cmd;
+  logic c_evict_valid;
+  data_source_e c_evict_source;
+  logic c_backinv_done;
+  egress_alloc_t [NUM_CORES-1:0] c_reply;
+  logic c_sram_valid;
+  logic c_sram_write;
+  logic [1:0] c_sram_way;
+  logic c_mram_read;
+  logic c_mram_write;
+  logic c_mram_full;
+  logic [MRAM_WAY_W-1:0] c_mram_way;
+  logic [MRAM_TAG_W-1:0] c_mram_tag;
+  logic c_write_hit;
 
+  bt_bank_complete u_complete (
+      .pass            (pass),
+      .current         (current),
+      .amo_old         (amo_old),
+      .core_bit        (core_bit),
+      .l2_hit          (l2_hit),
+      .hit_way         (hit_way),
+      .hit_mram        (hit_mram),
+      .state           (row_state),
+      .age             (age),
+      .sf_hit          (sf_hit),
+      .sf_hit_way      (sf_hit_way),
+      .sf_valid        (sf_valid),
+      .sf_exclusive    (sf_exclusive),
+      .sf_presence     (sf_presence),
+      .presence        (presence),
+      .exclusive       (exclusive),
+      .backinv_last    (backinv[pass.index[BACKINV_W-1:0]].pending == core_bit),
+      .evict_spare     (evict_spare),
+      .evict_next_index(evict_next_index),
+      .next_write_seq  (next_write_seq),
+      .egress_next_slot(egress_next_slot),
+      .ok              (c_ok),
+      .new_state       (c_state),
+      .new_age         (c_age),
+      .fill            (c_fill),
+      .new_sf_valid    (c_sf_valid),
+      .new_sf_exclusive(c_sf_exclusive),
+      .new_sf_presence (c_sf_presence),
+      .mshr_cmd        (c_mshr_cmd),
+      .evict_valid     (c_evict_valid),
+      .evict_source    (c_evict_source),
+      .backinv_done    (c_backinv_done),
+      .reply           (c_reply),
+      .sram_valid      (c_sram_valid),
+      .sram_write      (c_sram_write),
+      .sram_way        (c_sram_way),
+      .mram_read       (c_mram_read),
+      .mram_write      (c_mram_write),
+      .mram_full       (c_mram_full),
+      .mram_way        (c_mram_way),
+      .mram_tag        (c_mram_tag),
+      .write_hit       (c_write_hit)
+  );
+
+  // REQUESTS
+  logic r_ok;
+  blocker_t r_blocker;
+  way_state_t [NUM_WAYS-1:0] r_state;
+  logic [NUM_WAYS-1:0][WAY_W-1:0] r_age;
+  logic [SF_WAYS-1:0] r_sf_valid;
+  logic [SF_WAYS-1:0] r_sf_exclusive;
+  logic [SF_WAYS-1:0][NUM_CORES-1:0] r_sf_presence;
+  logic [SF_WAYS-1:0][SF_TAG_W-1:0] r_sf_tag;
+  mshr_cmd_t r_mshr_cmd;
+  evict_alloc_t r_evict_alloc;
+  logic r_backinv_alloc;
+  logic [LINE_ADDR_W-1:0] r_backinv_line;
+  logic [NUM_CORES-1:0] r_backinv_pending;
+  egress_alloc_t [NUM_CORES-1:0] r_reply;
+  logic [NUM_CORES-1:0] r_snoop_mask;
+  snp_op_e r_snoop_op;
+  logic [NUM_CORES-1:0] r_bi_mask;
+  logic r_sram_valid;
+  logic r_sram_write;
+  logic [1:0] r_sram_way;
+  logic r_mram_read;
+  logic r_mram_write;
+  logic [MRAM_WAY_W-1:0] r_mram_way;
+  logic [MRAM_TAG_W-1:0] r_mram_tag;
+  logic [1:0] r_event_push;
+  place_event_t [1:0] r_event_data;
+  logic r_bypass_tick;
+  bank_events_t r_events;
+
+  bt_bank_request #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_request (
+      .pass                 (pass),
+      .match_entry          (match_entry),
+      .core_bit             (core_bit),
+      .line_sf_tag          (line_sf_tag),
+      .request_sig          (request_sig),
+      .l2_hit               (l2_hit),
+      .hit_way              (hit_way),
+      .hit_state            (hit_state),
+      .hit_mram             (hit_mram),
+      .tag                  (tag),
+      .sig                  (sig),
+      .state                (row_state),
+      .age                  (age),
+      .sf_valid             (sf_valid),
+      .sf_exclusive         (sf_exclusive),
+      .sf_presence          (sf_presence),
+      .sf_tag               (sf_tag),
+      .sf_hit               (sf_hit),
+      .sf_hit_way           (sf_hit_way),
+      .sf_free_found        (sf_free_found),
+      .sf_free_way          (sf_free_way),
+      .sf_victim_found      (sf_victim_found),
+      .sf_victim_way        (sf_victim_way),
+      .presence             (presence),
+      .exclusive            (exclusive),
+      .others               (others),
+      .listed               (listed),
+      .bypass               (bypass),
+      .move_to_sram         (move_to_sram),
+      .sram_region          (sram_region),
+      .victim_found         (victim_found),
+      .held_by_backinv      (held_by_backinv),
+      .victim_way           (victim_way),
+      .victim_valid         (victim_valid),
+      .victim_dirty         (victim_dirty),
+      .learned_dead         (learned_dead),
+      .mshr_match           (mshr_match),
+      .match_index          (match_index),
+      .write_match          (write_match),
+      .write_match_seq      (write_match_seq),
+      .backinv_match        (backinv_match),
+      .backinv_index        (backinv_index),
+      .replay_blocked       (replay_blocked),
+      .replay_block         (replay_block),
+      .mshr_free_found      (mshr_free_found),
+      .mshr_index           (mshr_index),
+      .bi_free_found        (bi_free_found),
+      .evict_spare          (evict_spare),
+      .evict_next_index     (evict_next_index),
+      .next_write_seq       (next_write_seq),
+      .egress_next_slot_core(egress_next_slot[pass.core]),
+      .ok                   (r_ok),
+      .blocker              (r_blocker),
+      .new_state            (r_state),
+      .new_age              (r_age),
+      .new_sf_valid         (r_sf_valid),
+      .new_sf_exclusive     (r_sf_exclusive),
+      .new_sf_presence      (r_sf_presence),
+      .new_sf_tag           (r_sf_tag),
+      .mshr_cmd             (r_mshr_cmd),
+      .evict_alloc          (r_evict_alloc),
+      .backinv_alloc        (r_backinv_alloc),
+      .backinv_alloc_line   (r_backinv_line),
+      .backinv_alloc_pending(r_backinv_pending),
+      .reply                (r_reply),
+      .snoop_mask           (r_snoop_mask),
+      .snoop_op             (r_snoop_op),
+      .bi_mask              (r_bi_mask),
+      .sram_valid           (r_sram_valid),
+      .sram_write           (r_sram_write),
+      .sram_way             (r_sram_way),
+      .mram_read            (r_mram_read),
+      .mram_write           (r_mram_write),
+      .mram_way             (r_mram_way),
+      .mram_tag             (r_mram_tag),
+      .event_push           (r_event_push),
+      .event_data           (r_event_data),
+      .bypass_tick          (r_bypass_tick),
+      .events               (r_events)
+  );
+
+  // DECISION
+  logic ok;
+  logic [NUM_CORES-1:0] snoop_mask;
+  snp_op_e snoop_op;
+  logic [SNP_SLOT_W-1:0] snoop_slot;
+  egress_alloc_t [NUM_CORES-1:0] reply;
+  logic [NUM_CORES-1:0] bi_mask;
+
+  always_comb begin
     // defaults: rewrite the row as read, corrected
     commit = 1'b1;
     wait_replay = 1'b0;
     blocker = '0;
-    new_state = state;
+    new_state = row_state;
     new_age = age;
     tag_write = tag_corrected | tag_uncorrectable;
     new_tag = tag;
     new_sig = sig;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (tag_uncorrectable[w]) begin
-        new_state[w] = '0;
-        new_tag[w]   = '0;
-        new_sig[w]   = '0;
+        new_tag[w] = '0;
+        new_sig[w] = '0;
       end
     end
     new_sf_valid = sf_valid;
@@ -418,587 +491,105 @@ module bt_bank_decide
     events = '0;
     events.tag_read = pass.valid;
     ok = 1'b1;
-    filter_touched = 1'b0;
-    filter_way = sf_hit_way;
-    unused_data = pass.data;
-
-    alloc = '0;
-    alloc.valid = 1'b1;
-    alloc.opcode = pass.opcode;
-    alloc.line = pass.line;
-    alloc.core = pass.core;
-    alloc.target = core_bit;
-    alloc.target_prefetch = pass.prefetch ? core_bit : '0;
-    alloc.target_id[pass.core] = pass.id;
-    alloc.sig = request_sig;
-    alloc.hold_sf = sf_hit;
-    alloc.sf_way = sf_hit_way;
-    alloc.hold_way = l2_hit;
-    alloc.way = hit_way;
-
-    need_filter_entry = 1'b0;
-    need_mshr = 1'b0;
-    read_hit = 1'b0;
-    allocate = 1'b0;
-    do_victim = 1'b0;
-    demand = '0;
-    single = 1'b0;
-    grant = GRANT_I;
-    holders_after = '0;
-    last = 1'b0;
-    wants_data = 1'b0;
-    taken = 1'b0;
-    dirty_data = 1'b0;
 
     if (pass.valid) begin
       case (pass.source)
-        // ---------------------------------------------------------------- SNOOP RESPONSES
-        SOURCE_SNOOP_RSP: begin
-          dirty_data = pass.snoop_rsp == SRSP_HIT_DIRTY;
-          if (dirty_data) begin
-            if (l2_hit) begin
-              new_state[hit_way].dirty  = 1'b1;
-              new_state[hit_way].poison = pass.poison;
-              if (hit_mram) begin
-                mram_write = 1'b1;
-              end else begin
-                sram_valid = 1'b1;
-                sram_write = 1'b1;
-              end
-            end else begin
-              // Snoop data never allocates, so it goes to memory.
-              evict_alloc.valid  = 1'b1;
-              evict_alloc.source = DATA_NONE;
-            end
+        SOURCE_SNOOP_RSP, SOURCE_MSHR: begin
+          ok = c_ok;
+          new_state = c_state;
+          new_age = c_age;
+          if (c_fill) begin
+            tag_write[current.way] = 1'b1;
+            new_tag[current.way]   = line_tag;
+            new_sig[current.way]   = current.sig;
           end
+          new_sf_valid = c_sf_valid;
+          new_sf_exclusive = c_sf_exclusive;
+          new_sf_presence = c_sf_presence;
+          mshr_cmd = c_mshr_cmd;
+          evict_alloc.valid = c_evict_valid;
+          evict_alloc.source = c_evict_source;
+          backinv_done = c_backinv_done;
+          reply = c_reply;
+          sram_valid = c_sram_valid;
+          sram_write = c_sram_write;
+          sram_way = c_sram_way;
+          mram_read = c_mram_read;
+          mram_write = c_mram_write;
+          mram_full = c_mram_full;
+          mram_way = c_mram_way;
+          mram_tag = c_mram_tag;
+          events.write_hit_sram = c_write_hit && !hit_mram;
+          events.write_hit_mram = c_write_hit && hit_mram;
+        end
 
-          if (pass.index < 4'(BACKINV_SLOT_BASE)) begin
-            snoop_op = (current.opcode == REQ_READ_SHARED) ? SNP_SHARED
-                : (current.opcode == REQ_CLEAN_SHARED) ? SNP_CLEAN : SNP_INVALID;
-            if (sf_hit) begin
-              if (snoop_op == SNP_INVALID || pass.snoop_rsp == SRSP_MISS) begin
-                new_sf_presence[sf_hit_way][pass.core] = 1'b0;
-              end
-              new_sf_exclusive[sf_hit_way] = 1'b0;
-            end
-            holders_after = sf_hit ? new_sf_presence[sf_hit_way] : '0;
-            last = current.snoop_pending == core_bit;
-            wants_data = current.opcode == REQ_READ_SHARED || current.opcode == REQ_READ_UNIQUE
-                || (current.opcode == REQ_CLEAN_UNIQUE && current.with_data);
-            mshr_cmd.cmd = MSHR_CMD_SNOOP_DONE;
-            mshr_cmd.index = pass.index[MSHR_W-1:0];
-            mshr_cmd.core = pass.core;
-            mshr_cmd.data_valid = dirty_data;
-            mshr_cmd.poison = pass.poison;
-            mshr_cmd.write_wait = dirty_data && !l2_hit;
-            mshr_cmd.write_seq = next_write_seq;
-            mshr_cmd.phase = !last ? MSHR_SNOOP
-                : (wants_data && !l2_hit && !current.has_data && !dirty_data) ? MSHR_READ
-                : MSHR_READY;
-            if (l2_hit) begin
-              new_state[hit_way].state = state_from_filter(
-                  sf_hit && new_sf_valid[sf_hit_way], new_sf_exclusive[sf_hit_way], holders_after);
-            end
-          end else begin
-            backinv_done = 1'b1;
-            if (l2_hit && backinv[pass.index[BACKINV_W-1:0]].pending == core_bit) begin
-              new_state[hit_way].state = MESI_E;
-            end
+        // RETIREMENT
+        // The way leaves use, and a dirty line goes to memory with the queue entry's data.
+        SOURCE_RETIRE: begin
+          if (way_held[pass_way]) begin
+            ok = 1'b0;
+          end
+          new_state[pass_way] = '0;
+          new_state[pass_way].retired = 1'b1;
+          tag_write[pass_way] = 1'b1;
+          new_tag[pass_way] = '0;
+          new_sig[pass_way] = '0;
+          if (way_valid[pass_way] && state[pass_way].dirty) begin
+            evict_alloc.valid  = 1'b1;
+            evict_alloc.source = DATA_NONE;
+            evict_alloc.line   = line_of({tag[pass_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            evict_alloc.poison = state[pass_way].poison;
           end
         end
 
-        // ---------------------------------------------------------------- MSHR COMPLETIONS
-        SOURCE_MSHR: begin
-          if (current.phase == MSHR_ACK) begin
-            reply[pass.core].valid = 1'b1;
-            reply[pass.core].msg = response(RSP_ACK, current.target_id[pass.core], GRANT_I, 1'b0);
-            mshr_cmd.cmd = MSHR_CMD_FREE;
-            mshr_cmd.index = pass.index[MSHR_W-1:0];
-          end else begin
-            mshr_cmd.cmd = MSHR_CMD_FREE;
-            mshr_cmd.index = pass.index[MSHR_W-1:0];
-            demand = current.target & ~current.target_prefetch;
-            single = demand == core_bit || (demand != '0 && (demand & (demand - 1'b1)) == '0);
-            allocate = current.allocate && !l2_hit;
-
-            case (current.opcode)
-              REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
-                if (current.opcode == REQ_CLEAN_UNIQUE && !current.with_data) begin
-                  grant = GRANT_E;
-                  reply[pass.core].valid = 1'b1;
-                  reply[pass.core].msg =
-                      response(RSP_ACK, current.target_id[pass.core], GRANT_E, 1'b0);
-                end else begin
-                  if (current.opcode == REQ_READ_SHARED) begin
-                    grant = (single && (presence & ~demand) == '0) ? GRANT_E : GRANT_S;
-                  end else begin
-                    grant = GRANT_E;
-                  end
-                  for (int c = 0; c < NUM_CORES; c++) begin
-                    if (current.target[c]) begin
-                      reply[c].valid = 1'b1;
-                      if (current.target_prefetch[c]) begin
-                        reply[c].msg = response(RSP_ACK, current.target_id[c], GRANT_I, 1'b0);
-                      end else begin
-                        reply[c].msg = response(RSP_DATA, current.target_id[c], grant, 1'b0);
-                        reply[c].msg.data = pass.data;
-                        reply[c].msg.poison = pass.poison;
-                        if (l2_hit) begin
-                          reply[c].source = hit_source(hit_mram);
-                          read_hit = 1'b1;
-                        end
-                      end
-                    end
-                  end
-                end
-                if (demand != '0 && sf_hit) begin
-                  if (current.opcode == REQ_READ_SHARED) begin
-                    new_sf_presence[sf_hit_way] = presence | demand;
-                  end else begin
-                    new_sf_presence[sf_hit_way] = core_bit;
-                  end
-                  new_sf_exclusive[sf_hit_way] = grant == GRANT_E;
-                end
-                holders_after = sf_hit ? new_sf_presence[sf_hit_way] : '0;
-                if (allocate) begin
-                  new_state[current.way] = '0;
-                  new_state[current.way].state =
-                      state_from_filter(sf_hit, new_sf_exclusive[sf_hit_way], holders_after);
-                  new_state[current.way].poison = pass.poison;
-                  new_state[current.way].prefetch = demand == '0;
-                end else if (l2_hit) begin
-                  new_state[hit_way].state =
-                      state_from_filter(sf_hit, new_sf_exclusive[sf_hit_way], holders_after);
-                end
-              end
-
-              REQ_WRITE_BACK: begin
-                if (allocate) begin
-                  new_state[current.way] = '0;
-                  new_state[current.way].state = MESI_E;
-                  new_state[current.way].dirty = 1'b1;
-                  new_state[current.way].poison = pass.poison;
-                end
-              end
-
-              REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: begin
-                if (l2_hit && hit_state.dirty) begin
-                  if (!evict_spare) begin
-                    ok = 1'b0;
-                  end
-                  evict_alloc.valid = 1'b1;
-                  evict_alloc.source = hit_source(hit_mram);
-                  mram_tag = {1'b1, 1'b0, evict_next_index};
-                  read_hit = 1'b1;
-                  new_state[hit_way].dirty = 1'b0;
-                end
-                if (current.opcode == REQ_CLEAN_INVALID) begin
-                  if (l2_hit) new_state[hit_way] = '0;
-                  if (sf_hit) new_sf_valid[sf_hit_way] = 1'b0;
-                end else if (l2_hit) begin
-                  new_state[hit_way].state = state_from_filter(sf_hit, exclusive, presence);
-                end
-                if ((l2_hit && hit_state.dirty) || current.write_wait) begin
-                  mshr_cmd.cmd = MSHR_CMD_PHASE;
-                  mshr_cmd.phase = MSHR_DRAIN;
-                  mshr_cmd.write_wait = l2_hit && hit_state.dirty;
-                  mshr_cmd.write_seq = next_write_seq;
-                end else begin
-                  reply[pass.core].valid = 1'b1;
-                  reply[pass.core].msg =
-                      response(RSP_ACK, current.target_id[pass.core], GRANT_I, 1'b0);
-                end
-              end
-
-              default: begin
-                reply[pass.core].valid = 1'b1;
-                reply[pass.core].msg =
-                    response(RSP_ACK, current.target_id[pass.core], GRANT_I, 1'b1);
-              end
-            endcase
-
-            if (allocate) begin
-              tag_write[current.way] = 1'b1;
-              new_tag[current.way] = line_tag;
-              new_sig[current.way] = current.sig;
-              new_age = touch(age, current.way);
-              if (current.way >= WAY_W'(SRAM_WAYS)) begin
-                mram_write = 1'b1;
-                mram_full  = 1'b1;
-                mram_way   = MRAM_WAY_W'(current.way - WAY_W'(SRAM_WAYS));
-              end else begin
-                sram_valid = 1'b1;
-                sram_write = 1'b1;
-                sram_way   = current.way[1:0];
-              end
-            end
+        // REFETCH
+        // A clean line whose data was uncorrectable is dropped, unless a write has replaced it.
+        SOURCE_REFETCH: begin
+          if (l2_hit && !hit_state.dirty) begin
+            new_state[hit_way] = '0;
+            new_state[hit_way].retired = hit_state.retired;
           end
         end
 
-        // ---------------------------------------------------------------- REQUESTS
-        default: begin
-          // Malformed requests and atomics are answered with an error and change nothing.
-          if (pass.opcode[3] || pass.opcode == REQ_ATOMIC) begin
-            reply[pass.core].valid = 1'b1;
-            reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b1);
-          end else if (replay_blocked) begin
-            ok = 1'b0;
-            blocker = '{kind: BLOCK_REPLAY, id: WRITE_SEQ_W'(replay_block)};
-          end else if (mshr_match != '0) begin
-            if (pass.opcode == REQ_READ_SHARED && match_entry.opcode == REQ_READ_SHARED
-                && !match_entry.target[pass.core]
-                && (match_entry.phase == MSHR_READ || match_entry.phase == MSHR_FETCH
-                    || match_entry.phase == MSHR_READY)
-                && (pass.prefetch || match_entry.hold_sf)) begin
-              mshr_cmd.cmd = MSHR_CMD_MERGE;
-              mshr_cmd.index = match_index;
-              mshr_cmd.core = pass.core;
-              mshr_cmd.id = pass.id;
-              mshr_cmd.prefetch = pass.prefetch;
-            end else if (pass.prefetch) begin
-              reply[pass.core].valid = 1'b1;
-              reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-            end else begin
-              ok = 1'b0;
-              blocker = '{kind: BLOCK_MSHR, id: WRITE_SEQ_W'(match_index)};
-            end
-          end else if (backinv_match != '0) begin
-            ok = 1'b0;
-            blocker = '{kind: BLOCK_BACKINV, id: WRITE_SEQ_W'(backinv_index)};
-          end else if (write_match) begin
-            ok = 1'b0;
-            blocker = '{kind: BLOCK_WRITE, id: write_match_seq};
-          end else begin
-            case (pass.opcode)
-              REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
-                if (pass.opcode == REQ_READ_SHARED && pass.prefetch) begin
-                  if (l2_hit || sf_hit) begin
-                    reply[pass.core].valid = 1'b1;
-                    reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-                  end else begin
-                    need_mshr = 1'b1;
-                    do_victim = 1'b1;
-                    alloc.phase = MSHR_READ;
-                    alloc.hold_sf = 1'b0;
-                  end
-                end else if (pass.opcode == REQ_CLEAN_UNIQUE && listed) begin
-                  if (others != '0) begin
-                    need_mshr = 1'b1;
-                    alloc.phase = MSHR_SNOOP;
-                    alloc.snoop_pending = others;
-                    snoop_mask = others;
-                    snoop_op = SNP_INVALID;
-                  end else begin
-                    reply[pass.core].valid = 1'b1;
-                    reply[pass.core].msg = response(RSP_ACK, pass.id, GRANT_E, 1'b0);
-                    new_sf_presence[sf_hit_way] = core_bit;
-                    new_sf_exclusive[sf_hit_way] = 1'b1;
-                    if (l2_hit) new_state[hit_way].state = MESI_M;
-                  end
-                end else begin
-                  alloc.with_data = pass.opcode == REQ_CLEAN_UNIQUE;
-                  events.demand_miss = !l2_hit;
-                  // access training
-                  event_push[0] = 1'b1;
-                  event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
-                  event_data[0].is_write = pass.opcode != REQ_READ_SHARED;
-                  event_data[0].reuse = (!l2_hit || hit_state.prefetch) ? REUSE_LONG
-                      : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
-                  if (pass.opcode == REQ_READ_SHARED && exclusive && others != '0) begin
-                    need_mshr = 1'b1;
-                    alloc.phase = MSHR_SNOOP;
-                    alloc.snoop_pending = others;
-                    snoop_mask = others;
-                    snoop_op = SNP_SHARED;
-                    do_victim = !l2_hit;
-                  end else if (pass.opcode != REQ_READ_SHARED && others != '0) begin
-                    need_mshr = 1'b1;
-                    alloc.phase = MSHR_SNOOP;
-                    alloc.snoop_pending = others;
-                    snoop_mask = others;
-                    snoop_op = SNP_INVALID;
-                    do_victim = !l2_hit;
-                  end else if (l2_hit) begin
-                    need_filter_entry = !sf_hit;
-                    grant = (pass.opcode == REQ_READ_SHARED && others != '0) ? GRANT_S : GRANT_E;
-                    reply[pass.core].valid = 1'b1;
-                    reply[pass.core].msg = response(RSP_DATA, pass.id, grant, 1'b0);
-                    reply[pass.core].source = hit_source(hit_mram);
-                    read_hit = 1'b1;
-                    filter_touched = 1'b1;
-                    new_state[hit_way].state = grant == GRANT_E ? MESI_M : MESI_S;
-                    new_state[hit_way].reused = 1'b1;
-                    new_state[hit_way].prefetch = 1'b0;
-                    if (hit_state.frequency == 2'd3) begin
-                      for (int w = 0; w < NUM_WAYS; w++) begin
-                        if ((w >= SRAM_WAYS) == hit_mram) begin
-                          new_state[w].frequency = state[w].frequency >> 1;
-                        end
-                      end
-                      new_state[hit_way].frequency = 2'd2;
-                    end else begin
-                      new_state[hit_way].frequency = hit_state.frequency + 2'd1;
-                    end
-                    new_age = touch(age, hit_way);
-                    events.read_hit_sram = pass.opcode == REQ_READ_SHARED && !hit_mram;
-                    events.read_hit_mram = pass.opcode == REQ_READ_SHARED && hit_mram;
-                    events.write_hit_sram = pass.opcode != REQ_READ_SHARED && !hit_mram;
-                    events.write_hit_mram = pass.opcode != REQ_READ_SHARED && hit_mram;
-                  end else begin
-                    need_mshr = 1'b1;
-                    need_filter_entry = !sf_hit;
-                    alloc.phase = MSHR_READ;
-                    alloc.hold_sf = 1'b1;
-                    do_victim = 1'b1;
-                  end
-                end
-              end
-
-              REQ_WRITE_BACK: begin
-                taken = exclusive && presence == core_bit;
-                reply[pass.core].valid = 1'b1;
-                reply[pass.core].msg = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-                events.write_back = 1'b1;
-                // The writer's copy is gone even when its data is not taken.
-                if (listed) begin
-                  new_sf_presence[sf_hit_way][pass.core] = 1'b0;
-                  new_sf_exclusive[sf_hit_way] = 1'b0;
-                  if (others == '0) new_sf_valid[sf_hit_way] = 1'b0;
-                  if (l2_hit) new_state[hit_way].state = state_from_filter(1'b1, 1'b0, others);
-                end
-                if (taken) begin
-                  event_push[0] = 1'b1;
-                  event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
-                  event_data[0].is_write = 1'b1;
-                  event_data[0].reuse = (!l2_hit || hit_state.prefetch) ? REUSE_LONG
-                      : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
-                  if (l2_hit) begin
-                    new_state[hit_way].dirty = 1'b1;
-                    new_state[hit_way].poison = pass.poison;
-                    new_state[hit_way].reused = 1'b1;
-                    new_state[hit_way].prefetch = 1'b0;
-                    new_age = touch(age, hit_way);
-                    if (hit_mram) begin
-                      mram_write = 1'b1;
-                    end else begin
-                      sram_valid = 1'b1;
-                      sram_write = 1'b1;
-                    end
-                  end else begin
-                    if (region == REGION_BYPASS) begin
-                      if (!evict_spare) begin
-                        ok = 1'b0;
-                        blocker.kind = BLOCK_ANY_EVICT;
-                      end
-                      evict_alloc.valid  = 1'b1;
-                      evict_alloc.source = DATA_NONE;
-                    end else begin
-                      need_mshr = 1'b1;
-                      do_victim = 1'b1;
-                      alloc.phase = MSHR_READY;
-                      alloc.target = '0;
-                      alloc.hold_sf = 1'b0;
-                      alloc.has_data = 1'b1;
-                      alloc.poison = pass.poison;
-                    end
-                  end
-                end
-              end
-
-              REQ_EVICT: begin
-                reply[pass.core].valid = 1'b1;
-                reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-                if (listed) begin
-                  new_sf_presence[sf_hit_way][pass.core] = 1'b0;
-                  new_sf_exclusive[sf_hit_way] = 1'b0;
-                  if (others == '0) new_sf_valid[sf_hit_way] = 1'b0;
-                  if (l2_hit) new_state[hit_way].state = state_from_filter(1'b1, 1'b0, others);
-                end
-              end
-
-              REQ_CLEAN_SHARED: begin
-                if (exclusive) begin
-                  need_mshr = 1'b1;
-                  alloc.phase = MSHR_SNOOP;
-                  alloc.snoop_pending = presence;
-                  snoop_mask = presence;
-                  snoop_op = SNP_CLEAN;
-                end else if (l2_hit && hit_state.dirty) begin
-                  need_mshr = 1'b1;
-                  alloc.phase = MSHR_DRAIN;
-                  alloc.write_wait = 1'b1;
-                  alloc.write_seq = next_write_seq;
-                  alloc.hold_way = 1'b0;
-                  if (!evict_spare) begin
-                    ok = 1'b0;
-                    blocker.kind = BLOCK_ANY_EVICT;
-                  end
-                  evict_alloc.valid = 1'b1;
-                  evict_alloc.source = hit_source(hit_mram);
-                  mram_tag = {1'b1, 1'b0, evict_next_index};
-                  read_hit = 1'b1;
-                  new_state[hit_way].dirty = 1'b0;
-                end else begin
-                  reply[pass.core].valid = 1'b1;
-                  reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-                end
-              end
-
-              REQ_CLEAN_INVALID: begin
-                if (presence != '0) begin
-                  need_mshr = 1'b1;
-                  alloc.phase = MSHR_SNOOP;
-                  alloc.snoop_pending = presence;
-                  snoop_mask = presence;
-                  snoop_op = SNP_INVALID;
-                end else begin
-                  if (sf_hit) new_sf_valid[sf_hit_way] = 1'b0;
-                  if (l2_hit) new_state[hit_way] = '0;
-                  if (l2_hit && hit_state.dirty) begin
-                    need_mshr = 1'b1;
-                    alloc.phase = MSHR_DRAIN;
-                    alloc.write_wait = 1'b1;
-                    alloc.write_seq = next_write_seq;
-                    alloc.hold_way = 1'b0;
-                    alloc.hold_sf = 1'b0;
-                    if (!evict_spare) begin
-                      ok = 1'b0;
-                      blocker.kind = BLOCK_ANY_EVICT;
-                    end
-                    evict_alloc.valid = 1'b1;
-                    evict_alloc.source = hit_source(hit_mram);
-                    mram_tag = {1'b1, 1'b0, evict_next_index};
-                    read_hit = 1'b1;
-                  end else begin
-                    reply[pass.core].valid = 1'b1;
-                    reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-                  end
-                end
-              end
-
-              default: ;
-            endcase
-
-            // MSHR
-            if (need_mshr && !mshr_free_found) begin
-              ok = 1'b0;
-              blocker.kind = BLOCK_ANY_MSHR;
-            end
-
-            // PLACEMENT AND VICTIM
-            if (do_victim && region != REGION_BYPASS) begin
-              if (!victim_found) begin
-                ok = 1'b0;
-                blocker.kind = BLOCK_ANY_MSHR;
-              end
-              allocate = 1'b1;
-              alloc.allocate = 1'b1;
-              alloc.hold_way = 1'b1;
-              alloc.way = victim_way;
-              if (victim_valid) begin
-                new_state[victim_way] = '0;
-                new_state[victim_way].retired = state[victim_way].retired;
-                event_push[1] = 1'b1;
-                event_data[1].sig_index = sig[victim_way];
-                event_data[1].eviction = 1'b1;
-                event_data[1].reused = state[victim_way].reused;
-                if (victim_dirty) begin
-                  if (!evict_spare) begin
-                    ok = 1'b0;
-                    blocker.kind = BLOCK_ANY_EVICT;
-                  end
-                  evict_alloc.valid = 1'b1;
-                  evict_alloc.line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
-                  evict_alloc.poison = state[victim_way].poison;
-                  evict_alloc.source = victim_way >= WAY_W'(SRAM_WAYS) ? DATA_MRAM : DATA_SRAM;
-                  mram_tag = {1'b1, 1'b0, evict_next_index};
-                  if (victim_way >= WAY_W'(SRAM_WAYS)) begin
-                    mram_read = 1'b1;
-                    mram_way  = MRAM_WAY_W'(victim_way - WAY_W'(SRAM_WAYS));
-                  end else begin
-                    sram_valid = 1'b1;
-                    sram_way   = victim_way[1:0];
-                  end
-                end
-              end
-            end
-            if (do_victim && region == REGION_BYPASS) begin
-              events.bypass = 1'b1;
-            end
-            bypass_tick = do_victim && cfg.place_learned && decision.valid && decision.dead;
-
-            // SNOOP-FILTER ENTRY
-            // A full set evicts an entry that no transaction holds and back-invalidates its holders.
-            if (need_filter_entry) begin
-              filter_way = sf_free_found ? sf_free_way : sf_victim_way;
-              if (!sf_free_found && !sf_victim_found) begin
-                ok = 1'b0;
-                blocker.kind = BLOCK_ANY_MSHR;
-              end
-              if (!sf_free_found && sf_valid[sf_victim_way]
-                  && sf_presence[sf_victim_way] != '0) begin
-                if (!bi_free_found) begin
-                  ok = 1'b0;
-                  blocker.kind = BLOCK_ANY_BACKINV;
-                end
-                backinv_alloc = 1'b1;
-                backinv_alloc_line =
-                    line_of({sf_tag[sf_victim_way], pass.line[2+:SF_SET_W]}, BANK_W'(BANK));
-                backinv_alloc_pending = sf_presence[sf_victim_way];
-                bi_mask = sf_presence[sf_victim_way];
-                events.back_invalidation = 1'b1;
-              end
-              new_sf_valid[filter_way] = 1'b1;
-              new_sf_tag[filter_way] = line_sf_tag;
-              new_sf_presence[filter_way] = '0;
-              new_sf_exclusive[filter_way] = 1'b0;
-              alloc.hold_sf = 1'b1;
-              alloc.sf_way = filter_way;
-            end
-            if (filter_touched) begin
-              if (pass.opcode == REQ_READ_SHARED) begin
-                new_sf_presence[filter_way] = new_sf_presence[filter_way] | core_bit;
-              end else begin
-                new_sf_presence[filter_way] = core_bit;
-              end
-              new_sf_exclusive[filter_way] = grant == GRANT_E;
-            end
-
-            if (need_mshr) begin
-              mshr_cmd.cmd   = MSHR_CMD_ALLOC;
-              mshr_cmd.index = mshr_index;
-              mshr_cmd.entry = alloc;
-            end
-          end
-
-          // READ OF THE HIT LINE
-          if (read_hit) begin
-            if (hit_mram) begin
-              mram_read = 1'b1;
-              mram_way  = MRAM_WAY_W'(hit_way - WAY_W'(SRAM_WAYS));
-            end else begin
-              sram_valid = 1'b1;
-              sram_way   = hit_way[1:0];
-            end
-          end
+        SOURCE_REPLAY, SOURCE_CORE: begin
+          ok = r_ok;
+          blocker = r_blocker;
+          new_state = r_state;
+          new_age = r_age;
+          new_sf_valid = r_sf_valid;
+          new_sf_exclusive = r_sf_exclusive;
+          new_sf_presence = r_sf_presence;
+          new_sf_tag = r_sf_tag;
+          mshr_cmd = r_mshr_cmd;
+          evict_alloc = r_evict_alloc;
+          backinv_alloc = r_backinv_alloc;
+          backinv_alloc_line = r_backinv_line;
+          backinv_alloc_pending = r_backinv_pending;
+          reply = r_reply;
+          snoop_mask = r_snoop_mask;
+          snoop_op = r_snoop_op;
+          bi_mask = r_bi_mask;
+          sram_valid = r_sram_valid;
+          sram_write = r_sram_write;
+          sram_way = r_sram_way;
+          mram_read = r_mram_read;
+          mram_write = r_mram_write;
+          mram_way = r_mram_way;
+          mram_tag = r_mram_tag;
+          event_push = r_event_push;
+          event_data = r_event_data;
+          bypass_tick = r_bypass_tick;
+          events = r_events;
+          events.tag_read = pass.valid;
         end
+
+        default: ;
       endcase
-    end
-
-    if (pass.source == SOURCE_MSHR && read_hit) begin
-      if (hit_mram) begin
-        mram_read = 1'b1;
-        mram_way  = MRAM_WAY_W'(hit_way - WAY_W'(SRAM_WAYS));
-      end else begin
-        sram_valid = 1'b1;
-        sram_way   = hit_way[1:0];
-      end
     end
 
     // SNOOPS
     // Every snoop target needs two free entries, so that a P0 reservation in the same cycle fits.
-    snoop_slot = (pass.source == SOURCE_MSHR || pass.source == SOURCE_SNOOP_RSP) ? pass.index
-        : SNP_SLOT_W'(mshr_index);
+    snoop_slot = SNP_SLOT_W'(mshr_index);
     for (int c = 0; c < NUM_CORES; c++) begin
       if ((snoop_mask[c] || bi_mask[c]) && !egress_spare[c]) begin
         ok = 1'b0;
@@ -1022,8 +613,8 @@ module bt_bank_decide
     events.snoop_sent = |snoop_mask || |bi_mask;
 
     // OUTCOME
-    // A request that cannot finish waits in the replay buffer, and a completion that cannot
-    // finish stays ready and runs again. Either way nothing of the pass is kept.
+    // A request that cannot finish waits in the replay buffer, and any other pass that cannot
+    // finish runs again later. Either way nothing of the pass is kept.
     if (!ok) begin
       commit = 1'b0;
       wait_replay = pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY;
@@ -1054,6 +645,9 @@ module bt_bank_decide
       commit = 1'b0;
       events.tag_read = 1'b0;
     end
+    refetch_ok = commit && l2_hit && !hit_state.dirty && egress_first[pass.core].valid
+        && egress_first[pass.core].source != DATA_NONE
+        && egress_first[pass.core].msg.rsp_op == RSP_DATA && !egress_first[pass.core].msg.is_snoop;
     events.mem_write = evict_alloc.valid;
     events.mram_write = mram_write;
     events.tag_write = |tag_write;

@@ -11,6 +11,7 @@ module bt_bank_egress
     input egress_alloc_t [NUM_CORES-1:0] alloc_second,
     input logic          [   LINE_W-1:0] sram_data,
     input logic                          sram_poison,
+    input logic          [NUM_CORES-1:0] sram_hold,     // the reply waits for a refetch
 
     // MRAM read data
     input logic                     mram_valid,
@@ -18,6 +19,14 @@ module bt_bank_egress
     input logic [EGRESS_SLOT_W-1:0] mram_slot,
     input logic [       LINE_W-1:0] mram_data,
     input logic                     mram_poison,
+    input logic                     mram_hold,
+
+    // refetched data
+    input logic                     late_valid,
+    input logic [    NUM_CORES-1:0] late_core_select,
+    input logic [EGRESS_SLOT_W-1:0] late_slot,
+    input logic [       LINE_W-1:0] late_data,
+    input logic                     late_poison,
 
     // streams
     output logic      [NUM_CORES-1:0] msg_valid,
@@ -76,12 +85,13 @@ module bt_bank_egress
           data_ready[c][read_ptr[c]] <= 1'b0;
         end
         if (alloc_first[c].valid) begin
-          data_ready[c][write_ptr[c]] <= alloc_first[c].source != DATA_MRAM;
+          data_ready[c][write_ptr[c]] <= alloc_first[c].source != DATA_MRAM && !sram_hold[c];
         end
         if (alloc_second[c].valid) begin
           data_ready[c][second_slot] <= alloc_second[c].source != DATA_MRAM;
         end
-        if (mram_valid && mram_core_select[c]) data_ready[c][mram_slot] <= 1'b1;
+        if (mram_valid && mram_core_select[c] && !mram_hold) data_ready[c][mram_slot] <= 1'b1;
+        if (late_valid && late_core_select[c]) data_ready[c][late_slot] <= 1'b1;
         write_ptr[c] <= write_ptr[c] + EGRESS_SLOT_W'(pushes[c]);
         count[c] <= count[c] + COUNT_W'(pushes[c]) - COUNT_W'(pop[c]);
       end
@@ -103,6 +113,10 @@ module bt_bank_egress
       if (mram_valid && mram_core_select[c]) begin
         entry[c][mram_slot].data   <= mram_data;
         entry[c][mram_slot].poison <= mram_poison;
+      end
+      if (late_valid && late_core_select[c]) begin
+        entry[c][late_slot].data   <= late_data;
+        entry[c][late_slot].poison <= late_poison;
       end
     end
   end

@@ -9,17 +9,19 @@ package bt_bank_pkg;
   localparam int BACKINV_W = $clog2(BACKINV_ENTRIES);
   localparam int EGRESS_SLOT_W = $clog2(EGRESS_DEPTH);
   localparam int WRITE_SEQ_W = 6;  // outstanding writes stay below half of this range
-  localparam int MRAM_TAG_W = 5;  // {eviction, core, slot} or {eviction, index}
+  localparam int MRAM_TAG_W = 5;  // read destination, see MRAM READ TAGS
   localparam int EVENT_FIFO_DEPTH = 16;
   localparam int SNOOP_FIFO_DEPTH = 2;
   localparam int BACKINV_SLOT_BASE = MSHRS;
 
   // PASS SOURCES
-  typedef enum logic [1:0] {
-    SOURCE_SNOOP_RSP = 2'd0,
-    SOURCE_MSHR      = 2'd1,
-    SOURCE_REPLAY    = 2'd2,
-    SOURCE_CORE      = 2'd3
+  typedef enum logic [2:0] {
+    SOURCE_SNOOP_RSP = 3'd0,
+    SOURCE_MSHR      = 3'd1,
+    SOURCE_REPLAY    = 3'd2,
+    SOURCE_CORE      = 3'd3,
+    SOURCE_RETIRE    = 3'd4,  // index is the way
+    SOURCE_REFETCH   = 3'd5   // drops a clean line whose data was uncorrectable
   } source_e;
 
   typedef struct packed {
@@ -34,11 +36,27 @@ package bt_bank_pkg;
     logic [PC_W-1:0]        pc;
     amo_op_e                amo_op;
     logic                   amo_size64;
+    logic [2*WORD_W-1:0]    operand;     // atomic operand and swap value
     logic                   prefetch;
     snp_rsp_e               snoop_rsp;
     logic                   poison;
     logic [LINE_W-1:0]      data;
   } pass_t;
+
+  typedef struct packed {
+    pass_t                pass;
+    logic [NUM_CORES-1:0] egress;  // reserved entries, one per core
+    logic                 evict;   // reserved eviction entry
+  } stage_t;
+
+  // P1 address matches of a pass
+  typedef struct packed {
+    logic [MSHRS-1:0]           mshr;
+    logic                       write;
+    logic [WRITE_SEQ_W-1:0]     write_seq;
+    logic [BACKINV_ENTRIES-1:0] backinv;
+    logic [REPLAY_ENTRIES-1:0]  replay;
+  } match_t;
 
   // WAITS
   typedef enum logic [2:0] {
@@ -81,6 +99,7 @@ package bt_bank_pkg;
       BLOCK_ANY_MSHR: return |events.mshr;
       BLOCK_ANY_EVICT: return events.evict;
       BLOCK_ANY_BACKINV: return |events.backinv;
+      BLOCK_WRITE: return 1'b0;  // compared with the write-response count instead
       default: return 1'b0;
     endcase
   endfunction
@@ -89,7 +108,7 @@ package bt_bank_pkg;
   typedef enum logic [2:0] {
     MSHR_SNOOP = 3'd0,  // snoop responses outstanding
     MSHR_READ  = 3'd1,  // memory read not yet issued
-    MSHR_FETCH = 3'd2,  // memory read issued
+    MSHR_FETCH = 3'd2,  // memory read or L2 copy read issued
     MSHR_READY = 3'd3,  // needs its completion pass
     MSHR_DRAIN = 3'd4,  // waiting for the write responses it caused
     MSHR_ACK   = 3'd5   // needs its acknowledgement pass
@@ -112,6 +131,10 @@ package bt_bank_pkg;
     logic hold_sf;
     logic [SF_WAY_W-1:0] sf_way;
     logic [SIG_INDEX_W-1:0] sig;
+    logic [OFFSET_W-1:0] offset;
+    amo_op_e amo_op;
+    logic amo_size64;
+    logic [2*WORD_W-1:0] operand;
     logic has_data;
     logic poison;
     logic write_wait;
@@ -139,6 +162,7 @@ package bt_bank_pkg;
     mshr_phase_e            phase;       // next phase for snoop-done and phase commands
     logic                   write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
+    logic                   load_sram;   // the SRAM line read in P3 goes into the buffer
   } mshr_cmd_t;
 
   // EGRESS
@@ -166,5 +190,83 @@ package bt_bank_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic [NUM_CORES-1:0]   pending;
   } backinv_t;
+
+  // MRAM READ TAGS
+  // {1, 0, eviction entry}, {1, 1, MSHR} or {0, core, egress slot}
+  localparam int MRAM_TAG_EVICT = MRAM_TAG_W - 1;
+  localparam int MRAM_TAG_MSHR = MRAM_TAG_W - 2;
+
+  // ROW HELPERS
+  // A touched way becomes the youngest of its region.
+  function automatic logic [NUM_WAYS-1:0][WAY_W-1:0] touch(
+      input logic [NUM_WAYS-1:0][WAY_W-1:0] ages, input logic [WAY_W-1:0] way);
+    logic [NUM_WAYS-1:0][WAY_W-1:0] result;
+    logic way_mram;
+    result   = ages;
+    way_mram = way >= WAY_W'(SRAM_WAYS);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if ((w >= SRAM_WAYS) == way_mram && ages[w] < ages[way]) result[w] = ages[w] + WAY_W'(1);
+    end
+    result[way] = '0;
+    return result;
+  endfunction
+
+  function automatic mesi_e state_from_filter(input logic valid, input logic excl,
+                                              input logic [NUM_CORES-1:0] holders);
+    if (!valid || holders == '0) return MESI_E;
+    if (excl) return MESI_M;
+    return MESI_S;
+  endfunction
+
+  function automatic core_msg_t response(input rsp_op_e op, input logic [REQ_ID_W-1:0] id,
+                                         input grant_e grant, input logic error);
+    core_msg_t msg;
+    msg = '0;
+    msg.rsp_op = op;
+    msg.id = id;
+    msg.grant = grant;
+    msg.error = error;
+    return msg;
+  endfunction
+
+  function automatic core_msg_t snoop(input snp_op_e op, input logic [SNP_SLOT_W-1:0] slot,
+                                      input logic [LINE_ADDR_W-1:0] line);
+    core_msg_t msg;
+    msg = '0;
+    msg.is_snoop = 1'b1;
+    msg.snp_op = op;
+    msg.snp_slot = slot;
+    msg.line_addr = line;
+    return msg;
+  endfunction
+
+  function automatic data_source_e hit_source(input logic mram);
+    return mram ? DATA_MRAM : DATA_SRAM;
+  endfunction
+
+  // Reserved operations and addresses not aligned to the size are refused.
+  function automatic logic amo_illegal(input logic [3:0] op, input logic size64,
+                                       input logic [2:0] offset);
+    return op > 4'(AMO_CAS) || (size64 ? offset[2:0] != '0 : offset[1:0] != '0);
+  endfunction
+
+  // REPLAY
+  // Source, index and snoop fields of a pass do not go back into a request.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_req_t request_of_pass(input pass_t pass);
+    bank_req_t req;
+    req.core = pass.core;
+    req.opcode = pass.opcode;
+    req.id = pass.id;
+    req.addr = {pass.line, pass.offset};
+    req.pc = pass.pc;
+    req.amo_op = pass.amo_op;
+    req.amo_size64 = pass.amo_size64;
+    req.prefetch = pass.prefetch;
+    req.poison = pass.poison;
+    req.data = pass.data;
+    return req;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

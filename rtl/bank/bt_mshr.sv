@@ -12,11 +12,22 @@ module bt_mshr
     input evict_alloc_t              evict_alloc,
     input logic         [LINE_W-1:0] evict_data,
 
-    // MRAM read data for eviction entries
+    // SRAM line read in P3 for an MSHR
+    input logic [LINE_W-1:0] sram_data,
+    input logic              sram_poison,
+
+    // MRAM read data for eviction entries and MSHRs
     input logic               mram_valid,
     input logic [EVICT_W-1:0] mram_index,
+    input logic               mram_mshr_valid,
+    input logic [ MSHR_W-1:0] mram_mshr_index,
     input logic [ LINE_W-1:0] mram_data,
     input logic               mram_poison,
+
+    // refetch entry
+    input  logic                   refetch_read,
+    input  logic [LINE_ADDR_W-1:0] refetch_line,
+    output logic                   refetch_issued,
 
     // memory
     bt_mem_if.bank mem_if,
@@ -37,8 +48,7 @@ module bt_mshr
 
     // releases
     output logic [MSHRS-1:0] mshr_freed,
-    output logic             evict_freed,
-    output logic             write_error
+    output logic             evict_freed
 );
 
   localparam int AWR_W = $clog2(AWR_ENTRIES);
@@ -50,6 +60,8 @@ module bt_mshr
   logic read_candidate_valid;
   logic [MSHR_W-1:0] read_candidate;
   logic read_hazard;
+  logic read_refetch;
+  logic refetch_hazard;
 
   always_comb begin
     mshr_freed = '0;
@@ -75,8 +87,13 @@ module bt_mshr
           entry[m].has_data <= 1'b1;
           entry[m].poison <= mem_if.fill_error;
         end
+        if (mram_mshr_valid && mram_mshr_index == MSHR_W'(m)) begin
+          entry[m].phase <= MSHR_READY;
+          entry[m].has_data <= 1'b1;
+          entry[m].poison <= mram_poison;
+        end
       end
-      if (read_valid && mem_if.rd_ready) entry[read_index].phase <= MSHR_FETCH;
+      if (read_valid && !read_refetch && mem_if.rd_ready) entry[read_index].phase <= MSHR_FETCH;
 
       case (cmd.cmd)
         MSHR_CMD_ALLOC: entry[cmd.index] <= cmd.entry;
@@ -104,7 +121,12 @@ module bt_mshr
             entry[cmd.index].write_wait <= 1'b1;
             entry[cmd.index].write_seq  <= cmd.write_seq;
           end
+          if (cmd.load_sram) begin
+            entry[cmd.index].has_data <= 1'b1;
+            entry[cmd.index].poison   <= sram_poison;
+          end
         end
+        MSHR_CMD_NONE: ;
         default: ;
       endcase
     end
@@ -114,15 +136,29 @@ module bt_mshr
     for (int m = 0; m < MSHRS; m++) begin
       if (fill_hit[m]) buffer[m] <= mem_if.fill_data;
     end
+    if (mram_mshr_valid) buffer[mram_mshr_index] <= mram_data;
     if ((cmd.cmd == MSHR_CMD_ALLOC && cmd.entry.has_data)
         || (cmd.cmd == MSHR_CMD_SNOOP_DONE && cmd.data_valid)) begin
       buffer[cmd.index] <= cmd_data;
     end
+    if (cmd.cmd == MSHR_CMD_PHASE && cmd.load_sram) buffer[cmd.index] <= sram_data;
   end
 
   // MEMORY READS
   // The line is checked against the eviction entries and the awaiting list once more when
-  // the read is chosen, because a write of it may have been queued since the miss.
+  // the read is chosen, because a write of it may have been queued since the miss. The
+  // refetch entry reads ahead of the MSHRs under the same check.
+
+  always_comb begin
+    refetch_hazard = 1'b0;
+    for (int e = 0; e < EVICT_ENTRIES; e++) begin
+      if (evict_valid[e] && evict_line[e] == refetch_line) refetch_hazard = 1'b1;
+    end
+    for (int a = 0; a < AWR_ENTRIES; a++) begin
+      if (await_valid[a] && await_line[a] == refetch_line) refetch_hazard = 1'b1;
+    end
+  end
+
   always_comb begin
     read_candidate_valid = 1'b0;
     read_candidate = '0;
@@ -143,19 +179,25 @@ module bt_mshr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid <= 1'b0;
-      read_index <= '0;
+      read_valid   <= 1'b0;
+      read_refetch <= 1'b0;
+      read_index   <= '0;
     end else if (read_valid) begin
       if (mem_if.rd_ready) read_valid <= 1'b0;
+    end else if (refetch_read && !refetch_hazard) begin
+      read_valid   <= 1'b1;
+      read_refetch <= 1'b1;
     end else if (read_candidate_valid && !read_hazard) begin
-      read_valid <= 1'b1;
-      read_index <= read_candidate;
+      read_valid   <= 1'b1;
+      read_refetch <= 1'b0;
+      read_index   <= read_candidate;
     end
   end
 
+  assign refetch_issued  = read_valid && read_refetch && mem_if.rd_ready;
   assign mem_if.rd_valid = read_valid;
-  assign mem_if.rd_line  = entry[read_index].line;
-  assign mem_if.rd_entry = RD_ENTRY_W'(read_index);
+  assign mem_if.rd_line  = read_refetch ? refetch_line : entry[read_index].line;
+  assign mem_if.rd_entry = read_refetch ? RD_ENTRY_W'(REFETCH_ENTRY) : RD_ENTRY_W'(read_index);
 
   // EVICTION ENTRIES
   logic [EVICT_ENTRIES-1:0][LINE_W-1:0] evict_buffer;
@@ -181,7 +223,6 @@ module bt_mshr
   assign mem_if.wr_poison = evict_poison[evict_read_ptr];
   assign write_take = mem_if.wr_valid && mem_if.wr_ready;
   assign evict_freed = write_take;
-  assign write_error = mem_if.wr_done && mem_if.wr_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

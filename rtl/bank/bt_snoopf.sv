@@ -117,19 +117,27 @@ module bt_snoopf
   logic [SF_WAYS-1:0] p3_single;
   logic [SF_WAYS-1:0] p3_double;
 
+  // Check bits and syndromes are not logged by the bank, so they only feed this reduction.
+  logic [SF_WAYS-1:0][CHECK_W-1:0] check_unused;
+  logic [SF_WAYS-1:0][CHECK_W-1:0] syndrome_unused;
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused;
+  `pragma diagnostic pop
+
+  assign unused = ^{check_unused, syndrome_unused};
+
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_decode
-    logic [CHECK_W-1:0] check_unused;
-    logic [CHECK_W-1:0] syndrome_unused;
     bt_ecc_secded_dec #(
         .DATA_W(ENTRY_W)
     ) u_decode (
         .data_i    (stage_row[w*CODE_W+:ENTRY_W]),
         .check_i   (stage_row[w*CODE_W+ENTRY_W+:CHECK_W]),
         .data_o    (fixed[w]),
-        .check_o   (check_unused),
+        .check_o   (check_unused[w]),
         .single_o  (single[w]),
         .double_o  (double[w]),
-        .syndrome_o(syndrome_unused)
+        .syndrome_o(syndrome_unused[w])
     );
   end
 

@@ -1,0 +1,126 @@
+// Refetch entry: a clean line whose hit data was uncorrectable is dropped and read again.
+module bt_bank_refetch
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // P4 reply of a hit, with its SRAM check
+    input  logic                             p4_reply,            // data reply of a clean hit
+    input  data_source_e                     p4_source,
+    input  logic         [       CORE_W-1:0] p4_core,
+    input  logic         [EGRESS_SLOT_W-1:0] p4_slot,
+    input  logic         [  LINE_ADDR_W-1:0] p4_line,
+    input  logic                             sram_uncorrectable,
+    output logic         [    NUM_CORES-1:0] sram_hold,
+
+    // MRAM data for an egress slot
+    input  logic                     mram_valid,
+    input  logic [       CORE_W-1:0] mram_core,
+    input  logic [EGRESS_SLOT_W-1:0] mram_slot,
+    input  logic                     mram_uncorrectable,
+    output logic                     mram_hold,
+
+    // drop pass
+    output logic                   drop_valid,
+    output logic [LINE_ADDR_W-1:0] line,
+    input  logic                   drop_take,
+
+    // memory read
+    output logic                  read_valid,
+    input  logic                  read_issued,
+    input  logic                  fill_valid,
+    input  logic [RD_ENTRY_W-1:0] fill_entry,
+    input  logic [    LINE_W-1:0] fill_data,
+    input  logic                  fill_error,
+
+    // good data for the held reply
+    output logic                     late_valid,
+    output logic [    NUM_CORES-1:0] late_core_select,
+    output logic [EGRESS_SLOT_W-1:0] late_slot,
+    output logic [       LINE_W-1:0] late_data,
+    output logic                     late_poison
+);
+
+  // MRAM REPLIES IN FLIGHT
+  // A reply waiting for MRAM data remembers its line and whether that line was clean.
+  logic [NUM_CORES-1:0][EGRESS_DEPTH-1:0] slot_clean;
+  logic [NUM_CORES-1:0][EGRESS_DEPTH-1:0][LINE_ADDR_W-1:0] slot_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_clean <= '0;
+    end else if (p4_source == DATA_MRAM) begin
+      slot_clean[p4_core][p4_slot] <= p4_reply;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_source == DATA_MRAM) slot_line[p4_core][p4_slot] <= p4_line;
+  end
+
+  // ENTRY
+  logic busy;
+  logic waiting;
+  logic need_drop;
+  logic need_read;
+  logic [CORE_W-1:0] core;
+  logic [EGRESS_SLOT_W-1:0] slot;
+  logic sram_start;
+  logic mram_start;
+  logic done;
+
+  assign sram_start = !busy && p4_reply && p4_source == DATA_SRAM && sram_uncorrectable;
+  assign mram_start = !busy && !sram_start && mram_valid && mram_uncorrectable
+      && slot_clean[mram_core][mram_slot];
+  assign busy = waiting || need_drop;
+  assign done = waiting && fill_valid && fill_entry == RD_ENTRY_W'(REFETCH_ENTRY);
+
+  always_comb begin
+    sram_hold = '0;
+    if (sram_start) sram_hold[p4_core] = 1'b1;
+  end
+
+  assign mram_hold = mram_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting   <= 1'b0;
+      need_drop <= 1'b0;
+      need_read <= 1'b0;
+    end else begin
+      if (sram_start || mram_start) begin
+        waiting   <= 1'b1;
+        need_drop <= 1'b1;
+        need_read <= 1'b1;
+      end
+      if (drop_take) need_drop <= 1'b0;
+      if (read_issued) need_read <= 1'b0;
+      if (done) waiting <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sram_start) begin
+      core <= p4_core;
+      slot <= p4_slot;
+      line <= p4_line;
+    end else if (mram_start) begin
+      core <= mram_core;
+      slot <= mram_slot;
+      line <= slot_line[mram_core][mram_slot];
+    end
+  end
+
+  assign drop_valid = need_drop;
+  assign read_valid = need_read;
+
+  // FILL
+  assign late_valid = done;
+  assign late_core_select = NUM_CORES'(1) << core;
+  assign late_slot = slot;
+  assign late_data = fill_data;
+  assign late_poison = fill_error;
+
+endmodule

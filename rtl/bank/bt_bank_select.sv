@@ -1,0 +1,265 @@
+// P0 source selection of the bank pipeline, with the set-conflict stall and reservations.
+module bt_bank_select
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+#(
+    parameter int SETS = 1024,
+    localparam int SET_W = $clog2(SETS),
+    localparam int SF_SET_W = SET_W - 2,
+    localparam int MRAM_SPACE_W = $clog2(MRAM_WQ_ENTRIES + 1),
+    localparam int EVENT_SPACE_W = $clog2(EVENT_FIFO_DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // passes in P1-P4
+    input stage_t p1,
+    input stage_t p2,
+    input stage_t p3,
+    input stage_t p4,
+
+    // sources
+    input  logic                                        srsp_head_valid,
+    input  snp_rsp_t                                    srsp_head,
+    output logic                                        srsp_pop,
+    input  mshr_t     [          MSHRS-1:0]             mshr,
+    input  logic      [          MSHRS-1:0][LINE_W-1:0] mshr_buffer,
+    input  backinv_t  [BACKINV_ENTRIES-1:0]             backinv,
+    input  logic                                        retire_valid,
+    input  logic      [          SET_W-1:0]             retire_set,
+    input  logic      [     MRAM_WAY_W-1:0]             retire_way,
+    output logic                                        retire_take,
+    input  logic                                        refetch_valid,
+    input  logic      [    LINE_ADDR_W-1:0]             refetch_line,
+    output logic                                        refetch_take,
+    input  logic                                        replay_pick_valid,
+    input  logic      [       REPLAY_W-1:0]             replay_pick_index,
+    input  bank_req_t                                   replay_pick_req,
+    output logic                                        replay_take,
+    input  logic      [      NUM_CORES-1:0]             head_valid,
+    input  bank_req_t [      NUM_CORES-1:0]             head,
+    output logic      [      NUM_CORES-1:0]             head_pop,
+
+    // resources
+    input logic bank_ready,
+    input logic tag_port_busy,  // P4 writes the tag array
+    input logic [NUM_CORES-1:0][EGRESS_SLOT_W:0] egress_free,
+    input egress_alloc_t [NUM_CORES-1:0] p4_egress_first,
+    input egress_alloc_t [NUM_CORES-1:0] p4_egress_second,
+    input logic [EVICT_W:0] evict_free_count,
+    input logic p4_evict,
+    input logic [MRAM_SPACE_W-1:0] mram_rd_space,
+    input logic [MRAM_SPACE_W-1:0] mram_wr_space,
+    input logic mram_read_pushed,
+    input logic mram_write_pushed,
+    input logic [EVENT_SPACE_W-1:0] event_free,
+    input logic [REPLAY_W:0] replay_free_count,
+    output logic [NUM_CORES-1:0] egress_spare,  // room for two more
+    output logic evict_spare,
+
+    output stage_t p0
+);
+
+  // RESOURCE ACCOUNTING
+  // Every pass in flight may still push one MRAM read (P3), one MRAM write (P4) and two events.
+  logic [2:0] inflight_p13;
+  logic [2:0] inflight_p14;
+  logic [2:0] inflight_core;
+  logic [NUM_CORES-1:0][2:0] egress_reserved;
+  logic [3:0] evict_reserved;
+  logic resources_ok;
+  logic [NUM_CORES-1:0] egress_room;
+  logic evict_room;
+  logic replay_room;
+
+  always_comb begin
+    inflight_p13 = 3'(p1.pass.valid) + 3'(p2.pass.valid) + 3'(p3.pass.valid);
+    inflight_p14 = inflight_p13 + 3'(p4.pass.valid);
+    inflight_core = 3'(p1.pass.valid && p1.pass.source == SOURCE_CORE)
+        + 3'(p2.pass.valid && p2.pass.source == SOURCE_CORE)
+        + 3'(p3.pass.valid && p3.pass.source == SOURCE_CORE)
+        + 3'(p4.pass.valid && p4.pass.source == SOURCE_CORE);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      egress_reserved[c] = 3'(p1.egress[c]) + 3'(p2.egress[c]) + 3'(p3.egress[c])
+          + 3'(p4_egress_first[c].valid) + 3'(p4_egress_second[c].valid);
+      egress_room[c] = 4'(egress_free[c]) >= 4'(egress_reserved[c]) + 4'd1;
+      egress_spare[c] = 4'(egress_free[c]) >= 4'(egress_reserved[c]) + 4'd2;
+    end
+    evict_reserved = 4'(p1.evict) + 4'(p2.evict) + 4'(p3.evict) + 4'(p4_evict);
+    evict_room = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd1;
+    evict_spare = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd2;
+    replay_room = 4'(replay_free_count) >= 4'(inflight_core) + 4'd1;
+    resources_ok = bank_ready
+        && (6'(mram_rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p13) + 6'd1)
+        && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1)
+        && (6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2);
+  end
+
+  // Set helpers take the whole line address and keep only the index bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SF_SET_W-1:0] sf_set_of(input logic [LINE_ADDR_W-1:0] line);
+    return line[2+:SF_SET_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic set_busy(input logic [LINE_ADDR_W-1:0] line, input stage_t s1,
+                                    input stage_t s2, input stage_t s3, input stage_t s4);
+    logic [SF_SET_W-1:0] set;
+    set = sf_set_of(line);
+    return (s1.pass.valid && sf_set_of(
+        s1.pass.line
+    ) == set) || (s2.pass.valid && sf_set_of(
+        s2.pass.line
+    ) == set) || (s3.pass.valid && sf_set_of(
+        s3.pass.line
+    ) == set) || (s4.pass.valid && sf_set_of(
+        s4.pass.line
+    ) == set);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic pass_t pass_of_request(input bank_req_t req, input source_e source,
+                                            input logic [3:0] index);
+    pass_t pass;
+    pass = '0;
+    pass.valid = 1'b1;
+    pass.source = source;
+    pass.index = index;
+    pass.core = req.core;
+    pass.opcode = req.opcode;
+    pass.id = req.id;
+    pass.line = req.addr[ADDR_W-1:OFFSET_W];
+    pass.offset = req.addr[OFFSET_W-1:0];
+    pass.pc = req.pc;
+    pass.amo_op = req.amo_op;
+    pass.amo_size64 = req.amo_size64;
+    pass.operand = req.data[2*WORD_W-1:0];
+    pass.prefetch = req.prefetch;
+    pass.poison = req.poison;
+    pass.data = req.data;
+    return pass;
+  endfunction
+
+  // CANDIDATES
+  logic [LINE_ADDR_W-1:0] srsp_line;
+  logic mshr_found;
+  logic [MSHR_W-1:0] mshr_pick;
+  logic [NUM_CORES-1:0] mshr_need;
+  logic core_found;
+  logic [CORE_W-1:0] core_pick;
+  logic [CORE_W-1:0] round_robin;
+  logic [LINE_ADDR_W-1:0] retire_line;
+
+  always_comb begin
+    if (srsp_head.slot >= 4'(BACKINV_SLOT_BASE)) begin
+      srsp_line = backinv[srsp_head.slot[BACKINV_W-1:0]].line;
+    end else begin
+      srsp_line = mshr[srsp_head.slot[MSHR_W-1:0]].line;
+    end
+
+    mshr_found = 1'b0;
+    mshr_pick  = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (mshr[m].valid && (mshr[m].phase == MSHR_READY || mshr[m].phase == MSHR_ACK)) begin
+        mshr_found = 1'b1;
+        mshr_pick  = MSHR_W'(m);
+      end
+    end
+    mshr_need  = mshr[mshr_pick].target | (NUM_CORES'(1'b1) << mshr[mshr_pick].core);
+
+    core_found = 1'b0;
+    core_pick  = '0;
+    for (int i = NUM_CORES - 1; i >= 0; i--) begin
+      logic [CORE_W-1:0] c;
+      c = round_robin + CORE_W'(unsigned'(i));
+      if (head_valid[c] && egress_room[c] && !set_busy(
+              head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
+          )) begin
+        core_found = 1'b1;
+        core_pick  = c;
+      end
+    end
+
+    // A retirement pass carries only its set, and its tag bits stay zero.
+    retire_line = '0;
+    retire_line[2+:SET_W] = retire_set;
+  end
+
+  // SELECTION
+  // Snoop responses, MSHR completions, retirements, refetch drops, replay, then cores in turn.
+  always_comb begin
+    p0 = '0;
+    head_pop = '0;
+    srsp_pop = 1'b0;
+    replay_take = 1'b0;
+    retire_take = 1'b0;
+    refetch_take = 1'b0;
+
+    if (resources_ok && !tag_port_busy) begin
+      if (srsp_head_valid && !set_busy(
+              srsp_line, p1, p2, p3, p4
+          ) && (srsp_head.resp != SRSP_HIT_DIRTY || evict_room)) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_SNOOP_RSP;
+        p0.pass.index = srsp_head.slot;
+        p0.pass.core = srsp_head.core;
+        p0.pass.line = srsp_line;
+        p0.pass.snoop_rsp = srsp_head.resp;
+        p0.pass.poison = srsp_head.poison;
+        p0.pass.data = srsp_head.data;
+        p0.evict = srsp_head.resp == SRSP_HIT_DIRTY;
+        srsp_pop = 1'b1;
+      end else if (mshr_found && ((mshr_need & ~egress_room) == '0) && !set_busy(
+              mshr[mshr_pick].line, p1, p2, p3, p4
+          )) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_MSHR;
+        p0.pass.index = 4'(mshr_pick);
+        p0.pass.core = mshr[mshr_pick].core;
+        p0.pass.opcode = mshr[mshr_pick].opcode;
+        p0.pass.line = mshr[mshr_pick].line;
+        p0.pass.offset = mshr[mshr_pick].offset;
+        p0.pass.amo_op = mshr[mshr_pick].amo_op;
+        p0.pass.amo_size64 = mshr[mshr_pick].amo_size64;
+        p0.pass.operand = mshr[mshr_pick].operand;
+        p0.pass.poison = mshr[mshr_pick].poison;
+        p0.pass.data = mshr_buffer[mshr_pick];
+        p0.egress = mshr_need;
+      end else if (retire_valid && evict_room && !set_busy(retire_line, p1, p2, p3, p4)) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_RETIRE;
+        p0.pass.index = 4'(SRAM_WAYS) + 4'(retire_way);
+        p0.pass.line = retire_line;
+        p0.evict = 1'b1;
+        retire_take = 1'b1;
+      end else if (refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4)) begin
+        p0.pass.valid  = 1'b1;
+        p0.pass.source = SOURCE_REFETCH;
+        p0.pass.line   = refetch_line;
+        refetch_take   = 1'b1;
+      end else if (replay_pick_valid && egress_room[replay_pick_req.core] && !set_busy(
+              replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
+          )) begin
+        p0.pass = pass_of_request(replay_pick_req, SOURCE_REPLAY, 4'(replay_pick_index));
+        p0.egress = NUM_CORES'(1) << replay_pick_req.core;
+        replay_take = 1'b1;
+      end else if (core_found && replay_room) begin
+        p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
+        p0.egress = NUM_CORES'(1) << core_pick;
+        head_pop[core_pick] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      round_robin <= '0;
+    end else if (|head_pop) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (head_pop[c]) round_robin <= CORE_W'(c + 1);
+      end
+    end
+  end
+
+endmodule

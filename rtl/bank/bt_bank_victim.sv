@@ -1,0 +1,146 @@
+// P3 placement region and victim way of an allocating pass.
+module bt_bank_victim
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+#(
+    parameter  int SETS  = 1024,
+    localparam int SET_W = $clog2(SETS),
+    localparam int TAG_W = LINE_ADDR_W - 2 - SET_W
+) (
+    // request
+    input logic            [ SET_W-1:0] set,
+    input logic            [CORE_W-1:0] core,
+    input logic                         static_mram,     // the static rule places the line in MRAM
+    input logic                         force_sram,      // moves an MRAM line into SRAM
+    // Only the fields for the placement and the way masks are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_cfg_t                    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                         over_threshold,
+    input place_decision_t              decision,
+    input logic            [       3:0] bypass_count,
+
+    // row
+    input logic       [NUM_WAYS-1:0][TAG_W-1:0] tag,
+    input way_state_t [NUM_WAYS-1:0]            state,
+    input logic       [NUM_WAYS-1:0][WAY_W-1:0] age,
+    input logic       [NUM_WAYS-1:0]            way_valid,
+    input logic       [NUM_WAYS-1:0]            way_held,   // named by an MSHR of the set
+
+    // lines under back-invalidation
+    input backinv_t [BACKINV_ENTRIES-1:0] backinv,
+
+    // choice
+    output logic             bypass,
+    output logic             victim_found,
+    output logic             held_by_backinv,  // a usable way waits for a back-invalidation
+    output logic [WAY_W-1:0] victim_way,
+    output logic             victim_valid,
+    output logic             victim_dirty,
+    output logic             learned_dead
+);
+
+  typedef enum logic [1:0] {
+    REGION_SRAM   = 2'd0,
+    REGION_MRAM   = 2'd1,
+    REGION_BYPASS = 2'd2
+  } region_e;
+
+  // REGION
+  region_e preferred;
+  region_e region;
+  logic [SRAM_WAYS-1:0] sram_usable;
+  logic [MRAM_WAYS-1:0] mram_usable;
+
+  assign learned_dead = cfg.place_learned && decision.valid && decision.dead;
+
+  always_comb begin
+    if (cfg.place_learned && decision.valid) begin
+      if (decision.dead && bypass_count != 4'hf) begin
+        preferred = REGION_BYPASS;
+      end else begin
+        preferred = decision.mram ? REGION_MRAM : REGION_SRAM;
+      end
+    end else begin
+      preferred = static_mram ? REGION_MRAM : REGION_SRAM;
+    end
+    if (preferred == REGION_MRAM && over_threshold) preferred = REGION_SRAM;
+    if (force_sram) preferred = REGION_SRAM;
+
+    for (int w = 0; w < SRAM_WAYS; w++) begin
+      sram_usable[w] = cfg.sram_way_mask[core][w] && !state[w].retired;
+    end
+    for (int w = 0; w < MRAM_WAYS; w++) begin
+      mram_usable[w] = cfg.mram_way_mask[core][w] && !state[SRAM_WAYS+w].retired;
+    end
+
+    // A region with no usable way falls back to the other one, then to bypass.
+    region = preferred;
+    if (preferred == REGION_SRAM && sram_usable == '0) begin
+      region = (mram_usable != '0) ? REGION_MRAM : REGION_BYPASS;
+    end else if (preferred == REGION_MRAM && mram_usable == '0) begin
+      region = (sram_usable != '0) ? REGION_SRAM : REGION_BYPASS;
+    end
+  end
+
+  assign bypass = region == REGION_BYPASS;
+
+  // HELD WAYS
+  logic [NUM_WAYS-1:0] usable;
+  logic [NUM_WAYS-1:0] backinv_way;
+  logic [NUM_WAYS-1:0] candidates;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      backinv_way[w] = 1'b0;
+      for (int b = 0; b < BACKINV_ENTRIES; b++) begin
+        if (backinv[b].valid && way_valid[w]
+            && backinv[b].line[LINE_ADDR_W-1:2] == {tag[w], set}) begin
+          backinv_way[w] = 1'b1;
+        end
+      end
+    end
+    case (region)
+      REGION_SRAM:   usable = {{MRAM_WAYS{1'b0}}, sram_usable};
+      REGION_MRAM:   usable = {mram_usable, {SRAM_WAYS{1'b0}}};
+      REGION_BYPASS: usable = '0;
+      default:       usable = '0;
+    endcase
+    candidates = usable & ~way_held & ~backinv_way;
+    held_by_backinv = (usable & backinv_way) != '0;
+  end
+
+  // VICTIM
+  // Invalid ways first, then the oldest of the ways with the lowest frequency.
+  always_comb begin
+    logic [NUM_WAYS-1:0] invalid_candidates;
+    logic [1:0] lowest;
+    logic [NUM_WAYS-1:0] lowest_candidates;
+    logic [WAY_W-1:0] oldest_age;
+
+    invalid_candidates = candidates & ~way_valid;
+    lowest = 2'd3;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (candidates[w] && state[w].frequency < lowest) lowest = state[w].frequency;
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      lowest_candidates[w] = candidates[w] && state[w].frequency == lowest;
+    end
+    victim_found = candidates != '0;
+    victim_way   = '0;
+    oldest_age   = '0;
+    if (invalid_candidates != '0) begin
+      for (int w = NUM_WAYS - 1; w >= 0; w--) if (invalid_candidates[w]) victim_way = WAY_W'(w);
+    end else begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (lowest_candidates[w] && (age[w] >= oldest_age)) begin
+          oldest_age = age[w];
+          victim_way = WAY_W'(w);
+        end
+      end
+    end
+    victim_valid = way_valid[victim_way];
+    victim_dirty = victim_valid && state[victim_way].dirty;
+  end
+
+endmodule
