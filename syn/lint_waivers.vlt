@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/bt_pkg.sv" -match "Bits of function 
 // tied off in bt_l2 and nothing reads them.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bt_pwr_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bt_maint_if.sv"
+
+// The MRAM model's test controls start cleared and are then changed by the model and the
+// testbenches; they are simulation state, not design state.
+lint_off -rule PROCASSINIT -file "*dv/models/bt_mram_inject_pkg.sv"
