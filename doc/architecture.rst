@@ -221,6 +221,11 @@ pause, and a WriteBack that hits an MRAM line moves it to an SRAM way.
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
 
+The patrol scrub reads each valid line at a programmed interval. It holds a hazard on its line
+and way from the read until its rewrite, poison or invalidation commits, so a correction can
+never merge over a newer write. A demand read that finds an error starts such a scrub instead
+of rewriting the line itself.
+
 Placement
 ---------
 
