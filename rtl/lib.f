@@ -1,3 +1,4 @@
+rtl/pkg/bt_pkg.sv
 rtl/lib/bt_ram_sp.sv
 rtl/lib/bt_ram_1r1w.sv
 rtl/lib/bt_clock_gate.sv
