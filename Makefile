@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 BUILD := build
 JOBS ?= 4
+MUTANT_JOBS ?= 4
 TESTS ?=
 UNITS ?=
 
@@ -97,7 +98,7 @@ format-check:
 # Each row of dv/mutants.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(JOBS)
+	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2
 
 coverage formal synth pnr:
 	@echo "$@: this flow is not set up yet"

@@ -26,27 +26,27 @@ Ordinary operation
      - Releases are compared with passes in P2-P4, and a pass whose blocker has gone enters
        replay awake. The MSHR rechecks the awaiting-write-response list at AR issue. MRAM
        forwarding is decided in ``bt_mramc`` at service time.
-     - bank test ``bank_o1_release`` (release offsets 0 to 6), pipeline model
+     - bank tests ``bank_o1_write`` and ``bank_o1_snoop`` (release offsets -6 to 6) and ``bank_o1_mram``, pipeline model
    * - O2. A WriteBack allocates SRAM way 2 while way 2's line is in a migration buffer, and the
        commit later writes over the new line.
      - high
      - Victim, swap-partner and snoop-filter-victim choice skip every way or entry that is held
        or reserved. No candidate means wait.
-     - bank test ``bank_o2_reserved_way``
+     - bank test ``bank_o2`` (ways reserved by fills); ``bank_o2_migrate`` for the migration half fails until migration is built
    * - O3. A core holding X in E issues an Atomic, only other holders are snooped, and the core
        later writes over the atomic result.
      - high
      - An Atomic snoops every holder, the requester included.
-     - message model, top test ``top_o3_atomic_lock``
+     - message model, top test ``top_o3_lock``
    * - O4. Two cores' ReadShared requests merge into one MSHR and both are granted E.
      - high
      - A fill answering targets of more than one core grants S to all.
-     - message model, bank test ``bank_o4_merge``, top test ``top_o4_merge``
+     - message model, bank test ``bank_o4``, top test ``top_o4_same_cycle``
    * - O5. A WriteBack crosses a SnpShared, is dropped, and leaves the writer listed for ever,
        which blocks power-down.
      - medium
      - A dropped WriteBack clears the writer's presence bit.
-     - message model, bank test ``bank_o5_wb_cross``, top test ``top_o5_wb_cross``
+     - message model, bank test ``bank_o5``, top tests ``top_o5_crossing`` and ``top_o5_power`` (the latter fails until power-down is built)
 
 Limits, errors and mode changes
 -------------------------------
@@ -144,7 +144,7 @@ Second reading
      - high
      - A read returns the row as it was when the read was accepted. Writes accepted later for
        the same row are invisible to it.
-     - ``mramc`` test of a read waiting behind a busy sub-array
+     - ``tb_mramc`` (a read waiting behind a busy sub-array while the row's new line is queued)
    * - R2. A scrub correction of X is written after a newer WriteBack of X was queued, and merges
        over it.
      - high
@@ -158,7 +158,7 @@ Second reading
      - high
      - One queue entry per row. A write to a started entry replaces its data and restarts the
        array write. Retirement pairs the current tag with the entry's current data.
-     - ``mramc`` retry and merge tests; retirement at the bank not yet written
+     - ``tb_mramc`` (merges into started entries, retry and retirement); a bank-level retirement test is not yet written
    * - R4. A power-down denied after its checkpoint leaves a valid checkpoint, and a reset in
        later traffic restores old tags over new data.
      - high
@@ -170,7 +170,7 @@ Second reading
      - high
      - Fallback and bypass are decided from the usable ways (in the mask, not gated, not
        retired). A pass waits only when a usable way is held.
-     - bank test ``bank_r5_mask`` (masks only; gating is not built)
+     - bank test ``bank_masks`` (masks only, because gating is not built)
    * - R6. About one megabit of 1R1W state (way state and snoop-filter rows) has no macro and
        would be flip-flops.
      - medium
@@ -202,4 +202,4 @@ Protocol models
      - The read returns the row as it was when it was accepted, and its response holds its place
        in R0's ordered stream from P4, so the invalidating snoop reaches R0 after the old data.
      - pipeline model (with an MRAM hit as a hazard, a stronger rule than the RTL needs);
-       ``mramc`` read and write race tests
+       ``tb_mramc`` read and write races of one row

@@ -162,7 +162,7 @@ def apply(row, root):
     return True
 
 
-def run_one(row, build):
+def run_one(row, build, build_jobs):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -174,7 +174,7 @@ def run_one(row, build):
     with open(log, "w") as handle:
         result = subprocess.run(
             [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known", "/dev/null",
-             "--build", "build", "--jobs", "1", "--select", row["test"]],
+             "--build", "build", "--jobs", str(build_jobs), "--select", row["test"]],
             cwd=work,
             stdout=handle,
             stderr=subprocess.STDOUT,
@@ -193,7 +193,7 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_one(row, args.build), rows):
+        for row, outcome in pool.map(lambda row: run_one(row, args.build, args.build_jobs), rows):
             outcomes.append((row, outcome))
             print(f"{row['id']}  {row['unit']:8} {row['kind']:7} {row['file']}:{row['line']:5} "
                   f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}", flush=True)
@@ -220,6 +220,7 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--build-jobs", type=int, default=2)
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

@@ -72,10 +72,12 @@ def build(key, flist, top, root, jobs):
             status = subprocess.call(["python3", "scripts/flist.py", flist, MODELS],
                                      stdout=flat, stderr=out)
         if status == 0:
+            # -O1 for the C++ halves the build time of the top-level testbench against -O2,
+            # and the tests run for seconds either way.
             command = [
                 "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O3",
                 "--x-assign", "unique", "--x-initial", "unique",
-                "-j", str(jobs), "-CFLAGS", "-O2",
+                "-j", str(jobs), "-CFLAGS", "-O1",
                 "--top-module", top, "--Mdir", os.path.join(directory, "obj"),
                 "-o", "sim", "-f", files,
             ]

@@ -2,20 +2,52 @@
 
 Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster, with 4 SRAM and 12 STT-MRAM ways in every set. It keeps the cores' L1 data caches coherent with MESI and a non-inclusive snoop filter, and it is written in SystemVerilog.
 
+```
+   core 0..3: request, response, snoop, snoop response (128-bit data)        APB4
+        |                                                                     |
+   +------------+                                                        +---------+
+   | bt_ingress |  credits, bank hash, crossbar, ordered egress          | bt_regs |  registers,
+   +------------+                                                        +---------+  counters, irq
+     |    |    |    |
+   +----+----+----+----+   bt_bank x4: P0-P4 tag pipeline, snoop filter (bt_snoopf),
+   | b0 | b1 | b2 | b3 |   MSHRs and eviction (bt_mshr), SRAM ways 0-3 with SECDED,
+   +----+----+----+----+   MRAM ways 4-15 behind bt_mramc (write queue, DEC BCH)
+     |    |    |    |
+   +------------+
+   |   bt_axi   |  AXI4 master, 256-bit
+   +------------+
+```
+
+The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case) and `doc/protocol_models.rst` (the Murphi models). The C register header is `include/bt_l2_regs.h`.
+
+## Features
+
+These are built and run in `make test`:
+
+- Four core port sets with valid/ready channels, the bank hash, per-core and per-bank credits and an egress that keeps each bank's per-core order of responses and snoops.
+- Four banks with the P0-P4 pipeline, the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and the static placement rule (reads fill MRAM, writes fill SRAM) with the write-queue threshold override.
+- MESI with a snoop filter of 8,192 entries and back-invalidation, every request flow of the specification, merged misses, replay with the release tracking that the review asked for, 8 MSHRs and 8 eviction entries per bank and the awaiting-write-response list.
+- The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
+- The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the event counters and the running energy estimate.
+
 ## Directory layout
 
 | Path | Contents |
 | --- | --- |
-| `rtl/` | Synthesizable RTL, one module per file, and the `.f` file lists |
-| `rtl/pkg/`, `rtl/if/` | Shared package `bt_pkg` and the unit interfaces |
-| `rtl/lib/` | RAM and clock-gate wrappers with their bound checkers |
-| `dv/models/` | Behavioral models of the SRAM macros and the clock-gating cell |
-| `dv/lib/`, `dv/lib_tb/` | Shared testbench package and watchdog, and the wrapper testbench |
-| `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here, and test inputs taken from elsewhere |
-| `syn/` | Elaboration script and lint waivers |
-| `model/` | Protocol models, run by `make model` |
-| `scripts/` | Helpers called by the Makefile |
-| `doc/` | Specification |
+| `rtl/` | Synthesizable RTL, one module per file, and the `.f` file lists (`rtl/bt_l2.f` is the whole design) |
+| `rtl/pkg/`, `rtl/if/` | Shared package `bt_pkg` and the interfaces between units |
+| `rtl/lib/` | RAM, clock-gate and MRAM macro wrappers with their bound checkers |
+| `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/top/` | The units and the top level `bt_l2` |
+| `include/` | C register header |
+| `dv/models/` | Behavioral models of the SRAM and MRAM macros and the clock-gating cell, with the MRAM fault-injection controls |
+| `dv/ref/`, `dv/top/` | Reference model, bus-functional models and top-level testbench |
+| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/` | Unit testbenches |
+| `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here, and test inputs taken from elsewhere (none yet) |
+| `dv/tests.txt`, `dv/known_issues.txt`, `dv/mutants.tsv` | Test list, known failing tests, mutant table |
+| `syn/` | Elaboration script, macro port views for elaboration, lint waivers |
+| `model/` | Murphi models of the protocol and of the bank pipeline |
+| `scripts/` | Helpers called by the Makefile, and the BCH table generator |
+| `doc/` | Specification, architecture, review table, protocol models, verification plan |
 
 ## Prerequisites
 
@@ -25,6 +57,7 @@ Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster
 - Verible (`verible-verilog-format`), for `make format` only
 - Python 3 and a C++ compiler with coroutine support, for the Verilator builds
 - rumur (Debian package `rumur`), for `make model` only
+- galois from PyPI, only to regenerate the BCH tables and vectors (`python3 scripts/gen_bch.py`)
 
 ## Make targets
 
@@ -32,16 +65,56 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 
 | Target | Action |
 | --- | --- |
-| `lint` | Verilator `--lint-only -Wall` and slang `-Weverything -Werror` on each shipped build |
-| `elab` | Yosys reads each shipped build with `read_slang` and fails on a latch outside the clock-gating cell, a combinational loop, or an undriven or multiply driven net |
+| `lint` | Verilator `--lint-only -Wall` and slang `-Weverything -Werror` on the shipped build |
+| `elab` | Yosys reads the shipped build with `read_slang` and fails on a latch outside the clock-gating cell, a combinational loop, or an undriven or multiply driven net |
 | `test` | Builds and runs every testbench in `dv/tests.txt` |
-| `ci` | `lint`, `elab` and `test` |
-| `model` | Runs `model/run.sh` |
+| `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail |
+| `ci` | `lint`, `elab`, `test` and `mutants` |
+| `model` | Runs the Murphi models with rumur (about 8 minutes, outside CI) |
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
-| `coverage`, `formal`, `mutants`, `synth`, `pnr` | Not set up yet, so they fail |
+| `coverage`, `formal`, `synth`, `pnr` | Not set up yet, so they fail |
 
 The test command is `make ci`. `.ci/run` checks the tools and runs it on all cores. Locally `JOBS` (default 4) sets the parallelism of `make test`, and `TESTS="name ..."` runs a subset.
+
+Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) instead of its behavioral model, because `read_slang` on the model's 3,072-row arrays did not finish within five minutes. The SRAM macro models are read as they are.
+
+## Measured results
+
+| Figure | Target | Measured | Make target and test |
+| --- | --- | --- | --- |
+| Unloaded SRAM read hit, accept to first beat | 12 cycles | 9 cycles | `make test`, `top_latency` |
+| Unloaded MRAM read hit, accept to first beat | 24 cycles | 23 cycles | `make test`, `top_latency` |
+| Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 19 cycles | 5 and 19 cycles | `make test`, `bank_latency` |
+| MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
+| Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
+| Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
+| Mutants | all killed, at most two waived | MUTANT_RESULT | `make mutants` |
+
+The energy, bandwidth and power-down targets have not been measured yet (see the known issues).
+
+## Known issues
+
+Every failing test, missed target and feature not yet built is listed here, a line each.
+
+- `top_o5_power` fails: the power sequencer (`bt_pwr`) is not built, so `pwr_deny` answers every `pwr_req`, `pwr_accept` stays low, `sram_pair_pwr_en` stays all ones and `l2_restored` stays low.
+- `bank_o2_migrate` fails: migration (`bt_migrate`) is not built, so the swap half of review case O2 never happens.
+- The predictor (`bt_place`) is not built. The banks keep their copy of the decision bits, but nothing updates it, so learned mode behaves as the static rule and the PRED_DATA registers read zero.
+- Power sequencing is not built: no bank clock gating (`test_mode` and GATE_IDLE are unused), no way-pair gating (PAIR_GATE is storage only), no checkpoint or restore.
+- The maintenance sequencer is not built: MAINT_CMD and MAINT_ADDR are storage only and flush all does nothing. Clean and invalidate by address work through the CleanShared and CleanInvalid requests.
+- Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13).
+- The stride prefetcher is not built, so CTRL.prefetch_en has no effect.
+- The energy target (learned placement at least 15% below the static rule) is not measured, because the predictor is not built.
+- The bandwidth targets (90% of the core channels for streaming hits, 80% of AXI read bandwidth for miss streams) are not measured by any test yet.
+- The power-down targets (checkpoint within 32,000 cycles, restore within 8,000) are not measured, because power-down is not built.
+- `make coverage`, `make formal`, `make synth` and `make pnr` are not set up, so there are no coverage, proof, timing or layout results. P3 of the bank holds the 16-way compare, the decision and the victim choice in one stage and has not been timed.
+- Way state and snoop-filter rows (about 1 Mbit over four banks) sit in 1R1W arrays for which the PDK has no macro of that size. The fix (four single-port macros per array, interleaved by the low set bits, with a P0 hold on collisions) is specified in `doc/design_review.rst` but not built. The AXI read first-beat buffer (64 x 257 bits) likewise exceeds the flow's 4,096-bit limit for flop memories.
+- `rtl/bank/bt_bank.sv` has about 715 lines of logic, above the 600-line guideline for one file.
+- The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
+- A core's request that waits for a credit of one bank holds that core's later requests to other banks.
+- In the MRAM controller reads go ahead of writes, so a read stream of one read every two cycles to one sub-array starves its writes.
+- Event counter 9 (MRAM array writes) counts two writes that finish in the same cycle once. For one cycle after a counter's low word wraps, its high word reads one low, and a counter write loses that cycle's events.
+- The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run).
 
 ## Builds and lists
 
