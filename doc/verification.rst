@@ -111,4 +111,10 @@ later draws only add rows. A row leaves the table only if it does not build or i
 gone.
 
 The 30 rows are shared out as follows: bank 8, MRAM controller 3, ECC 3, ingress 3, AXI master
-2, registers 2, predictor 3, migration 2, power 2, maintenance 2.
+2, registers 2, predictor 3, migration 2, power 2, maintenance 2. The units that are built have
+their rows. One ingress row (a loop bound in a generate loop) did not build and left the table,
+so the ingress has two rows until a later draw adds one. Two rows are waived, each with its
+reason in the table: an out-of-range loop iteration that reads an unknown value, and a fault on
+the early bank wake, which nothing reads until bank clock gating is built. When a row survived
+its first test, a directed test that reaches its line was written and named in the row
+(``bank_refetch`` and ``top_ecc_errors``).

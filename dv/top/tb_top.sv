@@ -1260,6 +1260,53 @@ module tb_top;
     expect_true(mram_worst <= 24, $sformatf("MRAM read hit latency %0d, target 24", mram_worst));
   endtask
 
+  // DATA ERRORS
+  // Three flipped bits in every MRAM row of the line's set make a clean line uncorrectable. The
+  // read must still return memory's data, and INT_STATUS must report the error.
+  task automatic test_ecc_errors();
+    result_t r;
+    line_t x;
+    logic [bt_pkg::ADDR_W-1:0] addr;
+    logic [bt_pkg::MRAM_ROW_W-1:0] mask;
+    logic [31:0] data;
+    bit error;
+    int bank, set, macro, first_row, waited;
+
+    x = fresh_line();
+    load(0, x, r);
+    expect_result(r, RSP_DATA, GRANT_E, "load miss that fills MRAM");
+    evict(0, x, r);
+    tick(400);
+
+    addr = {x, 6'b0};
+    bank = int'(bt_pkg::bank_of(addr));
+    set = int'(addr >> 8) % SETS_PER_BANK;
+    macro = bank * 8 + set % 4;
+    first_row = (set / 4) * bt_pkg::MRAM_WAYS;
+    mask = '0;
+    mask[3] = 1'b1;
+    mask[100] = 1'b1;
+    mask[300] = 1'b1;
+    for (int way = 0; way < bt_pkg::MRAM_WAYS; way++) begin
+      bt_mram_inject_pkg::flip_stored(macro, first_row + way, mask);
+      tick(1);
+    end
+    tick(2);
+
+    load(1, x, r);
+    expect_result(r, RSP_DATA, GRANT_E, "read of a clean line with an uncorrectable MRAM error");
+    expect_true(!r.poison, "clean line with an uncorrectable error was returned poisoned");
+    waited = 0;
+    do begin
+      apb_read(12'h080, data, error);
+      waited++;
+    end while (!data[1] && waited < 200);
+    expect_true(data[1], "INT_STATUS.ecc_uncorrectable not set after an uncorrectable MRAM error");
+    apb_write(12'h080, 32'h3, error);
+    evict(1, x, r);
+    end_check();
+  endtask
+
   // MEMORY ERRORS
   task automatic test_axi_errors();
     result_t r;
@@ -1334,6 +1381,7 @@ module tb_top;
       "regs": test_regs();
       "latency": test_latency();
       "axi_errors": test_axi_errors();
+      "ecc_errors": test_ecc_errors();
       default: $fatal(1, "unknown test %s", name);
     endcase
 
