@@ -475,7 +475,7 @@ module tb_bank #(
         REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: begin
           if (msg.rsp_op != RSP_ACK)
             fail($sformatf("%s: expected Ack, saw %s", name, msg.rsp_op.name()));
-          if (record.version == version_of(op.line) &&
+          if (record.version == version_of(op.line) && !poison_expected.exists(op.line) &&
               memory_line(op.line) !== golden_line(op.line))
             fail($sformatf("%s: memory is not clean after the Ack, %s", name,
                            line_diff(golden_line(op.line), memory_line(op.line))));
@@ -600,6 +600,21 @@ module tb_bank #(
                            outstanding[index].op.line, cycle - start));
         end
       end
+    end
+  end
+
+  // POISONED MEMORY WRITES
+  int unsigned poisoned_writes[line_t];
+
+  function automatic int unsigned poisoned_writes_of(input line_t line);
+    return poisoned_writes.exists(line) ? poisoned_writes[line] : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && mem_if.wr_valid && mem_if.wr_ready && mem_if.wr_poison) begin
+      if (!poison_expected.exists(mem_if.wr_line))
+        fail($sformatf("memory write of line %h carries poison", mem_if.wr_line));
+      poisoned_writes[mem_if.wr_line] = poisoned_writes_of(mem_if.wr_line) + 1;
     end
   end
 

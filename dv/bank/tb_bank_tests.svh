@@ -531,6 +531,125 @@
     evict_all();
   endtask
 
+  // MRAM DATA ERRORS
+  localparam int EV_ECC_CORRECTED = 12;
+  localparam int EV_ECC_UNCORRECTABLE = 13;
+
+  function automatic int mram_macro(input int unsigned set);
+    return BANK * 8 + int'(set % 4);
+  endfunction
+
+  function automatic logic [MRAM_ROW_W-1:0] random_flips(input int unsigned count);
+    logic [MRAM_ROW_W-1:0] mask = '0;
+    while ($countones(mask) < count) mask[below(MRAM_ROW_W)] = 1'b1;
+    return mask;
+  endfunction
+
+  // The way of a line is not visible at the ports, so every MRAM row of its set gets the same
+  // flips. The model takes one stored flip per clock edge.
+  task automatic flip_set_rows(input int unsigned set, input logic [MRAM_ROW_W-1:0] mask);
+    for (int way = 0; way < MRAM_WAYS; way++) begin
+      bt_mram_inject_pkg::flip_stored(mram_macro(set), (set / 4) * MRAM_WAYS + way, mask);
+      tick();
+    end
+    tick();
+  endtask
+
+  task automatic wait_mram_write(input int unsigned set, input longint previous, input string what);
+    longint unsigned start = cycle;
+    while (bt_mram_inject_pkg::writes_done[mram_macro(set)] == previous) begin
+      if (cycle - start > 5000) fail($sformatf("refetch: no MRAM write of set %0d after %s", set, what));
+      tick();
+    end
+    tick(20);
+  endtask
+
+  function automatic int unsigned memory_reads(input line_t line);
+    return reads_of.exists(line) ? reads_of[line] : 0;
+  endfunction
+
+  // A clean MRAM line with the given number of flipped bits, read by a core that did not hold it.
+  task automatic clean_line_flips(input int unsigned set, input int unsigned tag,
+                                  input int unsigned flips);
+    line_t x = make_line(set, tag);
+    longint writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
+    logic [MRAM_ROW_W-1:0] mask = random_flips(flips);
+    int unsigned reads_before;
+
+    do_op(0, OP_LOAD, x);
+    do_op(0, OP_EVICT, x);
+    wait_mram_write(set, writes_before, $sformatf("the fill of %h", x));
+    reads_before = memory_reads(x);
+    flip_set_rows(set, mask);
+
+    mark_events();
+    do_op(1, OP_LOAD, x);
+    $display("refetch: clean line %h with %0d flipped bits read back, %0d corrected, %0d uncorrectable, %0d memory reads",
+             x, flips, events_since(EV_ECC_CORRECTED), events_since(EV_ECC_UNCORRECTABLE),
+             memory_reads(x) - reads_before);
+    expect_that(!last_poison[1], $sformatf("refetch: clean line %h with %0d flips was poisoned", x,
+                                           flips));
+    if (flips <= 2) begin
+      expect_that(events_since(EV_ECC_CORRECTED) >= 1,
+                  $sformatf("refetch: %0d flips in line %h were not counted as corrected", flips, x));
+      expect_that(memory_reads(x) == reads_before,
+                  $sformatf("refetch: line %h with %0d correctable flips was read from memory", x,
+                            flips));
+    end else begin
+      expect_that(events_since(EV_ECC_UNCORRECTABLE) >= 1,
+                  $sformatf("refetch: %0d flips in line %h were not seen as uncorrectable", flips, x));
+      expect_that(memory_reads(x) == reads_before + 1,
+                  $sformatf("refetch: clean line %h with an uncorrectable error was read %0d times from memory, not once",
+                            x, memory_reads(x) - reads_before));
+    end
+
+    // the line again, from whichever copy the bank now holds
+    do_op(1, OP_EVICT, x);
+    tick(300);
+    do_op(2, OP_LOAD, x);
+    do_op(2, OP_EVICT, x);
+  endtask
+
+  task automatic test_refetch();
+    int unsigned set = 12;
+    line_t z = make_line(set, 1300);
+    longint writes_before;
+    int unsigned reads_before;
+    int unsigned poisoned_before;
+    send_percent = 100;
+
+    // clean lines, correctable then uncorrectable
+    clean_line_flips(13, 1201, 1);
+    clean_line_flips(14, 1202, 2);
+    clean_line_flips(15, 1203, 3);
+    clean_line_flips(9, 1204, 3);
+
+    // dirty MRAM line, updated in place by a WriteBack
+    writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
+    do_op(0, OP_LOAD, z);
+    wait_mram_write(set, writes_before, $sformatf("the fill of %h", z));
+    do_op(0, OP_STORE, z);
+    writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
+    do_op(0, OP_EVICT, z);
+    wait_mram_write(set, writes_before, $sformatf("the WriteBack of %h", z));
+    reads_before = memory_reads(z);
+    flip_set_rows(set, random_flips(3));
+
+    poison_expected[z] = 1;
+    do_op(1, OP_LOAD, z);
+    expect_that(last_poison[1], $sformatf("refetch: dirty line %h with an uncorrectable error was not poisoned", z));
+    do_op(2, OP_LOAD, z);
+    expect_that(last_poison[2], $sformatf("refetch: second read of poisoned line %h had no poison", z));
+    expect_that(memory_reads(z) == reads_before,
+                $sformatf("refetch: dirty line %h was read from memory after its error", z));
+
+    poisoned_before = poisoned_writes_of(z);
+    do_op(3, OP_CLEAN_SHARED, z);
+    expect_that(poisoned_writes_of(z) == poisoned_before + 1,
+                $sformatf("refetch: write-back of poisoned line %h did not carry wr_poison", z));
+    evict_all();
+  endtask
+
   task automatic run_test(input string name);
     start_bank();
     case (name)
@@ -547,6 +666,7 @@
       "latency": test_latency();
       "masks": test_masks();
       "errors": test_errors();
+      "refetch": test_refetch();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
