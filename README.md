@@ -89,7 +89,8 @@ Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) inst
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Mutants | all killed, at most two waived | MUTANT_RESULT | `make mutants` |
+| Self-checking tests from random initial state | every test passes | 43 of 45 pass; the other two are listed below | `make test` |
+| Mutants of the built units | every row killed, at most two waived | 20 rows: 18 killed, 2 waived with their reasons | `make mutants` |
 
 The energy, bandwidth and power-down targets have not been measured yet (see the known issues).
 
@@ -113,6 +114,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
 - A core's request that waits for a credit of one bank holds that core's later requests to other banks.
 - In the MRAM controller reads go ahead of writes, so a read stream of one read every two cycles to one sub-array starves its writes.
+- Event counters 2 and 3 (write hits in SRAM and MRAM) are not pulsed by a taken WriteBack. A probe outside the test suite showed it at the bank, and no test checks these counters yet.
 - Event counter 9 (MRAM array writes) counts two writes that finish in the same cycle once. For one cycle after a counter's low word wraps, its high word reads one low, and a counter write loses that cycle's events.
 - The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run).
 
