@@ -541,31 +541,97 @@ mode the predictor chooses per signature. The signature of a request is ``{core,
 {4'b0, pc[11:8]}}``, a 10-bit index.
 
 The learned policy follows section 4 of "Energy optimization and evaluation of a hybrid cache
-based on reinforcement learning", with these fixed-point rules:
+based on reinforcement learning". The predictor has 1,024 entries, one per signature. Each entry
+holds an SRAM and an MRAM log weight, a dead counter, a trained bit, and the state of its current
+window: an access count, a write count and two energy sums.
 
-* Energy weights are 16-bit unsigned picojoules (``E_*`` registers). Per access, two sums are
-  increased: the SRAM sum by the SRAM data energy on a short reuse (hit in SRAM), memory read
-  energy on a medium reuse (hit in MRAM), and tag, SRAM and memory read energies on a long reuse
-  (miss); the MRAM sum by the MRAM energy on a short reuse, tag and MRAM energies on a medium
-  reuse, and tag, MRAM and memory read energies on a long reuse. Reads use the read energies and
-  writes the write energies. Sums are 20 bits and saturate.
-* An entry counts its accesses. When the count reaches ``WINDOW`` the entry is classed read-only
-  (no writes), write-only (no reads) or read-write. The ratio test is
-  ``ratio * E_sram > E_mram`` with ratio 1 + 3/64 for read-only, 1 - 3/64 for write-only and 1 for
-  read-write, computed as ``E_sram + (E_sram >> 5) + (E_sram >> 6)`` and
-  ``E_sram - (E_sram >> 5) - (E_sram >> 6)``. When it holds, the MRAM log weight is increased by
-  the class's increment, else the SRAM log weight is. The increments are ``INC_RO``, ``INC_WO``
-  and ``INC_RW`` (1, 2 and 3 after reset). Each log weight is non-positive and is held as an
-  8-bit magnitude ``m`` meaning ``-m``. After the increase both are reduced by the larger, so the
-  larger is zero and the other saturates at -255. Counters and sums clear.
-* The decision is the region with the larger log weight. On a tie, and for an entry not yet
-  trained, the static rule applies.
-* Each line has a reused bit. When a line leaves the L2, its signature's 2-bit dead counter is
-  incremented if the line was never reused after its fill and decremented otherwise. A signature
-  whose counter is 3 bypasses the L2, except that one bypass decision in 16 (a 4-bit counter per
-  bank) allocates anyway. A bypassed fill is returned to the requester and not allocated.
-* The write-queue threshold overrides the decision: while the MRAM write queue of the bank holds
+Training events
+~~~~~~~~~~~~~~~
+
+A pass trains when it decides a demand access: ReadShared, ReadUnique and CleanUnique with data
+train as reads, and Atomic and a taken WriteBack train as writes. Prefetches, Evicts,
+CleanShared, CleanInvalid, dropped WriteBacks, CleanUnique answered with Ack and requests
+answered with ``error`` do not train. A hit trains the signature stored with the line, and a miss
+trains the request's own signature. The reuse class is short for a hit in SRAM, medium for a hit
+in MRAM and long for a miss. A hit on a line whose prefetch bit is set trains as long and clears
+the bit.
+
+A line that leaves the L2 (eviction, invalidation or retirement) sends an eviction event to the
+signature stored with it, carrying its reused bit. A line's reused bit is set by the first hit
+after its fill.
+
+Each bank sends its events in the order its pipeline decides them. The predictor applies the
+events of one signature in the order it accepts them, and it accepts at most one event per cycle
+for each of the four per-core slices, from the lowest-numbered bank first when several banks
+offer events for one slice in the same cycle.
+
+Fixed-point rules
+~~~~~~~~~~~~~~~~~
+
+Energy weights are the 16-bit ``E_*`` registers, in picojoules. For an access of type ``x`` (RD for
+a read, WR for a write) the two sums of the entry grow as follows. The memory term is always the
+read energy, because a miss reads the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reuse
+     - SRAM sum adds
+     - MRAM sum adds
+   * - short (hit in SRAM)
+     - ``E_SRAM_x``
+     - ``E_MRAM_x``
+   * - medium (hit in MRAM)
+     - ``E_MEM_RD``
+     - ``E_TAG_x + E_MRAM_x``
+   * - long (miss)
+     - ``E_TAG_x + E_SRAM_x + E_MEM_RD``
+     - ``E_TAG_x + E_MRAM_x + E_MEM_RD``
+
+* Sums are 20 bits and saturate at 0xFFFFF. The access count and the write count are 8 bits.
+* An access first adds one to the access count, one to the write count if it is a write, and its
+  energy to both sums. If the access count then equals ``WINDOW`` (a ``WINDOW`` of 0 acts as 1), the
+  window ends.
+* At the end of a window the entry is classed read-only (write count 0), write-only (write count
+  equal to the access count) or read-write. With ``S`` and ``M`` the two sums, the test is
+  ``S + (S >> 5) + (S >> 6) > M`` for read-only, ``S - (S >> 5) - (S >> 6) > M`` for write-only and
+  ``S > M`` for read-write, computed without overflow. When the test holds, the MRAM log weight is
+  increased by the class's increment (``INC_RO``, ``INC_WO`` or ``INC_RW``), else the SRAM log
+  weight is.
+* Each log weight is non-positive and is held as an 8-bit magnitude ``m`` meaning ``-m``. After the
+  increase of one weight by ``inc``, with ``a`` and ``b`` the two signed values, both become
+  ``min(255, max(a, b) - a)`` and ``min(255, max(a, b) - b)`` as magnitudes, so the larger weight is
+  zero.
+* The window then clears the access count, the write count and both sums, and sets the trained
+  bit.
+* An eviction event with the reused bit clear increments the 2-bit dead counter, saturating at 3.
+  With the reused bit set it decrements the counter, saturating at 0. Eviction events do not
+  touch the window.
+* Entries start with zero weights, counts and sums, a dead counter of 0 and the trained bit
+  clear.
+
+Decision
+~~~~~~~~
+
+In learned mode a fill is placed as follows.
+
+* A signature whose dead counter is 3 bypasses the L2, except that one bypass decision in 16
+  allocates anyway. Each bank counts its bypass decisions in a 4-bit counter, and the decision
+  made while the counter is 15 allocates. A bypassed fill is returned to the requester and not
+  allocated.
+* Otherwise, when the entry is trained and its weights differ, the fill goes to the region with
+  the larger log weight (MRAM when the MRAM magnitude is the smaller). On a tie, for an entry not
+  yet trained, and for a bypass decision that allocates, the static rule applies.
+* The write-queue threshold overrides the region: while the MRAM write queue of the bank holds
   ``WQ_THRESHOLD`` or more lines, fills go to SRAM.
+
+Each bank holds a copy of every entry's decision (trained with differing weights, MRAM larger,
+dead) that is rewritten a few cycles after the entry changes. A fill uses the copy as it is when
+its pass reads it.
+
+``PRED_INDEX`` selects an entry, and ``PRED_DATA0`` to ``PRED_DATA2`` show it. The shown value
+follows the entry within 16 cycles of a change or of a write to ``PRED_INDEX``, so software reads
+it after training has stopped.
 
 Register map
 ------------
@@ -750,7 +816,7 @@ read back as written. W1C bits clear when written with one.
      - RO
      - 0x0
      - [7:0] SRAM log weight magnitude, [15:8] MRAM log weight magnitude, [17:16] dead counter,
-       [18] trained, [23:19] access count
+       [18] trained, [26:19] access count
    * - 0x0A8
      - PRED_DATA1
      - RO
@@ -760,7 +826,12 @@ read back as written. W1C bits clear when written with one.
      - PRED_DATA2
      - RO
      - 0x0
-     - [19:0] MRAM energy sum, [25:21] write count
+     - [19:0] MRAM energy sum, [27:20] write count
+   * - 0x0C0 + 4n
+     - PERF[n]
+     - RW
+     - 0x0
+     - [31:0] statistics counter n (0-3, table below); wraps, a write sets it
    * - 0x100 + 8n
      - EVENT_LO[n]
      - RW
@@ -820,7 +891,25 @@ zero and sets ``INT_STATUS.counter_overflow``.
      - energy estimate in pJ: the weight of every tag, SRAM, MRAM and memory access as it
        happens
 
-Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4.
+Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4. Counter 9 counts
+every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two.
+
+The four PERF counters are 32 bits wide, count over all banks or cores, and raise no interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - event
+   * - 0
+     - cycles in which a bank's P0 holds a pass because its array read meets a P4 write in the
+       same single-port RAM
+   * - 1
+     - cycles in which a bank's P0 holds a pass because its predictor event FIFO is full
+   * - 2
+     - prefetch requests sent to a bank
+   * - 3
+     - prefetch requests dropped for lack of resources
 
 Maintenance
 -----------

@@ -22,7 +22,10 @@ module tb_bank #(
   bt_bank_port_if port_if ();
   bt_mem_if mem_if ();
   bt_place_if place_if ();
-  bt_pwr_if pwr_if ();
+  bt_pwr_if #(
+      .SET_W(SET_W),
+      .TAG_W(LINE_ADDR_W - BANK_W - SET_W)
+  ) pwr_if ();
   bt_maint_if #(.SET_W(SET_W)) maint_if ();
 
   bt_bank #(
@@ -52,8 +55,23 @@ module tb_bank #(
   assign place_if.update_valid = 1'b0;
   assign place_if.update_index = '0;
   assign place_if.update_decision = '0;
+  assign pwr_if.wake = 1'b1;
   assign pwr_if.pair_off_req = '0;
   assign pwr_if.quiesce_req = 1'b0;
+  assign pwr_if.restore_busy = 1'b0;
+  assign pwr_if.step_valid = 1'b0;
+  assign pwr_if.step_op = MAINT_CLEAN_SET_WAY;
+  assign pwr_if.step_set = '0;
+  assign pwr_if.step_way = '0;
+  assign pwr_if.tag_rd_valid = 1'b0;
+  assign pwr_if.tag_rd_set = '0;
+  assign pwr_if.tag_wr_valid = 1'b0;
+  assign pwr_if.tag_wr_set = '0;
+  assign pwr_if.tag_wr_tag = '0;
+  assign pwr_if.tag_wr_line_valid = '0;
+  assign pwr_if.tag_wr_dirty = '0;
+  assign pwr_if.tag_wr_poison = '0;
+  assign pwr_if.tag_wr_retired = '0;
   assign maint_if.op_valid = 1'b0;
   assign maint_if.op = MAINT_CLEAN_SET_WAY;
   assign maint_if.set = '0;

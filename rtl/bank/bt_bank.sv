@@ -788,7 +788,12 @@ module bt_bank
   `pragma diagnostic pop
 
   assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
-                    mram_event_forward, mem_if.wr_error, port_if.wake};
+                    mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake,
+                    pwr_if.pair_off_req, pwr_if.quiesce_req, pwr_if.restore_busy,
+                    pwr_if.step_valid, pwr_if.step_op, pwr_if.step_set, pwr_if.step_way,
+                    pwr_if.tag_rd_valid, pwr_if.tag_rd_set, pwr_if.tag_wr_valid,
+                    pwr_if.tag_wr_set, pwr_if.tag_wr_tag, pwr_if.tag_wr_line_valid,
+                    pwr_if.tag_wr_dirty, pwr_if.tag_wr_poison, pwr_if.tag_wr_retired};
 
   always_ff @(posedge clk) begin
     p4_row_corrected <= p3.pass.valid && (row_state_corrected || sf_corrected);
@@ -797,7 +802,9 @@ module bt_bank
 
   always_comb begin
     events = p4.pass.valid ? q_events : '0;
-    events.mram_write = |mram_event_write;
+    events.mram_writes = 3'($countones(mram_event_write));
+    events.array_stall = 1'b0;
+    events.place_stall = 1'b0;
     events.ecc_corrected = events.ecc_corrected || (p4.pass.valid && sram_corrected)
         || p4_row_corrected || mram_event_corrected;
     events.ecc_uncorrectable = events.ecc_uncorrectable || (p4.pass.valid && sram_uncorrectable)
@@ -816,10 +823,20 @@ module bt_bank
     for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) idle = 1'b0;
   end
 
-  assign pwr_if.bank_idle  = idle && bank_ready;
-  assign pwr_if.pair_off   = '0;
-  assign pwr_if.quiesced   = 1'b0;
-  assign maint_if.op_ready = 1'b0;
-  assign maint_if.op_done  = 1'b0;
+  assign pwr_if.bank_idle          = idle && bank_ready;
+  assign pwr_if.pair_busy          = '0;
+  assign pwr_if.quiesced           = 1'b0;
+  assign pwr_if.step_ready         = 1'b0;
+  assign pwr_if.steps_idle         = 1'b1;
+  assign pwr_if.tag_rd_ready       = 1'b0;
+  assign pwr_if.tag_rsp_valid      = 1'b0;
+  assign pwr_if.tag_rsp_tag        = '0;
+  assign pwr_if.tag_rsp_line_valid = '0;
+  assign pwr_if.tag_rsp_dirty      = '0;
+  assign pwr_if.tag_rsp_poison     = '0;
+  assign pwr_if.tag_rsp_retired    = '0;
+  assign pwr_if.tag_wr_ready       = 1'b0;
+  assign maint_if.op_ready         = 1'b0;
+  assign maint_if.op_done          = 1'b0;
 
 endmodule

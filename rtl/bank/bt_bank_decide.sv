@@ -649,7 +649,7 @@ module bt_bank_decide
         && egress_first[pass.core].source != DATA_NONE
         && egress_first[pass.core].msg.rsp_op == RSP_DATA && !egress_first[pass.core].msg.is_snoop;
     events.mem_write = evict_alloc.valid;
-    events.mram_write = mram_write;
+    // MRAM writes are counted when the controller finishes them, in bt_bank
     events.tag_write = |tag_write;
     events.ecc_corrected = pass.valid && |tag_corrected;
     events.ecc_uncorrectable = pass.valid && |tag_uncorrectable;

@@ -212,13 +212,15 @@ package bt_pkg;
     logic mem_write;
     logic snoop_sent;
     logic back_invalidation;
-    logic mram_write;
+    logic [2:0] mram_writes;  // MRAM line writes finished this cycle, at most one per sub-array
     logic migration;
     logic bypass;
     logic ecc_corrected;
     logic ecc_uncorrectable;
     logic tag_read;
     logic tag_write;
+    logic array_stall;  // P0 held by a single-port array collision with a P4 write
+    logic place_stall;  // P0 held because the predictor event FIFO is full
   } bank_events_t;
 
   // PLACEMENT
@@ -236,6 +238,30 @@ package bt_pkg;
     logic dead;  // dead counter saturated
   } place_decision_t;
 
+  // PREDICTOR CONFIGURATION, from the registers
+  typedef struct packed {
+    logic [7:0]                   window;
+    logic [7:0]                   inc_ro;
+    logic [7:0]                   inc_wo;
+    logic [7:0]                   inc_rw;
+    logic [ENERGY_WEIGHT_W-1:0]   e_sram_rd;
+    logic [ENERGY_WEIGHT_W-1:0]   e_sram_wr;
+    logic [ENERGY_WEIGHT_W-1:0]   e_mram_rd;
+    logic [ENERGY_WEIGHT_W-1:0]   e_mram_wr;
+    logic [ENERGY_WEIGHT_W-1:0]   e_tag_rd;
+    logic [ENERGY_WEIGHT_W-1:0]   e_tag_wr;
+    logic [ENERGY_WEIGHT_W-1:0]   e_mem_rd;
+    logic [ENERGY_WEIGHT_W-1:0]   e_mem_wr;
+    logic [SIG_INDEX_W-1:0]       debug_index;  // PRED_INDEX
+  } place_cfg_t;
+
+  // POWER CONFIGURATION, from the registers
+  typedef struct packed {
+    logic                              clock_gate_en;
+    logic [15:0]                       gate_idle;
+    logic [NUM_BANKS*SRAM_PAIRS-1:0]   pair_gate;
+  } pwr_cfg_t;
+
   // MAINTENANCE
   typedef enum logic [2:0] {
     MAINT_CLEAN_SET_WAY       = 3'd0,
@@ -244,6 +270,17 @@ package bt_pkg;
     MAINT_CLEAN_INV_ADDR      = 3'd3,
     MAINT_INVALIDATE_SET_WAY  = 3'd4
   } maint_op_e;
+
+  // a MAINT_CMD write with start set, from the registers
+  typedef struct packed {
+    logic                start;  // one-cycle pulse
+    maint_op_e           op;
+    logic                flush_all;
+    logic [ADDR_W-1:0]   addr;   // by address: the byte address
+    logic [BANK_W-1:0]   bank;   // by set/way: MAINT_ADDR_HI[9:8]
+    logic [9:0]          set;    // by set/way: MAINT_ADDR_LO[9:0]
+    logic [WAY_W-1:0]    way;    // by set/way: MAINT_ADDR_LO[19:16]
+  } maint_cmd_t;
 
   // BANK HASH
   // Fold every 2-bit group above the line offset into addr[7:6], so that power-of-two

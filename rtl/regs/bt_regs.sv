@@ -42,8 +42,12 @@ module bt_regs
     input logic [2:0][31:0] pred_data,
 
     // CONTROLS
-    output bank_cfg_t cfg,
-    output logic      irq
+    output bank_cfg_t  cfg,
+    output place_cfg_t place_cfg,
+    output pwr_cfg_t   pwr_cfg,
+    output logic       prefetch_en,
+    output maint_cmd_t maint_cmd,
+    output logic       irq
 );
 
   localparam int Counters = 16;
@@ -439,6 +443,36 @@ module bt_regs
     for (int index = 0; index < 8; index++) begin
       energy_weight[index] = energy_q[index][ENERGY_WEIGHT_W-1:0];
     end
+  end
+
+  always_comb begin
+    place_cfg.window      = window_q[7:0];
+    place_cfg.inc_ro      = inc_q[7:0];
+    place_cfg.inc_wo      = inc_q[15:8];
+    place_cfg.inc_rw      = inc_q[23:16];
+    place_cfg.e_sram_rd   = energy_weight[0];
+    place_cfg.e_sram_wr   = energy_weight[1];
+    place_cfg.e_mram_rd   = energy_weight[2];
+    place_cfg.e_mram_wr   = energy_weight[3];
+    place_cfg.e_tag_rd    = energy_weight[4];
+    place_cfg.e_tag_wr    = energy_weight[5];
+    place_cfg.e_mem_rd    = energy_weight[6];
+    place_cfg.e_mem_wr    = energy_weight[7];
+    place_cfg.debug_index = pred_index_q[SIG_INDEX_W-1:0];
+
+    pwr_cfg.clock_gate_en = ctrl_q[3];
+    pwr_cfg.gate_idle     = gate_idle_q[15:0];
+    pwr_cfg.pair_gate     = pair_gate_q[NUM_BANKS*SRAM_PAIRS-1:0];
+
+    prefetch_en           = ctrl_q[1];
+
+    maint_cmd.start       = write && word == AddrMaintCmd && pstrb[3] && pwdata[31];
+    maint_cmd.op          = maint_op_e'(pwdata[2:0]);
+    maint_cmd.flush_all   = pwdata[3];
+    maint_cmd.addr        = {maint_addr_hi_q[7:0], maint_addr_lo_q};
+    maint_cmd.bank        = maint_addr_hi_q[9:8];
+    maint_cmd.set         = maint_addr_lo_q[9:0];
+    maint_cmd.way         = maint_addr_lo_q[19:16];
   end
 
 endmodule

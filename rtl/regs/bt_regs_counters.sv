@@ -56,7 +56,7 @@ module bt_regs_counters
       pulses[6][bank]  = events_q[bank].mem_write;
       pulses[7][bank]  = events_q[bank].snoop_sent;
       pulses[8][bank]  = events_q[bank].back_invalidation;
-      pulses[9][bank]  = events_q[bank].mram_write;
+      pulses[9][bank]  = |events_q[bank].mram_writes;
       pulses[10][bank] = events_q[bank].migration;
       pulses[11][bank] = events_q[bank].bypass;
       pulses[12][bank] = events_q[bank].ecc_corrected;
@@ -99,7 +99,7 @@ module bt_regs_counters
       weighted[bank][0] = events_q[bank].read_hit_sram ? energy_weight[ESramRd] : '0;
       weighted[bank][1] = events_q[bank].write_hit_sram ? energy_weight[ESramWr] : '0;
       weighted[bank][2] = events_q[bank].read_hit_mram ? energy_weight[EMramRd] : '0;
-      weighted[bank][3] = events_q[bank].mram_write ? energy_weight[EMramWr] : '0;
+      weighted[bank][3] = |events_q[bank].mram_writes ? energy_weight[EMramWr] : '0;
       weighted[bank][4] = events_q[bank].tag_read ? energy_weight[ETagRd] : '0;
       weighted[bank][5] = events_q[bank].tag_write ? energy_weight[ETagWr] : '0;
       weighted[bank][6] = events_q[bank].demand_miss ? energy_weight[EMemRd] : '0;

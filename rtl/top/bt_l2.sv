@@ -118,10 +118,17 @@ module bt_l2
   bt_bank_port_if port_if[NUM_BANKS] ();
   bt_mem_if mem_if[NUM_BANKS] ();
   bt_place_if place_if[NUM_BANKS] ();
-  bt_pwr_if pwr_if[NUM_BANKS] ();
+  bt_pwr_if #(
+      .SET_W(SetW),
+      .TAG_W(LINE_ADDR_W - BANK_W - SetW)
+  ) pwr_if[NUM_BANKS] ();
   bt_maint_if #(.SET_W(SetW)) maint_if[NUM_BANKS] ();
 
   bank_cfg_t                    cfg;
+  place_cfg_t                   place_cfg;
+  pwr_cfg_t                     pwr_cfg;
+  logic                         prefetch_en;
+  maint_cmd_t                   maint_cmd;
   bank_events_t [NUM_BANKS-1:0] bank_events;
   logic         [NUM_BANKS-1:0] bank_ready;
   logic                         axi_write_error;
@@ -190,8 +197,23 @@ module bt_l2
     assign place_if[bank].update_valid    = 1'b0;
     assign place_if[bank].update_index    = '0;
     assign place_if[bank].update_decision = '0;
+    assign pwr_if[bank].wake              = 1'b1;
     assign pwr_if[bank].pair_off_req      = '0;
     assign pwr_if[bank].quiesce_req       = 1'b0;
+    assign pwr_if[bank].restore_busy      = 1'b0;
+    assign pwr_if[bank].step_valid        = 1'b0;
+    assign pwr_if[bank].step_op           = MAINT_CLEAN_SET_WAY;
+    assign pwr_if[bank].step_set          = '0;
+    assign pwr_if[bank].step_way          = '0;
+    assign pwr_if[bank].tag_rd_valid      = 1'b0;
+    assign pwr_if[bank].tag_rd_set        = '0;
+    assign pwr_if[bank].tag_wr_valid      = 1'b0;
+    assign pwr_if[bank].tag_wr_set        = '0;
+    assign pwr_if[bank].tag_wr_tag        = '0;
+    assign pwr_if[bank].tag_wr_line_valid = '0;
+    assign pwr_if[bank].tag_wr_dirty      = '0;
+    assign pwr_if[bank].tag_wr_poison     = '0;
+    assign pwr_if[bank].tag_wr_retired    = '0;
     assign maint_if[bank].op_valid        = 1'b0;
     assign maint_if[bank].op              = MAINT_CLEAN_SET_WAY;
     assign maint_if[bank].set             = '0;
@@ -279,8 +301,20 @@ module bt_l2
       .err_syndrome   ('0),
       .pred_data      ('0),
       .cfg            (cfg),
+      .place_cfg      (place_cfg),
+      .pwr_cfg        (pwr_cfg),
+      .prefetch_en    (prefetch_en),
+      .maint_cmd      (maint_cmd),
       .irq            (irq)
   );
+
+  // The predictor, prefetcher, power and maintenance sequencers that read these are not built.
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused_controls;
+  `pragma diagnostic pop
+
+  assign unused_controls = ^{place_cfg, pwr_cfg, prefetch_en, maint_cmd};
 
   // POWER
   // Until the power sequencer exists every power-down request is denied and every SRAM way

@@ -18,7 +18,7 @@ module bt_l2_checker
     input logic         [NUM_BANKS-1:0]                 quiesced,
     input logic         [NUM_BANKS-1:0]                 op_ready,
     input logic         [NUM_BANKS-1:0]                 op_done,
-    input logic         [NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_off
+    input logic         [NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_busy
 );
 
   // No clock gate is instantiated, so scan mode has nothing to open.
@@ -36,7 +36,7 @@ module bt_l2_checker
   // yet, so they are at least checked to be known.
   a_bank_status_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {event_valid, bank_idle, quiesced, op_ready, op_done, pair_off}
+      {event_valid, bank_idle, quiesced, op_ready, op_done, pair_busy}
   ));
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
@@ -74,7 +74,7 @@ bind bt_l2 bt_l2_checker u_checker (
       maint_if[3].op_ready, maint_if[2].op_ready, maint_if[1].op_ready, maint_if[0].op_ready
     }),
     .op_done({maint_if[3].op_done, maint_if[2].op_done, maint_if[1].op_done, maint_if[0].op_done}),
-    .pair_off({pwr_if[3].pair_off, pwr_if[2].pair_off, pwr_if[1].pair_off, pwr_if[0].pair_off})
+    .pair_busy({pwr_if[3].pair_busy, pwr_if[2].pair_busy, pwr_if[1].pair_busy, pwr_if[0].pair_busy})
 );
 
 `endif
