@@ -826,6 +826,7 @@ module bt_bank
   assign pwr_if.bank_idle          = idle && bank_ready;
   assign pwr_if.pair_busy          = '0;
   assign pwr_if.quiesced           = 1'b0;
+  assign pwr_if.sf_empty           = 1'b0;
   assign pwr_if.step_ready         = 1'b0;
   assign pwr_if.steps_idle         = 1'b1;
   assign pwr_if.tag_rd_ready       = 1'b0;

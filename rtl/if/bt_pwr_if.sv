@@ -20,6 +20,7 @@ interface bt_pwr_if #(
   // QUIESCE
   logic                                 quiesce_req;  // take no core request, finish the rest
   logic                                 quiesced;  // nothing in flight, MRAM write queue empty
+  logic                                 sf_empty;  // the snoop filter lists no line
   logic                                 restore_busy;  // hold bank_ready low until restore ends
 
   // STEPS
@@ -60,6 +61,7 @@ interface bt_pwr_if #(
       output pair_busy,
       input quiesce_req,
       output quiesced,
+      output sf_empty,
       input restore_busy,
       input step_valid,
       output step_ready,
@@ -93,6 +95,7 @@ interface bt_pwr_if #(
       input pair_busy,
       output quiesce_req,
       input quiesced,
+      input sf_empty,
       output restore_busy,
       output step_valid,
       input step_ready,
