@@ -120,7 +120,8 @@ Bank pipeline
 
 One pass enters the pipeline per cycle. Sources, highest priority first: snoop responses and
 back-invalidation completions, MSHR fills, migration steps, power and maintenance steps, the
-replay buffer, core requests (round-robin over cores), prefetches and scrub.
+replay buffer, core requests (round-robin over cores) and scrub. Prefetches from the ingress
+arrive in the input queue of the core that triggered them and are taken in its turn.
 
 .. list-table::
    :header-rows: 1
@@ -162,6 +163,13 @@ for one line replay in arrival order. A ReadShared or prefetch merges into an MS
 the line for ReadShared or prefetch, one target per core, and every other conflict waits. A
 request leaves its input queue only when its pass commits or it enters the replay buffer, and the
 input queues hold while the buffer is full.
+
+A prefetch gets no message at all, so P0 reserves no egress entry for it and its credit returns in
+P4 like any other. A prefetch that finds its line in the L2 or listed in the snoop filter commits
+with no effect. One that would wait (an MSHR it cannot merge into, any other hazard, no free MSHR,
+eviction entry or victim) or whose fill would be bypassed is dropped instead, so prefetches never
+hold replay entries. A prefetch miss fills the line with its prefetch bit set, and a prefetch
+target merged into a ReadShared MSHR is skipped when the fill answers the demand targets.
 
 The protocol models settled a few details of this scheme:
 

@@ -167,6 +167,7 @@ module tb_bank #(
   logic [NUM_CORES-1:0] answer_hold = '0;
   int unsigned   request_timeout = 30000;
   bit            poison_expected[line_t];
+  bit            reserve_id0 = 0;  // ID 0 is left to prefetches, so a reply to one fails
 
   // RESULTS SEEN BY DIRECTED TESTS
   grant_e          last_grant   [NUM_CORES];
@@ -180,6 +181,11 @@ module tb_bank #(
   int unsigned     snoops = 0;
   int unsigned     requests_sent = 0;
   int unsigned     event_count[16];
+  int unsigned     array_stalls = 0;
+  int unsigned     place_stalls = 0;
+  int unsigned     p0_passes = 0;
+  place_event_t    place_log[$];
+  int unsigned     messages_to[NUM_CORES];
 
   // GOLDEN LINE VALUES
   function automatic data_t golden_line(input line_t line);
@@ -308,6 +314,7 @@ module tb_bank #(
     for (int tries = 0; tries < MAX_IDS; tries++) begin
       int unsigned id = next_id[core];
       next_id[core] = (next_id[core] + 1) % MAX_IDS;
+      if (reserve_id0 && id == 0) continue;
       if (!outstanding.exists(core * MAX_IDS + int'(id))) return id;
     end
     fail($sformatf("core %0d has no free request ID", core));
@@ -545,6 +552,17 @@ module tb_bank #(
     answer_queue[core].push_back(answer);
   endfunction
 
+  // EVENT VECTOR
+  // Counter order with read_hit_sram in bit 15. The stall events are counted on their own.
+  logic [15:0] event_vector;
+
+  assign event_vector = {events.read_hit_sram, events.read_hit_mram, events.write_hit_sram,
+                         events.write_hit_mram, events.demand_miss, events.write_back,
+                         events.mem_write, events.snoop_sent, events.back_invalidation,
+                         events.mram_writes != '0, events.migration, events.bypass,
+                         events.ecc_corrected, events.ecc_uncorrectable, events.tag_read,
+                         events.tag_write};
+
   // MONITOR
   logic [NUM_CORES-1:0] msg_waiting;
   core_msg_t msg_last[NUM_CORES];
@@ -583,6 +601,7 @@ module tb_bank #(
         msg_waiting[core] = port_if.msg_valid[core] && !port_if.msg_ready[core];
         msg_last[core] = port_if.msg[core];
         if (port_if.msg_valid[core] && port_if.msg_ready[core]) begin
+          messages_to[core]++;
           if (port_if.msg[core].is_snoop) handle_snoop(core, port_if.msg[core]);
           else handle_response(core, port_if.msg[core]);
         end
@@ -595,7 +614,11 @@ module tb_bank #(
       end
 
       for (int bit_index = 0; bit_index < 16; bit_index++)
-        if (events[bit_index]) event_count[bit_index]++;
+        if (event_vector[bit_index]) event_count[bit_index]++;
+      if (events.array_stall) array_stalls++;
+      if (events.place_stall) place_stalls++;
+      if (dut.p0.pass.valid) p0_passes++;
+      if (place_if.event_valid && place_if.event_ready) place_log.push_back(place_if.event_data);
 
       if (cycle % 256 == 0) begin
         foreach (outstanding[index]) begin
@@ -669,7 +692,7 @@ module tb_bank #(
               port_if.req_valid = 1;
               port_if.req = req;
               credits[core]--;
-              outstanding[core*MAX_IDS+int'(req.id)].sent = cycle + 1;
+              if (!req.prefetch) outstanding[core*MAX_IDS+int'(req.id)].sent = cycle + 1;
               requests_sent++;
               send_pointer = (core + 1) % NUM_CORES;
               break;
@@ -772,6 +795,7 @@ module tb_bank #(
     outstanding.delete();
     foreach (held_count[core]) held_count[core] = 0;
     for (int core = 0; core < NUM_CORES; core++) begin
+      messages_to[core] = 0;
       op_queue[core].delete();
       send_queue[core].delete();
       answer_queue[core].delete();
@@ -857,7 +881,7 @@ module tb_bank #(
     foreach (event_mark[i]) event_mark[i] = event_count[i];
   endfunction
 
-  // events is packed with read_hit_sram in its top bit
+  // event_vector has read_hit_sram in its top bit
   function automatic int unsigned events_since(input int unsigned position);
     return event_count[15-position] - event_mark[15-position];
   endfunction

@@ -650,6 +650,164 @@
     evict_all();
   endtask
 
+
+  // PREFETCHES
+  // A prefetch takes an input-queue slot and its credit like any request, and gets no message.
+  task automatic send_prefetch(input int core, input line_t line);
+    bank_req_t req = '0;
+    req.core = CORE_W'(core);
+    req.opcode = REQ_READ_SHARED;
+    req.id = '0;
+    req.addr = {line, 6'b0};
+    req.pc = PC_W'(rng());
+    req.prefetch = 1'b1;
+    send_queue[core].push_back(req);
+  endtask
+
+  task automatic wait_credits();
+    longint unsigned start = cycle;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      while (send_queue[core].size() != 0 || credits[core] != INPUT_QUEUE_DEPTH) begin
+        if (cycle - start > 5000) fail($sformatf("prefetch: core %0d credits did not return", core));
+        tick();
+      end
+    end
+  endtask
+
+  // The line's memory reads, and every message to any core, across one quiet prefetch.
+  task automatic prefetch_alone(input int core, input line_t line, input int unsigned reads,
+                                input string what);
+    int unsigned messages_before[NUM_CORES] = messages_to;
+    int unsigned reads_before = memory_reads(line);
+    send_prefetch(core, line);
+    wait_credits();
+    tick(200);
+    for (int c = 0; c < NUM_CORES; c++)
+      expect_that(messages_to[c] == messages_before[c],
+                  $sformatf("prefetch: %s of %h sent %0d messages to core %0d", what, line,
+                            messages_to[c] - messages_before[c], c));
+    expect_that(memory_reads(line) == reads_before + reads,
+                $sformatf("prefetch: %s of %h made %0d memory reads, expected %0d", what, line,
+                          memory_reads(line) - reads_before, reads));
+    $display("prefetch: %s of %h, %0d memory reads, no message", what, line,
+             memory_reads(line) - reads_before);
+  endtask
+
+  // Reuse class of the latest access event, which the demand read just sent.
+  function automatic reuse_e last_access_reuse();
+    for (int i = place_log.size() - 1; i >= 0; i--)
+      if (!place_log[i].eviction) return place_log[i].reuse;
+    fail("prefetch: no access event reached the predictor");
+    return REUSE_SHORT;
+  endfunction
+
+  int unsigned prefetch_merges = 0;
+
+  always @(posedge clk)
+    if (rst_n && dut.p4.pass.valid && dut.p4.pass.prefetch
+        && dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_MERGE)
+      prefetch_merges++;
+
+  task automatic test_prefetch();
+    line_t in_l2 = make_line(3, 1401);
+    line_t in_filter = make_line(4, 1402);
+    line_t missed = make_line(5, 1403);
+    line_t merged = make_line(6, 1404);
+    line_t unique_line = make_line(7, 1405);
+    line_t own = make_line(8, 1406);
+    int unsigned messages_before[NUM_CORES];
+    int unsigned merges_before;
+    send_percent = 100;
+    reserve_id0 = 1;
+    event_ready_percent = 100;
+
+    // hit in the L2
+    do_op(0, OP_LOAD, in_l2);
+    do_op(0, OP_EVICT, in_l2);
+    tick(100);
+    prefetch_alone(1, in_l2, 0, "L2 hit");
+
+    // listed in the snoop filter only: core 2 has no ways, so its fill bypasses the L2
+    cfg.sram_way_mask[2] = '0;
+    cfg.mram_way_mask[2] = '0;
+    tick(2);
+    do_op(2, OP_LOAD, in_filter);
+    cfg.sram_way_mask[2] = '1;
+    cfg.mram_way_mask[2] = '1;
+    tick(2);
+    prefetch_alone(1, in_filter, 0, "snoop-filter hit");
+    do_op(2, OP_EVICT, in_filter);
+
+    // miss: the fill allocates silently, and the first demand read hits and trains as long
+    prefetch_alone(0, missed, 1, "miss");
+    mark_events();
+    do_op(1, OP_LOAD, missed);
+    expect_that(memory_reads(missed) == 1,
+                $sformatf("prefetch: demand read of prefetched %h went to memory", missed));
+    expect_that(events_since(EV_READ_HIT_MRAM) + events_since(EV_READ_HIT_SRAM) == 1,
+                $sformatf("prefetch: demand read of prefetched %h was not a hit", missed));
+    tick(20);
+    expect_that(last_access_reuse() == REUSE_LONG,
+                $sformatf("prefetch: first hit on prefetched %h trained as %s, not long", missed,
+                          last_access_reuse().name()));
+    do_op(2, OP_LOAD, missed);
+    tick(20);
+    expect_that(last_access_reuse() != REUSE_LONG,
+                $sformatf("prefetch: second hit on %h still trained as long", missed));
+
+    // merge into a demand ReadShared miss
+    fill_latency_min = 150;
+    fill_latency_max = 150;
+    messages_before = messages_to;
+    merges_before = prefetch_merges;
+    push_kind(1, OP_LOAD, merged);
+    tick(40);
+    send_prefetch(0, merged);
+    wait_core(1);
+    wait_credits();
+    tick(50);
+    expect_that(prefetch_merges == merges_before + 1,
+                $sformatf("prefetch: prefetch of %h did not merge into the read miss", merged));
+    expect_that(messages_to[0] == messages_before[0],
+                $sformatf("prefetch: merged prefetch of %h sent a message to core 0", merged));
+    expect_that(messages_to[1] == messages_before[1] + 1,
+                $sformatf("prefetch: core 1 got %0d messages for its read of %h",
+                          messages_to[1] - messages_before[1], merged));
+    expect_that(last_grant[1] == GRANT_E,
+                $sformatf("prefetch: lone demand reader of %h got %s, not E", merged,
+                          last_grant[1].name()));
+    expect_that(memory_reads(merged) == 1,
+                $sformatf("prefetch: merged line %h was read %0d times", merged,
+                          memory_reads(merged)));
+
+    // conflicts: a ReadUnique miss, and the prefetching core's own read miss
+    messages_before = messages_to;
+    push_kind(1, OP_STORE, unique_line);
+    push_kind(2, OP_LOAD, own);
+    tick(40);
+    send_prefetch(0, unique_line);
+    send_prefetch(2, own);
+    wait_core(1);
+    wait_core(2);
+    wait_credits();
+    tick(50);
+    expect_that(messages_to[0] == messages_before[0],
+                $sformatf("prefetch: conflicting prefetch of %h sent a message to core 0",
+                          unique_line));
+    expect_that(messages_to[2] == messages_before[2] + 1,
+                $sformatf("prefetch: core 2 got %0d messages for one read of %h",
+                          messages_to[2] - messages_before[2], own));
+    expect_that(memory_reads(unique_line) == 1 && memory_reads(own) == 1,
+                "prefetch: a conflicting prefetch made its own memory read");
+    expect_that(prefetch_merges == merges_before + 1,
+                "prefetch: a conflicting prefetch merged into an MSHR");
+
+    fill_latency_min = 20;
+    fill_latency_max = 60;
+    evict_all();
+    read_back('{in_l2, in_filter, missed, merged, unique_line, own});
+  endtask
+
   task automatic run_test(input string name);
     start_bank();
     case (name)
@@ -667,6 +825,7 @@
       "masks": test_masks();
       "errors": test_errors();
       "refetch": test_refetch();
+      "prefetch": test_prefetch();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

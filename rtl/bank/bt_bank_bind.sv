@@ -45,6 +45,8 @@ bind bt_bank bt_bank_checker #(
     .egress_first       (p4_egress_first),
     .egress_second      (p4_egress_second),
     .egress_free        (egress_free),
+    .p0_pass            (p0.pass),
+    .p0_egress          (p0.egress),
     .p4_pass            (p4.pass),
     .p4_commit          (q_commit),
     .tag_write          (q_tag_write),

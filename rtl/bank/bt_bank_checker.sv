@@ -68,18 +68,20 @@ module bt_bank_checker
     input egress_alloc_t [      NUM_CORES-1:0]                  egress_second,
     input logic          [      NUM_CORES-1:0][EGRESS_SLOT_W:0] egress_free,
 
-    // P4 pass and its row writes
+    // P0 and P4 passes and the row writes
     /* verilator lint_off UNUSEDSIGNAL */
-    input pass_t                                    p4_pass,
+    input pass_t                                     p0_pass,
+    input logic       [NUM_CORES-1:0]                p0_egress,
+    input pass_t                                     p4_pass,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                     p4_commit,
-    input logic       [NUM_WAYS-1:0]                tag_write,
-    input logic       [NUM_WAYS-1:0][    TAG_W-1:0] new_tag,
-    input way_state_t [NUM_WAYS-1:0]                new_state,
-    input logic       [ SF_WAYS-1:0]                new_sf_valid,
-    input logic       [ SF_WAYS-1:0]                new_sf_exclusive,
-    input logic       [ SF_WAYS-1:0][NUM_CORES-1:0] new_sf_presence,
-    input logic       [ SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag
+    input logic                                      p4_commit,
+    input logic       [ NUM_WAYS-1:0]                tag_write,
+    input logic       [ NUM_WAYS-1:0][    TAG_W-1:0] new_tag,
+    input way_state_t [ NUM_WAYS-1:0]                new_state,
+    input logic       [  SF_WAYS-1:0]                new_sf_valid,
+    input logic       [  SF_WAYS-1:0]                new_sf_exclusive,
+    input logic       [  SF_WAYS-1:0][NUM_CORES-1:0] new_sf_presence,
+    input logic       [  SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag
 );
 
   default clocking cb @(posedge clk);
@@ -185,6 +187,16 @@ module bt_bank_checker
   a_replay_room :
   assert property (replay_insert |-> replay_free_count != '0);
 
+  // PREFETCHES
+  // A prefetch reserves no egress entry, sends no message and never waits for replay.
+  a_prefetch_no_egress :
+  assert property (p0_pass.valid && p0_pass.prefetch |-> p0_egress == '0);
+  a_prefetch_silent :
+  assert property (p4_pass.valid && p4_pass.prefetch
+                   |-> !egress_first[p4_pass.core].valid && !egress_second[p4_pass.core].valid);
+  a_prefetch_no_replay :
+  assert property (replay_insert |-> !p4_pass.prefetch);
+
   // Every snoop response belongs to a snoop still waiting for it.
   a_srsp_expected :
   assert property (
@@ -243,10 +255,11 @@ module bt_bank_checker
   end
 
   // Refused requests (reserved opcodes and illegal atomics) skip the hazard checks, so they
-  // can meet a line whose back-invalidation is still in flight.
+  // can meet a line whose back-invalidation is still in flight. A dropped prefetch can too.
   logic settled;
   assign settled = p4_pass.valid && p4_commit && p4_pass.source == SOURCE_CORE
-      && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3] && p4_pass.opcode != REQ_ATOMIC;
+      && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3] && p4_pass.opcode != REQ_ATOMIC
+      && !p4_pass.prefetch;
 
   a_exclusive_unlisted :
   assert property (settled && line_in_l2 && line_state == MESI_E |-> !filter_listed);

@@ -202,18 +202,15 @@ module bt_bank_complete
               grant = GRANT_E;
             end
             for (int c = 0; c < NUM_CORES; c++) begin
-              if (current.target[c]) begin
+              // A prefetch target gets no message.
+              if (demand[c]) begin
                 reply[c].valid = 1'b1;
-                if (current.target_prefetch[c]) begin
-                  reply[c].msg = response(RSP_ACK, current.target_id[c], GRANT_I, 1'b0);
-                end else begin
-                  reply[c].msg = response(RSP_DATA, current.target_id[c], grant, 1'b0);
-                  reply[c].msg.data = pass.data;
-                  reply[c].msg.poison = pass.poison;
-                  if (from_l2) begin
-                    reply[c].source = hit_source(hit_mram);
-                    access_read = 1'b1;
-                  end
+                reply[c].msg = response(RSP_DATA, current.target_id[c], grant, 1'b0);
+                reply[c].msg.data = pass.data;
+                reply[c].msg.poison = pass.poison;
+                if (from_l2) begin
+                  reply[c].source = hit_source(hit_mram);
+                  access_read = 1'b1;
                 end
               end
             end

@@ -349,6 +349,7 @@ module bt_bank_decide
   place_event_t [1:0] r_event_data;
   logic r_bypass_tick;
   bank_events_t r_events;
+  logic r_drop;
 
   bt_bank_request #(
       .BANK(BANK),
@@ -432,11 +433,13 @@ module bt_bank_decide
       .event_push           (r_event_push),
       .event_data           (r_event_data),
       .bypass_tick          (r_bypass_tick),
-      .events               (r_events)
+      .events               (r_events),
+      .drop                 (r_drop)
   );
 
   // DECISION
   logic ok;
+  logic drop;
   logic [NUM_CORES-1:0] snoop_mask;
   snp_op_e snoop_op;
   logic [SNP_SLOT_W-1:0] snoop_slot;
@@ -614,10 +617,13 @@ module bt_bank_decide
 
     // OUTCOME
     // A request that cannot finish waits in the replay buffer, and any other pass that cannot
-    // finish runs again later. Either way nothing of the pass is kept.
-    if (!ok) begin
-      commit = 1'b0;
-      wait_replay = pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY;
+    // finish runs again later. Either way nothing of the pass is kept. A prefetch never waits
+    // and is dropped instead, so that it holds no replay entry.
+    drop = pass.prefetch && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY)
+        && (!ok || r_drop);
+    if (!ok || drop) begin
+      commit = drop;
+      wait_replay = !drop && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY);
       new_state = state;
       new_age = age;
       tag_write = '0;

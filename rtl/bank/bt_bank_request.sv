@@ -107,7 +107,8 @@ module bt_bank_request
     output logic         [1:0] event_push,
     output place_event_t [1:0] event_data,
     output logic               bypass_tick,
-    output bank_events_t       events
+    output bank_events_t       events,
+    output logic               drop          // a prefetch that would bring nothing in
 );
 
   always_comb begin
@@ -152,6 +153,7 @@ module bt_bank_request
     event_data = '0;
     bypass_tick = 1'b0;
     events = '0;
+    drop = 1'b0;
     filter_touched = 1'b0;
     filter_way = sf_hit_way;
     moved = 1'b0;
@@ -201,10 +203,7 @@ module bt_bank_request
         mshr_cmd.core = pass.core;
         mshr_cmd.id = pass.id;
         mshr_cmd.prefetch = pass.prefetch;
-      end else if (pass.prefetch) begin
-        reply[pass.core].valid = 1'b1;
-        reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-      end else begin
+      end else if (!pass.prefetch) begin
         ok = 1'b0;
         blocker = '{kind: BLOCK_MSHR, id: WRITE_SEQ_W'(match_index)};
       end
@@ -218,10 +217,7 @@ module bt_bank_request
       case (pass.opcode)
         REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
           if (pass.opcode == REQ_READ_SHARED && pass.prefetch) begin
-            if (l2_hit || sf_hit) begin
-              reply[pass.core].valid = 1'b1;
-              reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b0);
-            end else begin
+            if (!l2_hit && !sf_hit) begin
               need_mshr = 1'b1;
               do_victim = 1'b1;
               alloc.phase = MSHR_READ;
@@ -497,6 +493,7 @@ module bt_bank_request
       end
       if (do_victim && bypass) begin
         events.bypass = 1'b1;
+        drop = pass.prefetch;
       end
       bypass_tick = do_victim && learned_dead;
 

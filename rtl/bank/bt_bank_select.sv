@@ -166,14 +166,15 @@ module bt_bank_select
         mshr_pick  = MSHR_W'(m);
       end
     end
-    mshr_need  = mshr[mshr_pick].target | (NUM_CORES'(1'b1) << mshr[mshr_pick].core);
+    mshr_need  = (mshr[mshr_pick].target | (NUM_CORES'(1'b1) << mshr[mshr_pick].core))
+        & ~mshr[mshr_pick].target_prefetch;
 
     core_found = 1'b0;
-    core_pick  = '0;
+    core_pick = '0;
     for (int i = NUM_CORES - 1; i >= 0; i--) begin
       logic [CORE_W-1:0] c;
       c = round_robin + CORE_W'(unsigned'(i));
-      if (head_valid[c] && egress_room[c] && !set_busy(
+      if (head_valid[c] && (egress_room[c] || head[c].prefetch) && !set_busy(
               head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
           )) begin
         core_found = 1'b1;
@@ -246,7 +247,7 @@ module bt_bank_select
         replay_take = 1'b1;
       end else if (core_found && replay_room) begin
         p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
-        p0.egress = NUM_CORES'(1) << core_pick;
+        p0.egress = head[core_pick].prefetch ? '0 : NUM_CORES'(1) << core_pick;
         head_pop[core_pick] = 1'b1;
       end
     end
