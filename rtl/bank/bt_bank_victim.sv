@@ -52,15 +52,15 @@ module bt_bank_victim
   logic [SRAM_WAYS-1:0] sram_usable;
   logic [MRAM_WAYS-1:0] mram_usable;
 
-  assign learned_dead = cfg.place_learned && decision.valid && decision.dead;
+  // A dead signature bypasses whether or not its weights are trained, and the one bypass
+  // decision in 16 that allocates follows the static rule.
+  assign learned_dead = cfg.place_learned && decision.dead;
 
   always_comb begin
-    if (cfg.place_learned && decision.valid) begin
-      if (decision.dead && bypass_count != 4'hf) begin
-        preferred = REGION_BYPASS;
-      end else begin
-        preferred = decision.mram ? REGION_MRAM : REGION_SRAM;
-      end
+    if (learned_dead) begin
+      preferred = (bypass_count != 4'hf) ? REGION_BYPASS : static_mram ? REGION_MRAM : REGION_SRAM;
+    end else if (cfg.place_learned && decision.valid) begin
+      preferred = decision.mram ? REGION_MRAM : REGION_SRAM;
     end else begin
       preferred = static_mram ? REGION_MRAM : REGION_SRAM;
     end
