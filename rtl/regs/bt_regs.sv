@@ -28,6 +28,8 @@ module bt_regs
     input logic         [NUM_BANKS*SRAM_PAIRS-1:0] pair_status,
     input logic                                    axi_write_error,
     input bank_events_t [           NUM_BANKS-1:0] bank_events,
+    input logic         [           NUM_CORES-1:0] prefetch_issued,
+    input logic         [           NUM_CORES-1:0] prefetch_dropped,
 
     // ERROR LOG FEED
     input logic                   err_valid,
@@ -51,6 +53,7 @@ module bt_regs
 );
 
   localparam int Counters = 16;
+  localparam int PerfCounters = 4;
   localparam int IntBits = 7;
 
   // WORD OFFSETS
@@ -80,6 +83,7 @@ module bt_regs
   localparam logic [9:0] AddrErrCount = 10'h027;
   localparam logic [9:0] AddrPredIndex = 10'h028;
   localparam logic [9:0] AddrPredData = 10'h029;  // three words
+  localparam logic [9:0] AddrPerf = 10'h030;  // four words
   localparam logic [9:0] AddrEvent = 10'h040;  // 32 words
 
   // RESET VALUES AND WRITABLE BITS
@@ -268,26 +272,64 @@ module bt_regs
   end
 
   // EVENT COUNTERS
-  logic [Counters-1:0][63:0] counter_value;
-  logic                      counter_overflow;
-  logic                      counter_write;
+  logic [    Counters-1:0][63:0] counter_value;
+  logic [PerfCounters-1:0][31:0] perf_value;
+  logic                          counter_overflow;
+  logic                          counter_space;
+  logic                          counter_write;
+  logic                          perf_write;
 
-  assign counter_write = write && word[9:5] == AddrEvent[9:5];
+  assign counter_space = word[9:5] == AddrEvent[9:5];
+  assign counter_write = write && counter_space;
+  assign perf_write = write && word[9:2] == AddrPerf[9:2];
 
   bt_regs_counters #(
-      .COUNTERS(Counters)
+      .COUNTERS     (Counters),
+      .PERF_COUNTERS(PerfCounters)
   ) u_counters (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .events       (bank_events),
-      .energy_weight(energy_weight),
-      .write_lo     (counter_write && !word[0]),
-      .write_hi     (counter_write && word[0]),
-      .write_index  (word[4:1]),
-      .write_value  (merge(counter_word(word[4:0]), pwdata, pstrb, '1)),
-      .value        (counter_value),
-      .overflow     (counter_overflow)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .events          (bank_events),
+      .prefetch_issued (prefetch_issued),
+      .prefetch_dropped(prefetch_dropped),
+      .energy_weight   (energy_weight),
+      .write_lo        (counter_write && !word[0]),
+      .write_hi        (counter_write && word[0]),
+      .write_perf      (perf_write),
+      .write_index     (word[4:1]),
+      .perf_index      (word[1:0]),
+      .write_data      (pwdata),
+      .write_strobe    (pstrb),
+      .value           (counter_value),
+      .perf_value      (perf_value),
+      .overflow        (counter_overflow)
   );
+
+  // HIGH WORD LATCH
+  // A read of EVENT_LO[n] latches bits [63:32] of counter n at the edge that samples bits
+  // [31:0]. The next counter access returns the latch if it reads EVENT_HI[n], and every
+  // counter access, read or write, ends the latch.
+  logic        latch_valid_q;
+  logic [ 3:0] latch_index_q;
+  logic [31:0] latch_high_q;
+  logic        latch_hit;
+
+  assign latch_hit = latch_valid_q && latch_index_q == word[4:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_valid_q <= 1'b0;
+    end else if (setup && counter_space && aligned) begin
+      latch_valid_q <= !pwrite && !word[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup && counter_space && aligned && !pwrite && !word[0]) begin
+      latch_index_q <= word[4:1];
+      latch_high_q  <= counter_value[word[4:1]][63:32];
+    end
+  end
 
   function automatic logic [31:0] counter_word(input logic [4:0] index);
     return index[0] ? counter_value[index[4:1]][63:32] : counter_value[index[4:1]][31:0];
@@ -409,8 +451,14 @@ module bt_regs
             read_only = 1'b1;
           end
         end
-        if (word[9:5] == AddrEvent[9:5]) begin
-          read_value = counter_word(word[4:0]);
+        for (int index = 0; index < PerfCounters; index++) begin
+          if (int'(word) == int'(AddrPerf) + index) begin
+            read_value = perf_value[index];
+            mapped = 1'b1;
+          end
+        end
+        if (counter_space) begin
+          read_value = word[0] && latch_hit ? latch_high_q : counter_word(word[4:0]);
           mapped = 1'b1;
         end
       end

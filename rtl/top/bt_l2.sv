@@ -292,6 +292,8 @@ module bt_l2
       .pair_status    ('0),
       .axi_write_error(axi_write_error),
       .bank_events    (bank_events),
+      .prefetch_issued('0),
+      .prefetch_dropped('0),
       .err_valid      (1'b0),
       .err_line       ('0),
       .err_type       ('0),

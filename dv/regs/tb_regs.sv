@@ -1,0 +1,720 @@
+// Unit testbench of the register block: event counters, energy estimate, PERF counters and irq.
+// The monitor keeps its own copy of every counter and updates it in place.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_regs;
+  import bt_pkg::*;
+  import bt_tb_pkg::*;
+
+  localparam int Counters = 16;
+  localparam int PerfCounters = 4;
+  localparam int EnergyCounter = 15;
+  localparam int CountLag = 2;  // bank event to counter, counters 0 to 14 and PERF
+  localparam int EnergyLag = 6;  // bank event to counter 15
+  localparam int HistoryDepth = 8;
+  localparam int IntCounterOverflow = 6;
+
+  localparam logic [11:0] AddrIntStatus = 12'h080;
+  localparam logic [11:0] AddrIntEnable = 12'h084;
+  localparam logic [11:0] AddrEnergy = 12'h030;
+  localparam logic [11:0] AddrWindow = 12'h018;
+  localparam logic [11:0] AddrPerf = 12'h0C0;
+  localparam logic [11:0] AddrEvent = 12'h100;
+
+  typedef logic [63:0] count_t;
+
+  // CLOCK, RESET, DUT
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic         [         11:0] paddr;
+  logic         [         31:0] pwdata;
+  logic         [          3:0] pstrb;
+  logic         [         31:0] prdata;
+  logic                         pready;
+  logic                         pslverr;
+  logic                         l2_ready;
+  bank_events_t [NUM_BANKS-1:0] bank_events;
+  logic         [NUM_CORES-1:0] prefetch_issued;
+  logic         [NUM_CORES-1:0] prefetch_dropped;
+  logic                         irq;
+  bank_cfg_t                    cfg;
+  place_cfg_t                   place_cfg;
+  pwr_cfg_t                     pwr_cfg;
+  logic                         prefetch_en;
+  maint_cmd_t                   maint_cmd;
+
+  bt_regs u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .l2_ready        (l2_ready),
+      .l2_restored     (1'b0),
+      .maint_busy      (1'b0),
+      .maint_done      (1'b0),
+      .pwr_busy        (1'b0),
+      .restore_error   (1'b0),
+      .pair_status     ('0),
+      .axi_write_error (1'b0),
+      .bank_events     (bank_events),
+      .prefetch_issued (prefetch_issued),
+      .prefetch_dropped(prefetch_dropped),
+      .err_valid       (1'b0),
+      .err_line        ('0),
+      .err_type        ('0),
+      .err_store       ('0),
+      .err_way         ('0),
+      .err_bank        ('0),
+      .err_syndrome    ('0),
+      .pred_data       ('0),
+      .cfg             (cfg),
+      .place_cfg       (place_cfg),
+      .pwr_cfg         (pwr_cfg),
+      .prefetch_en     (prefetch_en),
+      .maint_cmd       (maint_cmd),
+      .irq             (irq)
+  );
+
+  bt_tb_watchdog #(.MAX_CYCLES(400_000)) u_watchdog (.clk(clk));
+
+  // REFERENCE MODEL
+  // Updated at every rising edge from the inputs the testbench drives, following the register
+  // map: a counter write replaces the strobed bytes of the value before the edge, then the
+  // increment of the events that reach the counter at that edge is added.
+  count_t model_counter[Counters];
+  logic [31:0] model_perf[PerfCounters];
+  logic [15:0] model_weight[8];
+  logic [31:0] model_status;
+  logic [31:0] model_enable;
+  logic [31:0] model_window;
+  logic model_irq;
+  bit model_overflow;  // a counter wrapped at the last edge
+  bit latch_valid;
+  int latch_index;
+  logic [31:0] latch_high;
+  logic [31:0] expected_read;  // word sampled at the last setup phase
+  count_t history_count[HistoryDepth][Counters];
+  logic [31:0] history_perf[HistoryDepth][PerfCounters];
+  int history_pointer;
+  longint cycle;
+  longint wraps_seen;
+  longint write_with_events;  // counter writes whose edge also added events
+  longint window_reads;  // LO reads sampled at the edge after their low word wrapped
+  bit low_wrapped[Counters];
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    logic [31:0] result;
+    result = old;
+    for (int lane = 0; lane < 4; lane++) if (strobe[lane]) result[8*lane+:8] = data[8*lane+:8];
+    return result;
+  endfunction
+
+  function automatic logic [31:0] model_word(input logic [11:0] addr);
+    int index;
+    if (addr >= AddrEvent && addr < AddrEvent + 12'h080) begin
+      index = (int'(addr) - int'(AddrEvent)) / 8;
+      if (addr[2]) begin
+        return latch_valid && latch_index == index ? latch_high : model_counter[index][63:32];
+      end
+      return model_counter[index][31:0];
+    end
+    if (addr >= AddrPerf && addr < AddrPerf + 12'h010)
+      return model_perf[(int'(addr)-int'(AddrPerf))/4];
+    if (addr == AddrIntStatus) return model_status;
+    if (addr == AddrIntEnable) return model_enable;
+    if (addr == AddrWindow) return model_window;
+    if (addr >= AddrEnergy && addr < AddrEnergy + 12'h020) begin
+      return 32'(model_weight[(int'(addr)-int'(AddrEnergy))/4]);
+    end
+    return 'x;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    wraps_seen = 0;
+    write_with_events = 0;
+    window_reads = 0;
+  end
+
+  task automatic model_reset();
+    foreach (model_counter[n]) model_counter[n] = '0;
+    foreach (model_perf[n]) model_perf[n] = '0;
+    model_weight = '{16'd180, 16'd180, 16'd80, 16'd690, 16'd10, 16'd10, 16'd2000, 16'd2000};
+    model_status = '0;
+    model_enable = '0;
+    model_window = 32'd20;
+    model_irq = 1'b0;
+    model_overflow = 0;
+    latch_valid = 0;
+    latch_index = 0;
+    latch_high = '0;
+    foreach (low_wrapped[n]) low_wrapped[n] = 0;
+    for (int h = 0; h < HistoryDepth; h++) begin
+      foreach (history_count[h][n]) history_count[h][n] = '0;
+      foreach (history_perf[h][n]) history_perf[h][n] = '0;
+    end
+    history_pointer = 0;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit                  access;
+      bit                  counter_space;
+      int                  index;
+      logic [        31:0] set_bits;
+      logic [Counters-1:0] wrapped;
+
+      // outputs against the model of the previous edge
+      check(irq == model_irq, $sformatf("cycle %0d: irq %0d, model %0d", cycle, irq, model_irq));
+      for (int n = 0; n < Counters; n++) begin
+        if (u_dut.counter_value[n] != model_counter[n]) begin
+          check(0, $sformatf(
+                "cycle %0d: counter %0d is %h, model %h",
+                cycle,
+                n,
+                u_dut.counter_value[n],
+                model_counter[n]
+                ));
+        end
+      end
+      for (int n = 0; n < PerfCounters; n++) begin
+        if (u_dut.perf_value[n] != model_perf[n]) begin
+          check(0, $sformatf(
+                "cycle %0d: PERF %0d is %h, model %h", cycle, n, u_dut.perf_value[n], model_perf[n]
+                ));
+        end
+      end
+
+      // setup phase: the read word, then the high-word latch
+      counter_space = paddr >= AddrEvent && paddr < AddrEvent + 12'h080 && paddr[1:0] == 2'b00;
+      index = (int'(paddr) - int'(AddrEvent)) / 8;
+      if (psel && !penable) begin
+        if (!pwrite) expected_read = model_word(paddr);
+        if (!pwrite && counter_space && !paddr[2] && low_wrapped[index]) window_reads++;
+        if (counter_space) begin
+          latch_valid = !pwrite && !paddr[2];
+          latch_index = index;
+          latch_high  = model_counter[index][63:32];
+        end
+      end
+
+      // events sampled at this edge, with the weights from before it
+      history_pointer = (history_pointer + 1) % HistoryDepth;
+      foreach (history_count[history_pointer][n]) history_count[history_pointer][n] = '0;
+      foreach (history_perf[history_pointer][n]) history_perf[history_pointer][n] = '0;
+      set_bits = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_events_t e;
+        e = bank_events[bank];
+        history_count[history_pointer][0] += count_t'(e.read_hit_sram);
+        history_count[history_pointer][1] += count_t'(e.read_hit_mram);
+        history_count[history_pointer][2] += count_t'(e.write_hit_sram);
+        history_count[history_pointer][3] += count_t'(e.write_hit_mram);
+        history_count[history_pointer][4] += count_t'(e.demand_miss);
+        history_count[history_pointer][5] += count_t'(e.write_back);
+        history_count[history_pointer][6] += count_t'(e.mem_write);
+        history_count[history_pointer][7] += count_t'(e.snoop_sent);
+        history_count[history_pointer][8] += count_t'(e.back_invalidation);
+        history_count[history_pointer][9] += count_t'(e.mram_writes);
+        history_count[history_pointer][10] += count_t'(e.migration);
+        history_count[history_pointer][11] += count_t'(e.bypass);
+        history_count[history_pointer][12] += count_t'(e.ecc_corrected);
+        history_count[history_pointer][13] += count_t'(e.ecc_uncorrectable);
+        history_count[history_pointer][14] += count_t'(e.tag_read) + count_t'(e.tag_write);
+        history_count[history_pointer][15] +=
+            count_t'(e.read_hit_sram) * model_weight[0] +
+            count_t'(e.write_hit_sram) * model_weight[1] +
+            count_t'(e.read_hit_mram) * model_weight[2] +
+            count_t'(e.mram_writes) * model_weight[3] +
+            count_t'(e.tag_read) * model_weight[4] +
+            count_t'(e.tag_write) * model_weight[5] +
+            count_t'(e.demand_miss) * model_weight[6] +
+            count_t'(e.mem_write) * model_weight[7];
+        history_perf[history_pointer][0] += 32'(e.array_stall);
+        history_perf[history_pointer][1] += 32'(e.place_stall);
+        set_bits[0] |= e.ecc_corrected;
+        set_bits[1] |= e.ecc_uncorrectable;
+      end
+      history_perf[history_pointer][2] = 32'($countones(prefetch_issued));
+      history_perf[history_pointer][3] = 32'($countones(prefetch_dropped));
+      set_bits[IntCounterOverflow] = model_overflow;
+
+      // interrupt state, with irq from the status and enable before this edge
+      access = psel && penable && pready && paddr[1:0] == 2'b00;
+      model_irq = |(model_status & model_enable);
+      if (access && pwrite && paddr == AddrIntStatus) begin
+        model_status = (model_status & ~(merge('0, pwdata, pstrb) & 32'h7F)) | set_bits;
+      end else begin
+        model_status = model_status | set_bits;
+      end
+      if (access && pwrite && paddr == AddrIntEnable) begin
+        model_enable = merge(model_enable, pwdata, pstrb) & 32'h7F;
+      end
+      if (access && pwrite && paddr == AddrWindow) begin
+        model_window = merge(model_window, pwdata, pstrb) & 32'hFF;
+      end
+
+      // counters: write, then the increment arriving at this edge
+      wrapped = '0;
+      for (int n = 0; n < Counters; n++) begin
+        logic [64:0] sum;
+        count_t increment;
+        increment = history_count[(history_pointer + HistoryDepth -
+                                   (n == EnergyCounter ? EnergyLag : CountLag)) % HistoryDepth][n];
+        if (access && pwrite && counter_space && index == n) begin
+          if (paddr[2]) begin
+            model_counter[n][63:32] = merge(model_counter[n][63:32], pwdata, pstrb);
+          end else begin
+            model_counter[n][31:0] = merge(model_counter[n][31:0], pwdata, pstrb);
+          end
+          if (increment != 0) write_with_events++;
+        end
+        sum = {1'b0, model_counter[n]} + {1'b0, increment};
+        low_wrapped[n] = {1'b0, model_counter[n][31:0]} + {1'b0, increment[31:0]} > 33'hFFFF_FFFF;
+        model_counter[n] = sum[63:0];
+        wrapped[n] = sum[64];
+      end
+      model_overflow = wrapped != '0;
+      if (model_overflow) wraps_seen++;
+      for (int n = 0; n < PerfCounters; n++) begin
+        logic [31:0] increment;
+        increment = history_perf[(history_pointer+HistoryDepth-CountLag)%HistoryDepth][n];
+        if (access && pwrite && paddr == AddrPerf + 12'(4 * n)) begin
+          model_perf[n] = merge(model_perf[n], pwdata, pstrb);
+        end
+        model_perf[n] = model_perf[n] + increment;
+      end
+
+      // weights apply to events sampled after the write
+      for (int w = 0; w < 8; w++) begin
+        if (access && pwrite && paddr == AddrEnergy + 12'(4 * w)) begin
+          model_weight[w] = 16'(merge(32'(model_weight[w]), pwdata, pstrb));
+        end
+      end
+    end
+  end
+
+  // DRIVERS
+  // APB signals change one time unit after the rising edge.
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic ticks(input int count);
+    repeat (count) tick();
+  endtask
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] read_data,
+                            output bit error);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = data;
+    pstrb = write ? strobe : 4'b0000;
+    tick();
+    penable = 1'b1;
+    while (!pready) tick();
+    tick();
+    read_data = prdata_sampled;
+    error = pslverr_sampled;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+  endtask
+
+  // prdata and pslverr as seen at the edge that ends the access phase
+  logic [31:0] prdata_sampled;
+  logic        pslverr_sampled;
+
+  always @(posedge clk) begin
+    prdata_sampled  <= prdata;
+    pslverr_sampled <= pslverr;
+  end
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    apb_access(1'b0, addr, '0, '0, data, error);
+    check(!error, $sformatf("pslverr on a read of %h", addr));
+    check(data === expected_read, $sformatf("read of %h: %h, model %h", addr, data, expected_read));
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe);
+    bit error;
+    logic [31:0] unused;
+    apb_access(1'b1, addr, data, strobe, unused, error);
+    check(!error, $sformatf("pslverr on a write of %h", addr));
+  endtask
+
+  function automatic logic [11:0] event_lo(input int n);
+    return AddrEvent + 12'(8 * n);
+  endfunction
+
+  function automatic logic [11:0] event_hi(input int n);
+    return AddrEvent + 12'(8 * n + 4);
+  endfunction
+
+  // EVENT GENERATOR
+  // Each field pulses with the given percentage, and mram_writes takes 0 to 4. Events change
+  // at the falling edge, so a test turns them on for an exact number of cycles.
+  int event_percent;
+  bit events_on;
+  bit stress_counter9;
+
+  function automatic bit chance();
+    return int'($urandom % 100) < event_percent;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_events_t e;
+      e = '0;
+      if (events_on) begin
+        e.read_hit_sram = chance();
+        e.read_hit_mram = chance();
+        e.write_hit_sram = chance();
+        e.write_hit_mram = chance();
+        e.demand_miss = chance();
+        e.write_back = chance();
+        e.mem_write = chance();
+        e.snoop_sent = chance();
+        e.back_invalidation = chance();
+        e.mram_writes = stress_counter9 ? 3'd4 : chance() ? 3'($urandom_range(4, 1)) : 3'd0;
+        e.migration = chance();
+        e.bypass = chance();
+        e.ecc_corrected = chance();
+        e.ecc_uncorrectable = chance();
+        e.tag_read = chance();
+        e.tag_write = chance();
+        e.array_stall = chance();
+        e.place_stall = chance();
+      end
+      bank_events[bank] = e;
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      prefetch_issued[core]  = events_on && chance();
+      prefetch_dropped[core] = events_on && chance();
+    end
+  end
+
+  task automatic quiet();
+    events_on = 0;
+    stress_counter9 = 0;
+    ticks(EnergyLag + 2);
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    logic [31:0] data;
+    for (int n = 0; n < Counters; n++) begin
+      apb_read(event_lo(n), data);
+      apb_read(event_hi(n), data);
+      check(data == 0, $sformatf("counter %0d not zero after reset", n));
+    end
+    for (int n = 0; n < PerfCounters; n++) apb_read(AddrPerf + 12'(4 * n), data);
+  endtask
+
+  // Random events with random reads, counter writes with random strobes, PERF writes and
+  // weight changes. Every read and every cycle's counter values are checked.
+  task automatic test_random(input int accesses, input int percent);
+    logic [31:0] data;
+    longint writes_before;
+    writes_before = write_with_events;
+    event_percent = percent;
+    events_on = 1;
+    for (int i = 0; i < accesses; i++) begin
+      int n;
+      int pick;
+      n = int'($urandom % Counters);
+      pick = int'($urandom % 100);
+      if (pick < 35) begin
+        apb_read(event_lo(n), data);
+        if ($urandom % 4 != 0) apb_read(event_hi(n), data);
+      end else if (pick < 45) begin
+        apb_read(event_hi(n), data);
+      end else if (pick < 60) begin
+        apb_write($urandom % 2 == 0 ? event_lo(n) : event_hi(n), $urandom, 4'($urandom));
+      end else if (pick < 70) begin
+        apb_write(event_lo(n), $urandom, 4'hF);
+      end else if (pick < 80) begin
+        apb_read(AddrPerf + 12'(4 * (n % PerfCounters)), data);
+      end else if (pick < 87) begin
+        apb_write(AddrPerf + 12'(4 * (n % PerfCounters)), $urandom, 4'($urandom));
+      end else if (pick < 92) begin
+        apb_write(AddrEnergy + 12'(4 * (n % 8)), $urandom, 4'($urandom));
+      end else begin
+        apb_read(AddrWindow, data);
+      end
+      if ($urandom % 3 == 0) ticks(int'($urandom % 5));
+    end
+    quiet();
+    check(write_with_events > writes_before, "no counter write met events in its cycle");
+    $display("random: %0d accesses at %0d%%, %0d counter writes met events so far", accesses,
+             percent, write_with_events);
+  endtask
+
+  // A write in a cycle with known events: the written value plus those events.
+  task automatic test_write_with_events();
+    logic [31:0] data;
+    longint writes_before;
+    writes_before = write_with_events;
+    event_percent = 100;
+    events_on = 1;
+    ticks(4);
+    apb_write(event_lo(9), 32'h0000_1000, 4'hF);
+    apb_write(event_lo(0), 32'h0000_2000, 4'hF);
+    apb_write(event_hi(14), 32'h0000_0007, 4'hF);
+    apb_write(AddrPerf + 12'h4, 32'h0000_3000, 4'hF);
+    events_on = 0;
+    ticks(EnergyLag + 2);
+    check(write_with_events - writes_before == 3, "a counter write met no events");
+    // counter 9 takes four line writes from each bank in every cycle of this test
+    apb_read(event_lo(9), data);
+    check(data > 32'h0000_1000, $sformatf("counter 9 lost the events of its write: %h", data));
+    apb_read(event_lo(0), data);
+    check(data > 32'h0000_2000, $sformatf("counter 0 lost the events of its write: %h", data));
+    apb_read(event_hi(14), data);
+    apb_read(AddrPerf + 12'h4, data);
+    check(data > 32'h0000_3000, $sformatf("PERF 1 lost the events of its write: %h", data));
+    $display("write with events: done");
+  endtask
+
+  // Read pairs at every offset around a low-word wrap, so that one LO read lands on the
+  // wrapping edge and the HI read comes after it.
+  task automatic test_wrap_read(input int n);
+    logic [31:0] low;
+    logic [31:0] high;
+    bit seen_before;
+    bit seen_after;
+    longint windows_before;
+    windows_before = window_reads;
+    seen_before = 0;
+    seen_after = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      events_on = 0;
+      ticks(EnergyLag + 2);
+      apb_write(event_hi(n), 32'h0000_00A0 + 32'(offset), 4'hF);
+      apb_write(event_lo(n), 32'hFFFF_FFC0, 4'hF);
+      stress_counter9 = 1;
+      event_percent = 100;
+      events_on = 1;
+      ticks(offset);
+      for (int pair = 0; pair < 3; pair++) begin
+        apb_read(event_lo(n), low);
+        apb_read(event_hi(n), high);
+        if (high == 32'h0000_00A0 + 32'(offset)) seen_before = 1;
+        if (high == 32'h0000_00A1 + 32'(offset)) seen_after = 1;
+      end
+      // a direct HI read in the cycles just after the wrap
+      apb_read(event_hi(n), high);
+      stress_counter9 = 0;
+    end
+    quiet();
+    check(seen_before && seen_after, $sformatf("counter %0d: the reads did not straddle a wrap", n
+          ));
+    check(window_reads > windows_before, $sformatf(
+          "counter %0d: no LO read in the cycle after a wrap", n));
+    $display("wrap read of counter %0d: done", n);
+  endtask
+
+  // The latch holds for the next counter access only.
+  task automatic test_latch_rule();
+    logic [31:0] data;
+    quiet();
+    apb_write(event_hi(3), 32'h1111_0000, 4'hF);
+    apb_write(event_lo(3), 32'hFFFF_FFFF, 4'hF);
+    apb_write(event_hi(4), 32'h2222_0000, 4'hF);
+    // LO 3, an unrelated register, then HI 3 returns the latch
+    apb_read(event_lo(3), data);
+    apb_write(event_hi(3), 32'h3333_0000, 4'hF);
+    apb_read(event_hi(3), data);
+    check(data == 32'h3333_0000, "a counter write did not end the latch");
+    apb_read(event_lo(3), data);
+    apb_read(AddrWindow, data);
+    apb_write(AddrWindow, 32'd20, 4'hF);
+    apb_read(event_hi(4), data);
+    check(data == 32'h2222_0000, "HI of another counter returned the latch");
+    apb_read(event_lo(3), data);
+    apb_write(event_hi(3), 32'h4444_0000, 4'hC);
+    apb_read(event_hi(3), data);
+    check(data == 32'h4444_0000, "a byte write of HI read back wrong");
+    // the latch keeps its word while the high word moves on
+    apb_write(event_lo(3), 32'hFFFF_FFF0, 4'hF);
+    apb_read(event_lo(3), data);
+    event_percent = 100;
+    events_on = 1;
+    ticks(10);
+    events_on = 0;
+    ticks(4);
+    apb_read(AddrWindow, data);
+    check(model_counter[3][63:32] == 32'h4444_0001, "counter 3 did not carry into its high word");
+    apb_read(event_hi(3), data);
+    check(data == 32'h4444_0000, "HI after LO did not return the latched word");
+    apb_read(event_hi(3), data);
+    check(data == 32'h4444_0001, "the latch outlived its HI read");
+    quiet();
+    apb_write(event_lo(3), 0, 4'hF);
+    apb_write(event_hi(3), 0, 4'hF);
+    apb_write(event_hi(4), 0, 4'hF);
+    $display("latch rule: done");
+  endtask
+
+  // The energy estimate under the reset weights, under new weights, and with the largest
+  // weights and four MRAM line writes in every bank and cycle.
+  task automatic test_energy();
+    logic [31:0] data;
+    logic [31:0] low;
+    logic [31:0] high;
+    count_t start;
+    quiet();
+    apb_write(event_lo(EnergyCounter), 0, 4'hF);
+    apb_write(event_hi(EnergyCounter), 0, 4'hF);
+    event_percent = 30;
+    events_on = 1;
+    ticks(500);
+    quiet();
+    apb_read(event_lo(EnergyCounter), low);
+    apb_read(event_hi(EnergyCounter), high);
+    check({high, low} != 0, "energy estimate did not move");
+    $display("energy: %0d pJ in 500 cycles at the reset weights", {high, low});
+
+    for (int w = 0; w < 8; w++) apb_write(AddrEnergy + 12'(4 * w), 32'($urandom), 4'hF);
+    event_percent = 60;
+    events_on = 1;
+    ticks(500);
+    quiet();
+    for (int w = 0; w < 8; w++) apb_write(AddrEnergy + 12'(4 * w), 32'hFFFF, 4'hF);
+    start = model_counter[EnergyCounter];
+    event_percent = 100;
+    stress_counter9 = 1;
+    events_on = 1;
+    ticks(100);
+    quiet();
+    apb_read(event_lo(EnergyCounter), low);
+    apb_read(event_hi(EnergyCounter), high);
+    check({high, low} - start == 64'd100 * 4 * 11 * 64'hFFFF, $sformatf(
+          "energy at full load: %0d pJ", {high, low} - start));
+    for (int w = 0; w < 8; w++) begin
+      apb_write(AddrEnergy + 12'(4 * w), 32'(model_weight_reset(w)), 4'hF);
+      apb_read(AddrEnergy + 12'(4 * w), data);
+    end
+    $display("energy: done");
+  endtask
+
+  function automatic int model_weight_reset(input int w);
+    int values[8] = '{180, 180, 80, 690, 10, 10, 2000, 2000};
+    return values[w];
+  endfunction
+
+  // A 64-bit wrap sets INT_STATUS.counter_overflow, irq follows INT_ENABLE, and the bit is W1C.
+  // A PERF wrap raises nothing.
+  task automatic test_overflow();
+    logic [31:0] data;
+    quiet();
+    apb_write(AddrIntStatus, 32'h7F, 4'hF);
+    apb_read(AddrIntStatus, data);
+    check(data == 0, $sformatf("INT_STATUS %h with no events", data));
+
+    apb_write(AddrPerf, 32'hFFFF_FFF0, 4'hF);
+    event_percent = 100;
+    events_on = 1;
+    ticks(20);
+    quiet();
+    apb_read(AddrPerf, data);
+    check(data < 32'h0000_0100, $sformatf("PERF 0 did not wrap: %h", data));
+    apb_read(AddrIntStatus, data);
+    check(data[IntCounterOverflow] == 0, "a PERF wrap set counter_overflow");
+    apb_write(AddrIntStatus, 32'h7F, 4'hF);
+
+    apb_write(event_hi(9), 32'hFFFF_FFFF, 4'hF);
+    apb_write(event_lo(9), 32'hFFFF_FFE0, 4'hF);
+    stress_counter9 = 1;
+    event_percent = 0;
+    events_on = 1;
+    ticks(3);
+    quiet();
+    apb_read(AddrIntStatus, data);
+    check(data[IntCounterOverflow] == 1, "counter 9 wrapped without counter_overflow");
+    check(irq == 0, "irq with INT_ENABLE clear");
+    apb_write(AddrIntEnable, 32'h40, 4'hF);
+    ticks(2);
+    check(irq == 1, "irq low with counter_overflow set and enabled");
+    apb_write(AddrIntStatus, 32'h40, 4'hF);
+    ticks(2);
+    check(irq == 0, "irq high after the W1C clear");
+    apb_read(AddrIntStatus, data);
+    check(data == 0, $sformatf("INT_STATUS %h after the clear", data));
+
+    // the energy counter wraps too
+    apb_write(event_hi(EnergyCounter), 32'hFFFF_FFFF, 4'hF);
+    apb_write(event_lo(EnergyCounter), 32'hFFFF_0000, 4'hF);
+    event_percent = 100;
+    events_on = 1;
+    ticks(10);
+    quiet();
+    check(irq == 1, "energy counter wrap did not raise irq");
+    apb_read(AddrIntStatus, data);
+    apb_write(AddrIntStatus, 32'h7F, 4'hF);
+    apb_write(AddrIntEnable, 0, 4'hF);
+    check(wraps_seen >= 2, "the model saw no wrap");
+    $display("overflow: done");
+  endtask
+
+  // SEQUENCE
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    events_on = 0;
+    stress_counter9 = 0;
+    event_percent = 0;
+    expected_read = '0;
+    l2_ready = 1'b0;
+    rst_n = 1'b0;
+    ticks(5);
+    rst_n = 1'b1;
+    ticks(3);
+    l2_ready = 1'b1;
+    tick();
+
+    test_reset_values();
+    test_write_with_events();
+    test_latch_rule();
+    test_wrap_read(9);
+    test_wrap_read(0);
+    test_energy();
+    test_overflow();
+    test_random(3000, 40);
+    test_random(2000, 90);
+    test_random(1000, 5);
+
+    report("tb_regs");
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */
