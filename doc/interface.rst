@@ -831,17 +831,17 @@ read back as written. W1C bits clear when written with one.
      - PERF[n]
      - RW
      - 0x0
-     - [31:0] statistics counter n (0-3, table below); wraps, a write sets it
+     - [31:0] statistics counter n (0-3, table below). It wraps, and a write sets it
    * - 0x100 + 8n
      - EVENT_LO[n]
      - RW
      - 0x0
-     - counter n bits [31:0]; a write sets it
+     - counter n bits [31:0]. A read latches bits [63:32] for EVENT_HI[n]
    * - 0x104 + 8n
      - EVENT_HI[n]
      - RW
      - 0x0
-     - counter n bits [63:32]
+     - counter n bits [63:32], or the latched word (see Event counters)
 
 Note 1: the CONFIG value is ``SETS_PER_BANK | 4 << 16 | 16 << 20``. Note 2: STATUS follows the
 ports.
@@ -851,6 +851,25 @@ Event counters
 
 The 16 counters are 64 bits wide and count every event of all four banks. A counter wraps to
 zero and sets ``INT_STATUS.counter_overflow``.
+
+Software reads a counter as EVENT_LO[n] and then EVENT_HI[n], and gets one consistent 64-bit
+value:
+
+* An APB read samples its register at the clock edge that ends its setup phase. A read of
+  EVENT_LO[n] also latches bits [63:32] of counter n at that edge.
+* The latch serves exactly one access. If the next access to an EVENT_LO or EVENT_HI register is a
+  read of EVENT_HI[n], it returns the latched word. Any other access to these registers, read or
+  write, drops the latch. Accesses to other registers leave it in place, and an access that
+  fails with ``pslverr`` does not count.
+* A read of EVENT_HI[n] without a latched word returns bits [63:32] as they are at its setup edge.
+  Both halves of a counter change at the same edge, so this read never sees a carry half done.
+
+A write to EVENT_LO[n] or EVENT_HI[n] takes effect at the edge that ends its access phase. It
+replaces the bytes selected by ``pstrb`` in that half of the counter, and the events that reach the
+counter at the same edge are added to the result, carry into bits [63:32] included. No event is
+lost or counted twice. Inside the L2 an event reaches counters 0 to 14 two cycles after the bank
+reports it, and counter 15 six cycles after. PERF[n] follows the same write rule and counts two
+cycles after the event.
 
 .. list-table::
    :header-rows: 1
@@ -892,7 +911,34 @@ zero and sets ``INT_STATUS.counter_overflow``.
        happens
 
 Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4. Counter 9 counts
-every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two.
+every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two. Counter 14
+counts tag reads and tag writes, two in a cycle where a bank does both.
+
+Counter 15 adds, for every bank and cycle, the weight of each event it reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - weight
+     - event
+   * - E_SRAM_RD
+     - read hit in SRAM (counter 0)
+   * - E_SRAM_WR
+     - write hit in SRAM (counter 2)
+   * - E_MRAM_RD
+     - read hit in MRAM (counter 1)
+   * - E_MRAM_WR
+     - each MRAM line write that finishes (counter 9), so a bank finishing three adds three times
+       the weight
+   * - E_TAG_RD, E_TAG_WR
+     - tag read, tag write
+   * - E_MEM_RD
+     - demand miss (counter 4)
+   * - E_MEM_WR
+     - memory write (counter 6)
+
+A weight write applies to events the banks report from the cycle after the write's access
+phase.
 
 The four PERF counters are 32 bits wide, count over all banks or cores, and raise no interrupt.
 

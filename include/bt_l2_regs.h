@@ -38,6 +38,7 @@
 #define BT_L2_PRED_DATA0            0x0A4u
 #define BT_L2_PRED_DATA1            0x0A8u
 #define BT_L2_PRED_DATA2            0x0ACu
+#define BT_L2_PERF(n)               (0x0C0u + 4u * (unsigned)(n))
 #define BT_L2_EVENT_LO(n)           (0x100u + 8u * (unsigned)(n))
 #define BT_L2_EVENT_HI(n)           (0x104u + 8u * (unsigned)(n))
 
@@ -177,7 +178,10 @@
 #define BT_L2_PRED_DATA2_WRITES_SHIFT       20u
 #define BT_L2_PRED_DATA2_WRITES_MASK        0x0FF00000u
 
-/* EVENT COUNTERS */
+/* EVENT COUNTERS
+ * Read EVENT_LO(n) and then EVENT_HI(n) with no other event-counter access in between: the
+ * EVENT_HI read returns the high word latched by the EVENT_LO read, so the pair is one 64-bit
+ * value. A write replaces the strobed bytes of its half and keeps the events of its cycle. */
 #define BT_L2_EVENT_READ_HIT_SRAM       0u
 #define BT_L2_EVENT_READ_HIT_MRAM       1u
 #define BT_L2_EVENT_WRITE_HIT_SRAM      2u
@@ -195,5 +199,12 @@
 #define BT_L2_EVENT_TAG_ACCESS          14u
 #define BT_L2_EVENT_ENERGY_PJ           15u
 #define BT_L2_EVENT_COUNTERS            16u
+
+/* PERF COUNTERS, 32 bits, wrap without an interrupt */
+#define BT_L2_PERF_ARRAY_STALL          0u
+#define BT_L2_PERF_PLACE_STALL          1u
+#define BT_L2_PERF_PREFETCH_ISSUED      2u
+#define BT_L2_PERF_PREFETCH_DROPPED     3u
+#define BT_L2_PERF_COUNTERS             4u
 
 #endif
