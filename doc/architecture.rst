@@ -205,13 +205,13 @@ order and the awaiting-write-response list is a FIFO. R and B are always ready.
 MRAM path
 ---------
 
-``bt_mramc`` owns four sub-array macros per bank. Reads are tagged and go ahead of writes on each
-sub-array. A read returns the row as it was when the read was accepted, so a later write to the
-same row, such as the fill of the line that replaces the one being read, is never visible to it.
-The write queue keeps one entry per row. A later write merges into the entry, and if the entry's
-array write has already started it restarts with the new data when the current attempt ends.
-Fills write every word. A write into a line already in MRAM reads it first and writes only the
-64-bit words that changed. An entry frees only after its array write has verified. A failing
+``bt_mramc`` owns four sub-array macros per bank. Reads are tagged and usually go ahead of writes
+on each sub-array. A read returns the row as it was when the read was accepted, so a later write
+to the same row, such as the fill of the line that replaces the one being read, is never visible
+to it. The write queue keeps one entry per row. A later write merges into the entry, and if the
+entry's array write has already started it restarts with the new data when the current attempt
+ends. Fills write every word. A write into a line already in MRAM reads it first and writes only
+the 64-bit words that changed. An entry frees only after its array write has verified. A failing
 write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire the way, pairing the
 entry's current data with the tag the bank holds at that moment.
 
@@ -225,6 +225,44 @@ The patrol scrub reads each valid line at a programmed interval. It holds a haza
 and way from the read until its rewrite, poison or invalidation commits, so a correction can
 never merge over a newer write. A demand read that finds an error starts such a scrub instead
 of rewriting the line itself.
+
+Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
+next macro command (the compare read or the array write) waits behind reads. At
+``WRITE_WAIT_LIMIT`` (16 cycles) the command is aged, and from then on only the reads already
+queued for that sub-array issue before it. New reads wait until the command has taken the macro.
+A read of the row being written can only be one of the reads let through, because a read that
+arrives while the row has a queue entry is forwarded from the entry. The rule therefore keeps the
+read ordering above. The bounds below assume no verify failure:
+
+* An aged command issues at most 16 + 2 x 16 + 2 = 50 cycles after it became ready, since at most
+  16 reads (the read slots) can be queued ahead of it and the macro takes one read every two
+  cycles.
+* A write accepted while its sub-array has no other queued write finishes, and frees its entry,
+  within 2 x 50 + 58 = 158 cycles. The 58 cycles are accept and start (2), the compare read (13
+  plus 1), the array write (40) and the hand-over (2).
+* Each queued write ahead of it in the same sub-array adds at most 158 cycles.
+
+With a read offered every two cycles to one sub-array, ``tb_mramc`` (``make test``, test "write
+under a continuous read stream") measured 93 cycles for a partial write and 62 for a fill against
+the bound of 158, and 456 cycles for four partial writes against 632. The same test run on the
+controller before this rule timed out with the write still queued after 80,000 cycles. When no
+write command is aged the read path is unchanged, so the unloaded read still takes 15 cycles
+(``tb_mramc``, test "latency").
+
+Write-queue and read-slot data stay in flip-flops, 16 x 533 bits each per bank, which is above
+the 4,096-bit limit for flop arrays. We did not move them into ``bt_ram_sp``, because one port
+per cycle does not fit how they are used:
+
+* The queue can take a line from the bank in every cycle, and the interface has no back-pressure
+  to delay it.
+* Up to four sub-array engines can start in one cycle and each copies its entry's line.
+* A forwarded read copies its entry in the cycle it is accepted, so a merge accepted in the same
+  cycle stays hidden from it. Retirement and parked array returns also read and write the data.
+
+A single-port version needs a holding register for delayed queue writes, with a bypass into
+forwarding and engine start, and an extra start cycle. That reworks the merge and restart races
+that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
+known deviation from the RAM rule.
 
 Placement
 ---------

@@ -13,6 +13,9 @@ module tb_mramc #(
   localparam int SET_W = $clog2(SETS);
   localparam int TAGS = 1 << TAG_W;
   localparam int UNLOADED_LATENCY = 15;  // issue 1, macro 13, zero-syndrome check 1
+  localparam int WRITE_WAIT_LIMIT = 16;
+  localparam int COMMAND_WAIT = WRITE_WAIT_LIMIT + 2 * MRAM_RQ_ENTRIES + 2;
+  localparam int WRITE_BOUND = 2 * COMMAND_WAIT + 58;  // head of its queue, verify passes
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int IDLE_TIMEOUT = 20_000;
 
@@ -663,6 +666,76 @@ module tb_mramc #(
     pass("ECC corrected and uncorrectable reads");
   endtask
 
+  // A read stream at the macro's full rate of one read every two cycles, to lines of one
+  // sub-array, must not hold off that sub-array's writes beyond the bound.
+  bit stream_stop;
+
+  task automatic read_stream(input int set, input int lines);
+    stream_stop = 1'b0;
+    while (!stream_stop) begin
+      if (mram_if.rd_space != '0) begin
+        int tag;
+        drive_read(set + MRAM_SUBARRAYS * int'($urandom % lines), 1, tag);
+        tick();
+        mram_if.rd_valid = 1'b0;
+      end
+      tick();
+    end
+  endtask
+
+  task automatic test_write_under_reads();
+    int set;
+    int worst;
+    set = 70;
+    for (int i = 0; i < 4; i++) push_write(set + MRAM_SUBARRAYS * i, 1, random_line(), 1'b1);
+    for (int i = 0; i < 4; i++) push_write(set + MRAM_SUBARRAYS * i, 2, random_line(), 1'b1);
+    wait_idle();
+    worst = 0;
+    for (int variant = 0; variant < 6; variant++) begin
+      int writes;
+      bit full;
+      longint reads_before;
+      longint start;
+      longint finish;
+      writes = variant < 4 ? 1 : 4;
+      full = variant[0];
+      reads_before = reads_done[macro_of(set)];
+      fork
+        read_stream(set, 4);
+        begin
+          ticks(30 + variant);
+          start = u_ref.cycle;
+          for (int i = 0; i < writes; i++) begin
+            int key;
+            key = key_of(set + MRAM_SUBARRAYS * i, 2);
+            push_write(set + MRAM_SUBARRAYS * i, 2, full ? random_line() : change_words(
+                       u_ref.line[key], 8'h42), full);
+          end
+          ticks(2);
+          while (mram_if.occupancy != '0 && u_ref.cycle - start < 4 * IDLE_TIMEOUT) tick();
+          finish = u_ref.cycle;
+          stream_stop = 1'b1;
+        end
+      join
+      wait_idle();
+      $display("%0d %s write(s) under a read stream: %0d cycles, %0d reads served meanwhile",
+               writes, full ? "full" : "partial", finish - start, reads_done[macro_of(set
+               )] - reads_before);
+      if (finish - start > longint'(writes * WRITE_BOUND)) begin
+        $fatal(1, "writes under a read stream took %0d cycles, bound %0d", finish - start,
+               writes * WRITE_BOUND);
+      end
+      if (reads_done[macro_of(set)] - reads_before < (finish - start) / 8) begin
+        $fatal(1, "the read stream stalled");
+      end
+      if (writes == 1 && int'(finish - start) > worst) worst = int'(finish - start);
+    end
+    read_all_known();
+    $display("write under a read stream: worst single write %0d cycles, bound %0d", worst,
+             WRITE_BOUND);
+    pass("write under a continuous read stream");
+  endtask
+
   // RANDOM TRAFFIC
   bit traffic_stop;
 
@@ -851,6 +924,7 @@ module tb_mramc #(
     test_retire(0);
     test_retire(1);
     test_ecc();
+    test_write_under_reads();
     test_random(1, 20_000, 16, 35, 3);
     test_random(7, 20_000, 40, 35, 3);
     test_random(23, 30_000, 8, 35, 3);

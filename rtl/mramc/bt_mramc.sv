@@ -129,6 +129,7 @@ module bt_mramc
 
   // SUB-ARRAYS
   logic                     sub_busy         [MRAM_SUBARRAYS];
+  logic                     sub_urgent       [MRAM_SUBARRAYS];
   logic                     sub_read_issue   [MRAM_SUBARRAYS];
   logic    [     ROW_W-1:0] sub_read_row     [MRAM_SUBARRAYS];
   logic    [    SLOT_W-1:0] sub_read_slot    [MRAM_SUBARRAYS];
@@ -186,6 +187,7 @@ module bt_mramc
         .read_slot_i    (sub_read_slot[s]),
         .reads_waiting_i(sub_reads_waiting[s]),
         .busy_o         (sub_busy[s]),
+        .write_urgent_o (sub_urgent[s]),
         .return_valid_o (sub_return_valid[s]),
         .return_slot_o  (sub_return_slot[s]),
         .return_data_o  (sub_return_data[s]),
@@ -362,14 +364,42 @@ module bt_mramc
 
   // READ ISSUE
   // One array read per cycle over all sub-arrays, so returns reach the decoder one at a time.
-  logic              read_queue_empty[MRAM_SUBARRAYS];
-  logic [SLOT_W-1:0] read_queue_head [MRAM_SUBARRAYS];
-  logic              read_queue_pop  [MRAM_SUBARRAYS];
-  logic              read_queue_push [MRAM_SUBARRAYS];
-  logic [ SUB_W-1:0] issue_pointer_q;
-  logic              queued_issue;
-  logic [ SUB_W-1:0] queued_sub;
-  logic              direct_issue;
+  logic               read_queue_empty[MRAM_SUBARRAYS];
+  logic [ SLOT_W-1:0] read_queue_head [MRAM_SUBARRAYS];
+  logic               read_queue_pop  [MRAM_SUBARRAYS];
+  logic               read_queue_push [MRAM_SUBARRAYS];
+  logic [  SUB_W-1:0] issue_pointer_q;
+  logic               queued_issue;
+  logic [  SUB_W-1:0] queued_sub;
+  logic               direct_issue;
+  logic [SPACE_W-1:0] read_count_q    [MRAM_SUBARRAYS];
+  logic [SPACE_W-1:0] ahead_q         [MRAM_SUBARRAYS];  // reads queued before the write aged
+  logic               read_open       [MRAM_SUBARRAYS];
+
+  // WRITE AGE
+  // While a sub-array's write command is aged, only the reads that were queued when it aged
+  // still issue, then the write takes the macro. A read of the same row as the write can only
+  // be among those, because later reads of that row are forwarded from the queue, so every
+  // read still returns the row as it was at its acceptance.
+  for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_write_age
+    assign read_open[s] = !sub_busy[s] && (!sub_urgent[s] || ahead_q[s] != '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_count_q[s] <= '0;
+        ahead_q[s]      <= '0;
+      end else begin
+        read_count_q[s] <= read_count_q[s] + SPACE_W'(read_queue_push[s]) -
+            SPACE_W'(read_queue_pop[s]);
+        if (!sub_urgent[s]) begin
+          ahead_q[s] <= read_count_q[s] + SPACE_W'(read_queue_push[s]) -
+              SPACE_W'(read_queue_pop[s]);
+        end else begin
+          ahead_q[s] <= ahead_q[s] - SPACE_W'(read_queue_pop[s]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     queued_issue = 1'b0;
@@ -377,13 +407,13 @@ module bt_mramc
     for (int k = MRAM_SUBARRAYS - 1; k >= 0; k--) begin
       logic [SUB_W-1:0] s;
       s = issue_pointer_q + SUB_W'(unsigned'(k));
-      if (!read_queue_empty[s] && !sub_busy[s]) begin
+      if (!read_queue_empty[s] && read_open[s]) begin
         queued_issue = 1'b1;
         queued_sub   = s;
       end
     end
     direct_issue = rd_to_array && !queued_issue && read_queue_empty[rd_in_sub] &&
-        !sub_busy[rd_in_sub];
+        !sub_busy[rd_in_sub] && !sub_urgent[rd_in_sub];
   end
 
   always_ff @(posedge clk) begin
@@ -414,7 +444,8 @@ module bt_mramc
     assign sub_read_issue[s] = read_queue_pop[s] || (direct_issue && rd_in_sub == SUB_W'(unsigned'(s)));
     assign sub_read_slot[s] = read_queue_pop[s] ? read_queue_head[s] : new_slot;
     assign sub_read_row[s] = read_queue_pop[s] ? slot_row_q[read_queue_head[s]] : rd_in_row;
-    assign sub_reads_waiting[s] = !read_queue_empty[s] || (rd_to_array && rd_in_sub == SUB_W'(unsigned'(s)));
+    assign sub_reads_waiting[s] = sub_urgent[s] ? ahead_q[s] != '0 :
+        !read_queue_empty[s] || (rd_to_array && rd_in_sub == SUB_W'(unsigned'(s)));
   end
 
   // DECODE

@@ -39,17 +39,19 @@ bind bt_mramc bt_mramc_checker #(
 );
 
 bind bt_mramc_subarray bt_mramc_subarray_checker u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cmd_valid     (cmd_valid),
-    .macro_busy    (macro_busy),
-    .macro_rd_valid(macro_rd_valid),
-    .macro_wr_done (macro_wr_done),
-    .inflight_empty(inflight_empty),
-    .read_issue_i  (read_issue_i),
-    .compare_issue (compare_issue),
-    .write_issue   (write_issue),
-    .write_waiting (state_q == ENGINE_WRITE_WAIT)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cmd_valid      (cmd_valid),
+    .macro_busy     (macro_busy),
+    .macro_rd_valid (macro_rd_valid),
+    .macro_wr_done  (macro_wr_done),
+    .inflight_empty (inflight_empty),
+    .read_issue_i   (read_issue_i),
+    .compare_issue  (compare_issue),
+    .write_issue    (write_issue),
+    .write_waiting  (state_q == ENGINE_WRITE_WAIT),
+    .write_urgent   (write_urgent),
+    .reads_waiting_i(reads_waiting_i)
 );
 
 bind bt_mramc_fifo bt_mramc_fifo_checker u_checker (

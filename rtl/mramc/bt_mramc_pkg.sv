@@ -1,6 +1,9 @@
 // Types shared by the MRAM controller and its sub-array engines.
 package bt_mramc_pkg;
 
+  // Cycles a sub-array engine waits behind reads before its next command takes the macro.
+  localparam int WRITE_WAIT_LIMIT = 16;
+
   // WRITE-QUEUE ENTRY
   typedef enum logic [1:0] {
     ENTRY_QUEUED = 2'd0,  // merges allowed

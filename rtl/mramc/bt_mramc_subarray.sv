@@ -17,6 +17,7 @@ module bt_mramc_subarray
     input  logic [      SLOT_W-1:0] read_slot_i,
     input  logic                    reads_waiting_i,
     output logic                    busy_o,
+    output logic                    write_urgent_o,
     output logic                    return_valid_o,
     output logic [      SLOT_W-1:0] return_slot_o,
     output logic [  MRAM_ROW_W-1:0] return_data_o,
@@ -45,6 +46,7 @@ module bt_mramc_subarray
   localparam int ROW_W = $clog2(ROWS);
   localparam int INFLIGHT_DEPTH = 8;  // reads in the macro pipeline, 13 / 2 rounded up
   localparam logic [MRAM_WEN_W-1:0] ALL_WORDS = '1;
+  localparam int AGE_W = $clog2(WRITE_WAIT_LIMIT + 1);
 
   typedef enum logic [2:0] {
     ENGINE_IDLE          = 3'd0,
@@ -74,15 +76,34 @@ module bt_mramc_subarray
   logic                           write_class_ok;
   logic                           compare_issue;
   logic                           write_issue;
+  logic                           command_waiting;
+  logic                           write_urgent;
+  logic          [     AGE_W-1:0] write_age_q;
 
-  // User reads always win, so a write starts only while no read for this sub-array waits.
+  // WRITE AGE
+  // Reads go first while the engine's command is young. Once it has waited WRITE_WAIT_LIMIT
+  // cycles the controller lets only the reads queued before that point go ahead of it, so a
+  // read stream cannot starve the write queue.
+  assign command_waiting = state_q == ENGINE_COMPARE_ISSUE || state_q == ENGINE_WRITE_ISSUE;
+  assign write_urgent = write_age_q == AGE_W'(WRITE_WAIT_LIMIT);
+  assign write_urgent_o = write_urgent;
   assign write_class_ok = !macro_busy && !reads_waiting_i;
   assign compare_issue = state_q == ENGINE_COMPARE_ISSUE && write_class_ok;
   assign write_issue = state_q == ENGINE_WRITE_ISSUE && write_class_ok;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_age_q <= '0;
+    end else if (!command_waiting || compare_issue || write_issue) begin
+      write_age_q <= '0;
+    end else if (!write_urgent) begin
+      write_age_q <= write_age_q + 1'b1;
+    end
+  end
+
   assign cmd_valid = read_issue_i || compare_issue || write_issue;
   assign cmd_write = write_issue;
-  assign cmd_row = read_issue_i ? read_row_i : active_row_q;
+  assign cmd_row   = read_issue_i ? read_row_i : active_row_q;
 
   bt_mram_macro #(
       .ROWS    (ROWS),

@@ -11,7 +11,9 @@ module bt_mramc_subarray_checker (
     input logic read_issue_i,
     input logic compare_issue,
     input logic write_issue,
-    input logic write_waiting
+    input logic write_waiting,
+    input logic write_urgent,
+    input logic reads_waiting_i
 );
 
   default clocking @(posedge clk);
@@ -32,6 +34,14 @@ module bt_mramc_subarray_checker (
   a_done_expected :
   assert property (macro_wr_done |-> write_waiting)
   else $error("mramc: macro write done with no write in flight");
+
+  a_urgent_command_issues :
+  assert property (write_urgent && !macro_busy && !reads_waiting_i |-> compare_issue || write_issue)
+  else $error("mramc: an aged write command did not take the free macro");
+
+  a_no_read_after_urgent :
+  assert property (write_urgent && !reads_waiting_i |-> !read_issue_i)
+  else $error("mramc: a read newer than an aged write command went ahead of it");
 
 endmodule
 
