@@ -96,8 +96,130 @@ the list when its unit lands.
 * Bandwidth: four cores streaming read hits with learned placement, Evicts and prefetch on
   (B1, B2), and miss streams over lines left dirty in MRAM (B4), against the 90% and 80%
   targets; a read-modify-write stream over resident MRAM lines reported beside them (B5).
-* Learned placement against the static rule on read-heavy, write-heavy, mixed and streaming
-  traces, with the predictor's weights compared bit for bit with the reference model.
+
+Placement
+---------
+
+The predictor has a reference model of its own, ``dv/ref/bt_ref_place_pkg.sv``. It holds the
+1,024 entries and applies the rules of the specification's Placement section to each event in the
+order the predictor accepts it: the per-reuse energy terms, saturation of the sums, the window end,
+the class and the ratio test with its shifts, the log-weight update and normalization, the trained
+bit and the dead counter. It also gives the decision bits and the PRED_DATA words of an entry.
+
+Unit testbench
+~~~~~~~~~~~~~~
+
+``dv/place/tb_place.sv`` drives the four ``bt_place_if`` bank ports of one ``bt_place``. Each bank
+offers its events with random gaps or back to back, holds an offered event until it is accepted,
+and puts random data on the bus while it offers nothing. The testbench checks the following:
+
+* No slice accepts two events in one cycle, and a slice never accepts an event from a bank while
+  a lower-numbered bank offers one to the same slice.
+* Every offered event is accepted exactly once, and the model applies exactly the accepted events.
+* Every decision update names a decision value that the model's entry has had, and the four banks
+  receive the same sequence of updates.
+* After traffic, each bank's copy of every entry (built from the updates, all zero after reset)
+  equals the model's decision.
+* After traffic, every one of the 1,024 entries is selected through ``cfg.debug_index`` and
+  ``pred_data`` is compared field by field with the model 16 cycles later.
+
+The specification bounds the PRED_DATA lag from the change of an entry, but not the time from the
+acceptance of an event to that change. We read the entries once the predictor has accepted nothing
+and sent no update for 64 cycles. Configuration changes only between phases, while the predictor
+is idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - focus
+   * - ``place_random_s1`` to ``s3``
+     - random events over all entries, then random energies and increments on 64 hot entries
+       back to back, then mixed traffic with runs to one entry, three seeds
+   * - ``place_windows``
+     - ``WINDOW`` of 0, 1, 2, 3, 7 and 255 in growing order on 16 entries
+   * - ``place_saturation``
+     - increments of up to 255 with a window of 1, so the weights clip, then energy weights of
+       0xFFFF, so the sums saturate within a window
+   * - ``place_ties``
+     - energies on both sides of the read-only and write-only ratio boundary and on it, equal
+       sums, and equal increments that bring the weights back to a tie
+   * - ``place_dead``
+     - runs of evictions with and without reuse that saturate the dead counter both ways
+   * - ``place_same_entry``
+     - the four banks send to one entry, or to a few entries of one slice, in the same cycles
+   * - ``place_window_lower``
+     - ``WINDOW`` lowered below the access count of entries in the middle of a window
+   * - ``place_reset``
+     - a reset in the middle of traffic, after which every entry and decision must read zero
+
+``place_window_lower`` reads the rules literally. The access count is an 8-bit counter, so an
+entry that is past a lowered window counts on, wraps at 256 and ends its window when the count next
+equals ``WINDOW``.
+
+Energy testbench
+~~~~~~~~~~~~~~~~
+
+``dv/energy/tb_energy.sv`` plays one trace through the four L1 models of the top-level testbench
+into ``bt_l2``, first in static mode and then again from reset in learned mode
+(``CTRL.place_mode`` = 1), with the same seed. Every other register keeps its reset value. After
+each run the cores are idle, the testbench waits 2,000 cycles for write-backs and predictor updates
+to finish, and then reads the event counters through APB. Energy is counter 15. The miss rate is
+counter 4 over the sum of counters 0 to 4. The test fails unless learned mode spends at least 15%
+less energy than static mode with a miss rate at most one percentage point higher.
+
+The reference model is fed from a monitor on the bank-to-predictor interfaces inside ``bt_l2``,
+through hierarchical references to ``u_dut.place_if[b].event_valid``, ``event_ready`` and
+``event_data``, in bank order within a cycle. After each run up to 96 trained entries and four
+untouched ones are read through PRED_INDEX and PRED_DATA and compared with the model.
+
+The traces are written by ``scripts/gen_traces.py`` (Python standard library, fixed seeds) into
+``dv/tests/cases/traces/``, one line per access: core, L or S, byte address and 12-bit PC. Each
+core has 32 load and store sites of four kinds:
+
+* read-mostly sites over a region with a hot fifth, some with a rare store, some reading a table
+  that every core shares;
+* update sites that load a record and then store into the same line, which the L1 model turns
+  into ReadShared (and CleanUnique when the grant was S) and later a dirty WriteBack;
+* streaming sites that read each line once;
+* output sites that store into a ring buffer without reading it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - trace
+     - read-mostly
+     - update
+     - streaming
+     - output
+   * - ``read_heavy``
+     - 70%
+     - 12%
+     - 10%
+     - 8%
+   * - ``write_heavy``
+     - 20%
+     - 40%
+     - 5%
+     - 35%
+   * - ``mixed``
+     - 40%
+     - 25%
+     - 15%
+     - 20%
+   * - ``streaming``
+     - 25%
+     - 10%
+     - 60%
+     - 5%
+
+A run of the full 4 MB L2 would need far more traffic than a CI test can afford, so the energy
+testbench is built with ``SETS_PER_BANK`` = 64, which gives 256 KB (4,096 lines). Everything that
+sets the energy ratio is kept in proportion. Every set still has 4 SRAM and 12 MRAM ways, the
+reused regions of the four cores cover about 5,600 lines against 4,096 (about 90,000 against
+65,536 at full size), and the L1 model's 32 lines keep the L1 at 1/128 of the L2, as a 32 KB L1
+is of 4 MB. Learned and static runs are compared on the same reduced cache, so the saving is a
+ratio of two runs of one configuration.
 
 Mutants
 -------
