@@ -19,96 +19,96 @@ module tb_energy;
   always #1 clk = ~clk;
 
   // DUT PORTS
-  logic l2_ready;
-  logic l2_restored;
-  logic irq;
+  logic                                          l2_ready;
+  logic                                          l2_restored;
+  logic                                          irq;
 
-  logic [NUM_CORES-1:0]                core_req_valid;
-  logic [NUM_CORES-1:0]                core_req_ready;
-  logic [NUM_CORES-1:0][          3:0] core_req_opcode;
-  logic [NUM_CORES-1:0][ REQ_ID_W-1:0] core_req_id;
-  logic [NUM_CORES-1:0][   ADDR_W-1:0] core_req_addr;
-  logic [NUM_CORES-1:0][     PC_W-1:0] core_req_pc;
-  logic [NUM_CORES-1:0][          3:0] core_req_amo_op;
-  logic [NUM_CORES-1:0]                core_req_amo_size64;
-  logic [NUM_CORES-1:0]                core_req_poison;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_req_data;
-  logic [NUM_CORES-1:0]                core_req_last;
+  logic [           NUM_CORES-1:0]               core_req_valid;
+  logic [           NUM_CORES-1:0]               core_req_ready;
+  logic [           NUM_CORES-1:0][         3:0] core_req_opcode;
+  logic [           NUM_CORES-1:0][REQ_ID_W-1:0] core_req_id;
+  logic [           NUM_CORES-1:0][  ADDR_W-1:0] core_req_addr;
+  logic [           NUM_CORES-1:0][    PC_W-1:0] core_req_pc;
+  logic [           NUM_CORES-1:0][         3:0] core_req_amo_op;
+  logic [           NUM_CORES-1:0]               core_req_amo_size64;
+  logic [           NUM_CORES-1:0]               core_req_poison;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_req_data;
+  logic [           NUM_CORES-1:0]               core_req_last;
 
-  logic [NUM_CORES-1:0]                core_rsp_valid;
-  logic [NUM_CORES-1:0]                core_rsp_ready;
-  logic [NUM_CORES-1:0][          1:0] core_rsp_opcode;
-  logic [NUM_CORES-1:0][ REQ_ID_W-1:0] core_rsp_id;
-  logic [NUM_CORES-1:0][          1:0] core_rsp_grant;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_rsp_data;
-  logic [NUM_CORES-1:0]                core_rsp_last;
-  logic [NUM_CORES-1:0]                core_rsp_poison;
-  logic [NUM_CORES-1:0]                core_rsp_error;
+  logic [           NUM_CORES-1:0]               core_rsp_valid;
+  logic [           NUM_CORES-1:0]               core_rsp_ready;
+  logic [           NUM_CORES-1:0][         1:0] core_rsp_opcode;
+  logic [           NUM_CORES-1:0][REQ_ID_W-1:0] core_rsp_id;
+  logic [           NUM_CORES-1:0][         1:0] core_rsp_grant;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_rsp_data;
+  logic [           NUM_CORES-1:0]               core_rsp_last;
+  logic [           NUM_CORES-1:0]               core_rsp_poison;
+  logic [           NUM_CORES-1:0]               core_rsp_error;
 
-  logic [NUM_CORES-1:0]                core_snp_valid;
-  logic [NUM_CORES-1:0]                core_snp_ready;
-  logic [NUM_CORES-1:0][          1:0] core_snp_opcode;
-  logic [NUM_CORES-1:0][ SNP_ID_W-1:0] core_snp_id;
-  logic [NUM_CORES-1:0][   ADDR_W-1:0] core_snp_addr;
+  logic [           NUM_CORES-1:0]               core_snp_valid;
+  logic [           NUM_CORES-1:0]               core_snp_ready;
+  logic [           NUM_CORES-1:0][         1:0] core_snp_opcode;
+  logic [           NUM_CORES-1:0][SNP_ID_W-1:0] core_snp_id;
+  logic [           NUM_CORES-1:0][  ADDR_W-1:0] core_snp_addr;
 
-  logic [NUM_CORES-1:0]                core_snprsp_valid;
-  logic [NUM_CORES-1:0]                core_snprsp_ready;
-  logic [NUM_CORES-1:0][ SNP_ID_W-1:0] core_snprsp_id;
-  logic [NUM_CORES-1:0][          1:0] core_snprsp_resp;
-  logic [NUM_CORES-1:0]                core_snprsp_poison;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_snprsp_data;
-  logic [NUM_CORES-1:0]                core_snprsp_last;
+  logic [           NUM_CORES-1:0]               core_snprsp_valid;
+  logic [           NUM_CORES-1:0]               core_snprsp_ready;
+  logic [           NUM_CORES-1:0][SNP_ID_W-1:0] core_snprsp_id;
+  logic [           NUM_CORES-1:0][         1:0] core_snprsp_resp;
+  logic [           NUM_CORES-1:0]               core_snprsp_poison;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_snprsp_data;
+  logic [           NUM_CORES-1:0]               core_snprsp_last;
 
-  logic                  m_axi_awvalid;
-  logic                  m_axi_awready;
-  logic [  AXI_ID_W-1:0] m_axi_awid;
-  logic [    ADDR_W-1:0] m_axi_awaddr;
-  logic [           7:0] m_axi_awlen;
-  logic [           2:0] m_axi_awsize;
-  logic [           1:0] m_axi_awburst;
-  logic [           3:0] m_axi_awcache;
-  logic [           2:0] m_axi_awprot;
-  logic                  m_axi_wvalid;
-  logic                  m_axi_wready;
-  logic [AXI_DATA_W-1:0] m_axi_wdata;
-  logic [          31:0] m_axi_wstrb;
-  logic                  m_axi_wlast;
-  logic [           0:0] m_axi_wuser;
-  logic                  m_axi_bvalid;
-  logic                  m_axi_bready;
-  logic [  AXI_ID_W-1:0] m_axi_bid;
-  logic [           1:0] m_axi_bresp;
-  logic                  m_axi_arvalid;
-  logic                  m_axi_arready;
-  logic [  AXI_ID_W-1:0] m_axi_arid;
-  logic [    ADDR_W-1:0] m_axi_araddr;
-  logic [           7:0] m_axi_arlen;
-  logic [           2:0] m_axi_arsize;
-  logic [           1:0] m_axi_arburst;
-  logic [           3:0] m_axi_arcache;
-  logic [           2:0] m_axi_arprot;
-  logic                  m_axi_rvalid;
-  logic                  m_axi_rready;
-  logic [  AXI_ID_W-1:0] m_axi_rid;
-  logic [AXI_DATA_W-1:0] m_axi_rdata;
-  logic [           1:0] m_axi_rresp;
-  logic                  m_axi_rlast;
+  logic                                          m_axi_awvalid;
+  logic                                          m_axi_awready;
+  logic [            AXI_ID_W-1:0]               m_axi_awid;
+  logic [              ADDR_W-1:0]               m_axi_awaddr;
+  logic [                     7:0]               m_axi_awlen;
+  logic [                     2:0]               m_axi_awsize;
+  logic [                     1:0]               m_axi_awburst;
+  logic [                     3:0]               m_axi_awcache;
+  logic [                     2:0]               m_axi_awprot;
+  logic                                          m_axi_wvalid;
+  logic                                          m_axi_wready;
+  logic [          AXI_DATA_W-1:0]               m_axi_wdata;
+  logic [                    31:0]               m_axi_wstrb;
+  logic                                          m_axi_wlast;
+  logic [                     0:0]               m_axi_wuser;
+  logic                                          m_axi_bvalid;
+  logic                                          m_axi_bready;
+  logic [            AXI_ID_W-1:0]               m_axi_bid;
+  logic [                     1:0]               m_axi_bresp;
+  logic                                          m_axi_arvalid;
+  logic                                          m_axi_arready;
+  logic [            AXI_ID_W-1:0]               m_axi_arid;
+  logic [              ADDR_W-1:0]               m_axi_araddr;
+  logic [                     7:0]               m_axi_arlen;
+  logic [                     2:0]               m_axi_arsize;
+  logic [                     1:0]               m_axi_arburst;
+  logic [                     3:0]               m_axi_arcache;
+  logic [                     2:0]               m_axi_arprot;
+  logic                                          m_axi_rvalid;
+  logic                                          m_axi_rready;
+  logic [            AXI_ID_W-1:0]               m_axi_rid;
+  logic [          AXI_DATA_W-1:0]               m_axi_rdata;
+  logic [                     1:0]               m_axi_rresp;
+  logic                                          m_axi_rlast;
 
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
+  logic                                          psel;
+  logic                                          penable;
+  logic                                          pwrite;
+  logic [                    11:0]               paddr;
+  logic [                    31:0]               pwdata;
+  logic [                     3:0]               pstrb;
+  logic [                     2:0]               pprot;
+  logic [                    31:0]               prdata;
+  logic                                          pready;
+  logic                                          pslverr;
 
-  logic        pwr_req;
-  logic        pwr_accept;
-  logic        pwr_deny;
-  logic [NUM_BANKS*SRAM_PAIRS-1:0] sram_pair_pwr_en;
+  logic                                          pwr_req;
+  logic                                          pwr_accept;
+  logic                                          pwr_deny;
+  logic [NUM_BANKS*SRAM_PAIRS-1:0]               sram_pair_pwr_en;
 
   // DESIGN
   bt_l2 #(
@@ -311,11 +311,7 @@ module tb_energy;
 
 
   // WATCHDOG
-  bt_tb_watchdog #(
-      .MAX_CYCLES(4_000_000)
-  ) u_watchdog (
-      .clk(clk)
-  );
+  bt_tb_watchdog #(.MAX_CYCLES(4_000_000)) u_watchdog (.clk(clk));
 
   longint cycle = 0;
 
@@ -402,9 +398,15 @@ module tb_energy;
       tick();
       waited++;
       if (waited > timeout) begin
-        fail($sformatf("cycle %0d: cores not idle after %0d cycles (outstanding %0d %0d %0d %0d)",
-                       cycle, timeout, outstanding[0], outstanding[1], outstanding[2],
-                       outstanding[3]));
+        fail($sformatf(
+             "cycle %0d: cores not idle after %0d cycles (outstanding %0d %0d %0d %0d)",
+             cycle,
+             timeout,
+             outstanding[0],
+             outstanding[1],
+             outstanding[2],
+             outstanding[3]
+             ));
       end
     end
   endtask
@@ -443,12 +445,15 @@ module tb_energy;
     fd = $fopen(path, "r");
     if (fd == 0) fail($sformatf("cannot open trace %s", path));
     number = 0;
-    while ($fgets(text, fd) != 0) begin
+    while ($fgets(
+        text, fd
+    ) != 0) begin
       number++;
       if (text.len() == 0 || text[0] == "#" || text[0] == "\n") continue;
-      if ($sscanf(text, "%d %s %h %h", core, op, addr, pc) != 4 || core < 0 ||
-          core >= NUM_CORES || !(op == "L" || op == "S") || addr >= (64'd1 << ADDR_W) ||
-          pc >= (32'd1 << PC_W)) begin
+      if ($sscanf(
+              text, "%d %s %h %h", core, op, addr, pc
+          ) != 4 || core < 0 || core >= NUM_CORES || !(op == "L" || op == "S") ||
+              addr >= (64'd1 << ADDR_W) || pc >= (32'd1 << PC_W)) begin
         fail($sformatf("%s:%0d: cannot parse '%s'", path, number, text));
       end
       access.store = (op == "S");
@@ -474,7 +479,7 @@ module tb_energy;
   endfunction
 
   task automatic play();
-    int next[NUM_CORES];
+    int next [NUM_CORES];
     bit busy;
     foreach (next[c]) next[c] = 0;
     do begin
@@ -508,7 +513,7 @@ module tb_energy;
     step = (trained.size() > PRED_SAMPLES) ? trained.size() / PRED_SAMPLES : 1;
     for (int k = 0; k < trained.size(); k += step) picks.push_back(trained[k]);
     for (int k = 0; k < PRED_UNTOUCHED_SAMPLES && untouched.size() > 0; k++) begin
-      picks.push_back(untouched[k * untouched.size() / PRED_UNTOUCHED_SAMPLES]);
+      picks.push_back(untouched[k*untouched.size()/PRED_UNTOUCHED_SAMPLES]);
     end
 
     mismatches = 0;
@@ -524,12 +529,18 @@ module tb_energy;
         if (mismatches <= 5) begin
           bt_tb_pkg::check(0, $sformatf(
                            "%s %s: PRED_DATA of entry %0d differs from the model (seen/expected):%s",
-                           test_name, mode, picks[k], diff));
+                           test_name,
+                           mode,
+                           picks[k],
+                           diff
+                           ));
         end
       end
     end
-    bt_tb_pkg::check(mismatches == 0, $sformatf("%s %s: %0d of %0d entries differ in PRED_DATA",
-                                                test_name, mode, mismatches, picks.size()));
+    bt_tb_pkg::check(
+        mismatches == 0, $sformatf(
+        "%s %s: %0d of %0d entries differ in PRED_DATA", test_name, mode, mismatches, picks.size()
+        ));
     $display("%s %s: %0d predictor events, %0d entries touched, %0d read back, %0d differ",
              test_name, mode, model.applied, trained.size(), picks.size(), mismatches);
   endtask
@@ -575,12 +586,13 @@ module tb_energy;
     // PERF[1] is read for information only
     u_apb.read(REG_PERF + 12'h4, place_stalls, perf_error);
     if (perf_error) place_stalls = '1;
-    $display("%s %s: %0d cycles, energy %0d pJ, miss rate %0.2f%%", test_name, mode,
-             result.cycles, result.counters[EVENT_ENERGY], 100.0 * result.miss_rate);
-    $display("%s %s: hits %0d %0d %0d %0d misses %0d write-backs %0d memory writes %0d MRAM writes %0d bypasses %0d tag accesses %0d predictor stalls %0d",
-             test_name, mode, result.counters[0], result.counters[1], result.counters[2],
-             result.counters[3], result.counters[4], result.counters[5], result.counters[6],
-             result.counters[9], result.counters[11], result.counters[14], place_stalls);
+    $display("%s %s: %0d cycles, energy %0d pJ, miss rate %0.2f%%", test_name, mode, result.cycles,
+             result.counters[EVENT_ENERGY], 100.0 * result.miss_rate);
+    $display(
+        "%s %s: hits %0d %0d %0d %0d misses %0d write-backs %0d memory writes %0d MRAM writes %0d bypasses %0d tag accesses %0d predictor stalls %0d",
+        test_name, mode, result.counters[0], result.counters[1], result.counters[2],
+        result.counters[3], result.counters[4], result.counters[5], result.counters[6],
+        result.counters[9], result.counters[11], result.counters[14], place_stalls);
     check_pred_data(mode);
   endtask
 
@@ -602,17 +614,23 @@ module tb_energy;
 
     saving = 1.0 - learned_run.energy / static_run.energy;
     $display("%s: static %0d pJ, learned %0d pJ, saving %0.1f%% (target %0.0f%%)", test_name,
-             static_run.counters[EVENT_ENERGY], learned_run.counters[EVENT_ENERGY],
-             100.0 * saving, 100.0 * SAVING_TARGET);
+             static_run.counters[EVENT_ENERGY], learned_run.counters[EVENT_ENERGY], 100.0 * saving,
+             100.0 * SAVING_TARGET);
     $display("%s: miss rate static %0.2f%%, learned %0.2f%% (at most %0.2f%%)", test_name,
              100.0 * static_run.miss_rate, 100.0 * learned_run.miss_rate,
              100.0 * (static_run.miss_rate + MISS_RATE_MARGIN));
     bt_tb_pkg::check(saving >= SAVING_TARGET, $sformatf(
                      "%s: learned placement saves %0.1f%% of the energy, the target is %0.0f%%",
-                     test_name, 100.0 * saving, 100.0 * SAVING_TARGET));
+                     test_name,
+                     100.0 * saving,
+                     100.0 * SAVING_TARGET
+                     ));
     bt_tb_pkg::check(learned_run.miss_rate <= static_run.miss_rate + MISS_RATE_MARGIN, $sformatf(
                      "%s: learned miss rate %0.2f%% is more than one point above static %0.2f%%",
-                     test_name, 100.0 * learned_run.miss_rate, 100.0 * static_run.miss_rate));
+                     test_name,
+                     100.0 * learned_run.miss_rate,
+                     100.0 * static_run.miss_rate
+                     ));
     bt_tb_pkg::report(test_name);
     $finish;
   end

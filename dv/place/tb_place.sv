@@ -20,15 +20,15 @@ module tb_place;
   always #1 clk = ~clk;
 
   // DEVICE
-  place_cfg_t                       cfg;
-  logic            [     2:0][31:0] pred_data;
+  place_cfg_t                              cfg;
+  logic            [            2:0][31:0] pred_data;
 
-  logic            [NUM_BANKS-1:0]  event_valid;
-  logic            [NUM_BANKS-1:0]  event_ready;
-  place_event_t                     event_data      [NUM_BANKS];
-  logic            [NUM_BANKS-1:0]  update_valid;
-  logic            [SIG_INDEX_W-1:0] update_index    [NUM_BANKS];
-  place_decision_t                  update_decision [NUM_BANKS];
+  logic            [  NUM_BANKS-1:0]       event_valid;
+  logic            [  NUM_BANKS-1:0]       event_ready;
+  place_event_t                            event_data     [NUM_BANKS];
+  logic            [  NUM_BANKS-1:0]       update_valid;
+  logic            [SIG_INDEX_W-1:0]       update_index   [NUM_BANKS];
+  place_decision_t                         update_decision[NUM_BANKS];
 
   bt_place_if place_if[NUM_BANKS] ();
 
@@ -49,11 +49,7 @@ module tb_place;
       .pred_data(pred_data)
   );
 
-  bt_tb_watchdog #(
-      .MAX_CYCLES(3_000_000)
-  ) u_watchdog (
-      .clk(clk)
-  );
+  bt_tb_watchdog #(.MAX_CYCLES(3_000_000)) u_watchdog (.clk(clk));
 
   // TEST STATE
   string test_name;
@@ -87,7 +83,7 @@ module tb_place;
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_q[b].delete();
       offering[b] = 0;
-      queued[b] = 0;
+      queued[b]   = 0;
       accepted[b] = 0;
       update_log[b].delete();
       foreach (bank_copy[b][i]) bank_copy[b][i] = '0;
@@ -117,17 +113,16 @@ module tb_place;
           bt_tb_pkg::check(!taken[slice], $sformatf(
                            "cycle %0d: two events accepted for slice %0d", cycle, slice));
           for (int lower = 0; lower < b; lower++) begin
-            bt_tb_pkg::check(!(event_valid[lower] && slice_of(event_data[lower]) == slice),
-                             $sformatf(
-                             "cycle %0d: slice %0d took bank %0d ahead of bank %0d", cycle,
-                             slice, b, lower));
+            bt_tb_pkg::check(
+                !(event_valid[lower] && slice_of(event_data[lower]) == slice), $sformatf(
+                "cycle %0d: slice %0d took bank %0d ahead of bank %0d", cycle, slice, b, lower));
           end
           taken[slice] = 1;
           model.apply(event_data[b], cfg);
           accepted[b]++;
           slice_accepts[slice]++;
           void'(bank_q[b].pop_front());
-          offering[b] = 0;
+          offering[b]   = 0;
           last_activity = cycle;
         end
       end
@@ -147,7 +142,10 @@ module tb_place;
             updates++;
             bt_tb_pkg::check(model.decision_was_seen(index, update_decision[b]), $sformatf(
                              "cycle %0d: update of entry %0d to %b, which the model never had",
-                             cycle, index, update_decision[b]));
+                             cycle,
+                             index,
+                             update_decision[b]
+                             ));
           end
           last_activity = cycle;
         end
@@ -204,7 +202,7 @@ module tb_place;
   endfunction
 
   function automatic int pick(input int pool[$]);
-    return pool[$urandom_range(pool.size() - 1)];
+    return pool[$urandom_range(pool.size()-1)];
   endfunction
 
   function automatic void random_pool(output int pool[$], input int size);
@@ -241,7 +239,7 @@ module tb_place;
 
   // Every bank sends to one slice, to a few entries of it
   function automatic void gen_same_slice(input int per_bank, input int entries);
-    int pool[$];
+    int pool  [$];
     int slice;
     slice = $urandom_range(NUM_CORES - 1);
     for (int i = 0; i < entries; i++) begin
@@ -260,7 +258,7 @@ module tb_place;
         int index;
         int length;
         bit reused;
-        index = pick(pool);
+        index  = pick(pool);
         length = $urandom_range(1, 7);
         reused = 1'($urandom);
         for (int k = 0; k < length && n < per_bank; k++, n++) begin
@@ -293,10 +291,10 @@ module tb_place;
     cfg.e_sram_wr = 16'($urandom_range(1, 400));
     cfg.e_mram_rd = 16'($urandom_range(1, 400));
     cfg.e_mram_wr = 16'($urandom_range(100, 1500));
-    cfg.e_tag_rd = 16'($urandom_range(0, 40));
-    cfg.e_tag_wr = 16'($urandom_range(0, 40));
-    cfg.e_mem_rd = 16'($urandom_range(500, 4000));
-    cfg.e_mem_wr = 16'($urandom_range(500, 4000));
+    cfg.e_tag_rd  = 16'($urandom_range(0, 40));
+    cfg.e_tag_wr  = 16'($urandom_range(0, 40));
+    cfg.e_mem_rd  = 16'($urandom_range(500, 4000));
+    cfg.e_mem_wr  = 16'($urandom_range(500, 4000));
   endfunction
 
   function automatic void random_increments(input int low, input int high);
@@ -308,8 +306,7 @@ module tb_place;
   function automatic void show_cfg(input string phase);
     $display("%s %s: window %0d inc %0d %0d %0d energy %0d %0d %0d %0d %0d %0d %0d %0d", test_name,
              phase, cfg.window, cfg.inc_ro, cfg.inc_wo, cfg.inc_rw, cfg.e_sram_rd, cfg.e_sram_wr,
-             cfg.e_mram_rd, cfg.e_mram_wr, cfg.e_tag_rd, cfg.e_tag_wr, cfg.e_mem_rd,
-             cfg.e_mem_wr);
+             cfg.e_mram_rd, cfg.e_mram_wr, cfg.e_tag_rd, cfg.e_tag_wr, cfg.e_mem_rd, cfg.e_mem_wr);
   endfunction
 
   // PHASES
@@ -335,9 +332,15 @@ module tb_place;
     while (bank_q[0].size() + bank_q[1].size() + bank_q[2].size() + bank_q[3].size() > 0) begin
       tick();
       if (cycle - start > TRAFFIC_LIMIT) begin
-        fail_now($sformatf("%s: events still waiting after %0d cycles (accepted %0d %0d %0d %0d)",
-                           phase, TRAFFIC_LIMIT, accepted[0], accepted[1], accepted[2],
-                           accepted[3]));
+        fail_now($sformatf(
+                 "%s: events still waiting after %0d cycles (accepted %0d %0d %0d %0d)",
+                 phase,
+                 TRAFFIC_LIMIT,
+                 accepted[0],
+                 accepted[1],
+                 accepted[2],
+                 accepted[3]
+                 ));
       end
     end
     $display("%s %s: %0d cycles, events per slice %0d %0d %0d %0d", test_name, phase,
@@ -347,8 +350,8 @@ module tb_place;
     while (cycle - last_activity < QUIET_CYCLES) begin
       tick();
       if (cycle - start > DRAIN_LIMIT) begin
-        fail_now($sformatf("%s: decision updates still flowing after %0d cycles", phase,
-                           DRAIN_LIMIT));
+        fail_now($sformatf("%s: decision updates still flowing after %0d cycles", phase, DRAIN_LIMIT
+                 ));
       end
     end
   endtask
@@ -359,9 +362,9 @@ module tb_place;
     int decision_errors;
     int data_errors;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bt_tb_pkg::check(accepted[b] == queued[b], $sformatf(
-                       "%s: bank %0d had %0d events accepted of %0d offered", phase, b,
-                       accepted[b], queued[b]));
+      bt_tb_pkg::check(
+          accepted[b] == queued[b], $sformatf(
+          "%s: bank %0d had %0d events accepted of %0d offered", phase, b, accepted[b], queued[b]));
     end
     bt_tb_pkg::check(model.applied == queued[0] + queued[1] + queued[2] + queued[3], $sformatf(
                      "%s: the model applied %0d events", phase, model.applied));
@@ -374,7 +377,12 @@ module tb_place;
       end
       bt_tb_pkg::check(update_log[b].size() == update_log[0].size() && mismatch < 0, $sformatf(
                        "%s: bank %0d got %0d updates, bank 0 got %0d, first difference at %0d",
-                       phase, b, update_log[b].size(), update_log[0].size(), mismatch));
+                       phase,
+                       b,
+                       update_log[b].size(),
+                       update_log[0].size(),
+                       mismatch
+                       ));
     end
 
     decision_errors = 0;
@@ -385,13 +393,20 @@ module tb_place;
           if (decision_errors <= 10) begin
             bt_tb_pkg::check(0, $sformatf(
                              "%s: bank %0d copy of entry %0d is %b, the model decision is %b",
-                             phase, b, i, bank_copy[b][i], model.decision(i)));
+                             phase,
+                             b,
+                             i,
+                             bank_copy[b][i],
+                             model.decision(
+                                 i
+                             )
+                             ));
           end
         end
       end
     end
-    bt_tb_pkg::check(decision_errors == 0, $sformatf("%s: %0d bank copies differ", phase,
-                                                     decision_errors));
+    bt_tb_pkg::check(decision_errors == 0, $sformatf(
+                     "%s: %0d bank copies differ", phase, decision_errors));
 
     data_errors = 0;
     for (int i = 0; i < PLACE_ENTRIES; i++) begin
@@ -404,13 +419,13 @@ module tb_place;
       if (diff != "") begin
         data_errors++;
         if (data_errors <= 10) begin
-          bt_tb_pkg::check(0, $sformatf("%s: PRED_DATA of entry %0d (seen/expected):%s", phase,
-                                        i, diff));
+          bt_tb_pkg::check(0, $sformatf(
+                           "%s: PRED_DATA of entry %0d (seen/expected):%s", phase, i, diff));
         end
       end
     end
-    bt_tb_pkg::check(data_errors == 0, $sformatf("%s: %0d entries differ in PRED_DATA", phase,
-                                                 data_errors));
+    bt_tb_pkg::check(data_errors == 0, $sformatf(
+                     "%s: %0d entries differ in PRED_DATA", phase, data_errors));
     $display("%s %s: %0d updates, %0d entries trained, %0d decision and %0d PRED_DATA mismatches",
              test_name, phase, updates, trained_entries(), decision_errors, data_errors);
     for (int b = 0; b < NUM_BANKS; b++) update_log[b].delete();

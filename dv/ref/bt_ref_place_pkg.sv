@@ -146,18 +146,18 @@ package bt_ref_place_pkg;
     to_mram = favours_mram(window_class, next.sram_sum, next.mram_sum);
     raise_weight(next, to_mram, increment);
     next.accesses = '0;
-    next.writes = '0;
+    next.writes   = '0;
     next.sram_sum = '0;
     next.mram_sum = '0;
-    next.trained = 1'b1;
+    next.trained  = 1'b1;
     return next;
   endfunction
 
   function automatic place_decision_t decision_of(input place_entry_t entry);
     place_decision_t decision;
     decision.valid = entry.trained && (entry.sram_weight != entry.mram_weight);
-    decision.mram = entry.mram_weight < entry.sram_weight;
-    decision.dead = entry.dead == 2'd3;
+    decision.mram  = entry.mram_weight < entry.sram_weight;
+    decision.dead  = entry.dead == 2'd3;
     return decision;
   endfunction
 
@@ -205,7 +205,8 @@ package bt_ref_place_pkg;
     if (seen[2][27:20] !== expected[2][27:20]) begin
       text = {text, $sformatf(" writes %0d/%0d", seen[2][27:20], expected[2][27:20])};
     end
-    if ({seen[0][31:27], seen[1][31:20], seen[2][31:28]} !== '0) text = {text, " reserved bits set"};
+    if ({seen[0][31:27], seen[1][31:20], seen[2][31:28]} !== '0)
+      text = {text, " reserved bits set"};
     return text;
   endfunction
 
