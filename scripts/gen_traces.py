@@ -175,7 +175,7 @@ def write_trace(path, name, seed, accesses):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="dv/tests/cases/traces")
-    parser.add_argument("--accesses", type=int, default=6000, help="accesses per core")
+    parser.add_argument("--accesses", type=int, default=8000, help="accesses per core")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for name in MIXES:

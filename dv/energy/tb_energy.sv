@@ -580,19 +580,19 @@ module tb_energy;
     apb_write(REG_CTRL, learned ? 32'h1 : 32'h0);
     start = cycle;
     play();
-    result.cycles = cycle - start;
     tick(SETTLE_CYCLES);
     read_counters(result);
+    result.cycles = cycle - start;
     // PERF[1] is read for information only
     u_apb.read(REG_PERF + 12'h4, place_stalls, perf_error);
-    if (perf_error) place_stalls = '1;
     $display("%s %s: %0d cycles, energy %0d pJ, miss rate %0.2f%%", test_name, mode, result.cycles,
              result.counters[EVENT_ENERGY], 100.0 * result.miss_rate);
     $display(
-        "%s %s: hits %0d %0d %0d %0d misses %0d write-backs %0d memory writes %0d MRAM writes %0d bypasses %0d tag accesses %0d predictor stalls %0d",
+        "%s %s: hits %0d %0d %0d %0d misses %0d write-backs %0d memory writes %0d MRAM writes %0d bypasses %0d tag accesses %0d predictor stalls %s",
         test_name, mode, result.counters[0], result.counters[1], result.counters[2],
         result.counters[3], result.counters[4], result.counters[5], result.counters[6],
-        result.counters[9], result.counters[11], result.counters[14], place_stalls);
+        result.counters[9], result.counters[11], result.counters[14],
+        perf_error ? "not readable" : $sformatf("%0d", place_stalls));
     check_pred_data(mode);
   endtask
 
