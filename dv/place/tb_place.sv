@@ -53,6 +53,7 @@ module tb_place;
 
   // TEST STATE
   string test_name;
+  int trace_index = -1;  // +TRACE_INDEX=n prints every event of entry n
   longint cycle = 0;
   bt_ref_place model;
 
@@ -92,6 +93,15 @@ module tb_place;
     updates = 0;
   endfunction
 
+  function automatic void show_event(input int bank, input place_event_t event_in);
+    logic [2:0][31:0] words;
+    words = model.pred_data(int'(event_in.sig_index));
+    $display(
+        "trace %0d: bank %0d entry %0d eviction %0d write %0d reuse %0d reused %0d -> %h %h %h",
+        cycle, bank, event_in.sig_index, event_in.eviction, event_in.is_write, event_in.reuse,
+        event_in.reused, words[0], words[1], words[2]);
+  endfunction
+
   // BANK SIDE
   // Acceptances are applied to the model first, then updates are checked against it, so an
   // update can name a decision reached in the same cycle.
@@ -119,6 +129,7 @@ module tb_place;
           end
           taken[slice] = 1;
           model.apply(event_data[b], cfg);
+          if (int'(event_data[b].sig_index) == trace_index) show_event(b, event_data[b]);
           accepted[b]++;
           slice_accepts[slice]++;
           void'(bank_q[b].pop_front());
@@ -616,6 +627,7 @@ module tb_place;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST=<name> given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("events=%d", per_bank)) per_bank = 3000;
+    void'($value$plusargs("TRACE_INDEX=%d", trace_index));
     void'($urandom(seed));
     model = new();
     cfg = default_cfg();
