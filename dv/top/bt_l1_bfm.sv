@@ -50,12 +50,14 @@ module bt_l1_bfm
   int max_outstanding;
   int rsp_backpressure;
   int snp_backpressure;
+  bit stream_mode;  // make room by evicting the oldest fill instead of a random line
 
   initial begin
     if (!$value$plusargs("L1_LINES=%d", capacity)) capacity = 32;
     if (!$value$plusargs("L1_OUTSTANDING=%d", max_outstanding)) max_outstanding = 8;
     if (!$value$plusargs("BP_RSP=%d", rsp_backpressure)) rsp_backpressure = 0;
     if (!$value$plusargs("BP_SNP=%d", snp_backpressure)) snp_backpressure = 0;
+    stream_mode = $test$plusargs("L1_STREAM");
   end
 
   // CACHE AND BUFFERS
@@ -65,6 +67,7 @@ module bt_l1_bfm
   line_data_t wb_buffer    [line_t];
   bit         wb_poison    [line_t];
   bit         busy         [line_t];
+  line_t      fill_order   [$];
 
   typedef struct {
     bit         valid;
@@ -195,10 +198,27 @@ module bt_l1_bfm
     line_t candidates[$];
     cmd_t none;
     if (state.num() + fills < capacity) return 1;
-    foreach (state[line]) if (!busy.exists(line)) candidates.push_back(line);
-    if (candidates.size() == 0) return 0;
     none = empty_cmd();
     none.pc = 12'($urandom);
+    if (stream_mode) begin
+      int i;
+      i = 0;
+      while (i < fill_order.size()) begin
+        line_t oldest;
+        oldest = fill_order[i];
+        if (!state.exists(oldest)) begin
+          fill_order.delete(i);
+        end else if (!busy.exists(oldest)) begin
+          fill_order.delete(i);
+          evict_line(oldest, 1, none);
+          return 0;
+        end else begin
+          i++;
+        end
+      end
+    end
+    foreach (state[line]) if (!busy.exists(line)) candidates.push_back(line);
+    if (candidates.size() == 0) return 0;
     evict_line(candidates[$urandom_range(candidates.size() - 1)], 1, none);
     return 0;
   endfunction
@@ -357,6 +377,7 @@ module bt_l1_bfm
     data[line] = payload;
     line_poison[line] = poison;
     set_state(CORE, line, new_state);
+    if (stream_mode) fill_order.push_back(line);
   endfunction
 
   function automatic void handle_response(input logic [5:0] id, input rsp_op_e op,
@@ -529,6 +550,7 @@ module bt_l1_bfm
       wb_buffer.delete();
       wb_poison.delete();
       busy.delete();
+      fill_order.delete();
       foreach (table_q[i]) table_q[i].valid = 0;
       send_q.delete();
       reply_q.delete();
