@@ -1349,6 +1349,44 @@ module tb_top;
     end_check();
   endtask
 
+  `include "tb_top_events.svh"
+  `include "tb_top_checks.svh"
+  `include "tb_top_bandwidth.svh"
+
+  // CLOCK GATING
+  // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
+  // the clocks really stopped.
+  longint bank_clock_edges[NUM_BANKS];
+
+  initial foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
+
+  always @(posedge u_dut.g_bank[0].u_bank.clk) bank_clock_edges[0]++;
+  always @(posedge u_dut.g_bank[1].u_bank.clk) bank_clock_edges[1]++;
+  always @(posedge u_dut.g_bank[2].u_bank.clk) bank_clock_edges[2]++;
+  always @(posedge u_dut.g_bank[3].u_bank.clk) bank_clock_edges[3]++;
+
+  task automatic enable_clock_gating();
+    int gate_idle;
+    bit error;
+    if (!$value$plusargs("GATE_IDLE=%d", gate_idle)) gate_idle = 4;
+    apb_write(12'h020, 32'(gate_idle), error);
+    apb_write(12'h008, 32'h8, error);
+    $display("%s: CTRL.clock_gate_en set, GATE_IDLE %0d", test_name, gate_idle);
+  endtask
+
+  function automatic void report_clock_gating(input longint from_cycle);
+    longint gated;
+    gated = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      longint stopped;
+      stopped = (cycle - from_cycle) - bank_clock_edges[b];
+      $display("%s: bank %0d clock stopped in %0d of %0d cycles", test_name, b, stopped,
+               cycle - from_cycle);
+      gated += stopped;
+    end
+    soft_check(gated > 0, "clock gating was enabled, yet no bank clock ever stopped");
+  endfunction
+
   // TEST SELECTION
   initial begin
     string name;
@@ -1373,21 +1411,40 @@ module tb_top;
       "o5_crossing": test_o5(0);
       "o5_power": test_o5(1);
       "random": begin
-        build_pool(SETS_PER_BANK <= 64, SETS_PER_BANK <= 64 ? 192 : 512);
+        int pool_size;
+        longint gate_from;
+        bit gated;
+        if (!$value$plusargs("POOL=%d", pool_size)) pool_size = SETS_PER_BANK <= 64 ? 192 : 512;
+        gated = $test$plusargs("CLOCK_GATE");
+        if (gated) enable_clock_gating();
+        gate_from = cycle;
+        foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
+        build_pool(SETS_PER_BANK <= 64 || $test$plusargs("NARROW"), pool_size);
         random_traffic(ops);
         end_check();
+        if (gated) report_clock_gating(gate_from);
       end
       "reset": test_reset();
       "regs": test_regs();
       "latency": test_latency();
       "axi_errors": test_axi_errors();
       "ecc_errors": test_ecc_errors();
+      "atomics": test_atomics();
+      "masks": test_masks();
+      "counters": test_counters();
+      "energy": test_energy();
+      "counter_rules": test_counter_rules();
+      "interrupts": test_interrupts();
+      "stream_hits": test_stream_hits();
+      "stream_misses": test_stream_misses();
+      "stream_rmw": test_stream_rmw();
       default: $fatal(1, "unknown test %s", name);
     endcase
 
     tick(20);
-    $display("%s: %0d checks, %0d cycles", name, check_count, cycle);
-    $display("TEST PASSED");
+    $display("%s: %0d reference checks, %0d cycles", name, check_count, cycle);
+    bt_tb_pkg::check(check_count > 0, "the reference model made no check");
+    bt_tb_pkg::report(name);
     $finish;
   end
 
