@@ -188,8 +188,9 @@ package bt_ref_pkg;
   function automatic line_data_t amo_apply(input atomic_t a, input line_data_t data);
     logic [63:0] old;
     old = amo_extract(data, a.offset, a.size64);
-    return amo_insert(data, a.offset, a.size64,
-                      amo_compute(a.op, a.size64, old, a.operand, a.swap));
+    return amo_insert(
+        data, a.offset, a.size64, amo_compute(a.op, a.size64, old, a.operand, a.swap)
+    );
   endfunction
 
   function automatic void atomic_issue(input int core, input int id, input line_t line,
@@ -213,8 +214,8 @@ package bt_ref_pkg;
   // Search the unperformed atomics of a line for an order that turns the current value into the
   // observed one. Depth is small because a core has at most one request per line.
   function automatic bit search_order(input line_t line, input line_data_t start,
-                                      input line_data_t target, input int depth,
-                                      input int skip, ref int order[$]);
+                                      input line_data_t target, input int depth, input int skip,
+                                      ref int order[$]);
     if (start == target && order.size() > 0) return 1;
     if (depth == 0) return 0;
     for (int i = 0; i < atomics.size(); i++) begin
@@ -250,8 +251,8 @@ package bt_ref_pkg;
 
   function automatic void perform_order(input line_t line, input int order[$]);
     foreach (order[k]) begin
-      atomics[order[k]].old = amo_extract(current(line), atomics[order[k]].offset,
-                                          atomics[order[k]].size64);
+      atomics[order[k]].old =
+          amo_extract(current(line), atomics[order[k]].offset, atomics[order[k]].size64);
       atomics[order[k]].performed = 1;
       set_value(line, amo_apply(atomics[order[k]], current(line)));
     end
@@ -286,7 +287,7 @@ package bt_ref_pkg;
       check_count++;
     end else begin
       bit found;
-      int order[$];
+      int order [$];
       found = 0;
 
       // an atomic that left the value unchanged may have been performed at any earlier version
@@ -303,8 +304,15 @@ package bt_ref_pkg;
         set_value(a.line, amo_apply(a, current(a.line)));
       end
       expect_true(found, $sformatf(
-                  "core %0d atomic line %h offset %0d: old value %h, reference %h", core, a.line,
-                  a.offset, old, amo_extract(current(a.line), a.offset, a.size64)));
+                  "core %0d atomic line %h offset %0d: old value %h, reference %h",
+                  core,
+                  a.line,
+                  a.offset,
+                  old,
+                  amo_extract(
+                      current(a.line), a.offset, a.size64
+                  )
+                  ));
     end
     atomics.delete(index);
   endfunction
@@ -337,8 +345,14 @@ package bt_ref_pkg;
       s = state_of(c, line);
       if (s == MESI_E || s == MESI_M) begin
         expect_true(holders(line, c) == 0, $sformatf(
-                    "line %h: core %0d holds it in %s while %0d other cores hold it", line, c,
-                    s.name(), holders(line, c)));
+                    "line %h: core %0d holds it in %s while %0d other cores hold it",
+                    line,
+                    c,
+                    s.name(),
+                    holders(
+                        line, c
+                    )
+                    ));
       end
     end
   endfunction

@@ -25,8 +25,8 @@ module bt_apb_bfm (
 
   // Setup phase, then access phase until pready. Signals are sampled at the clock edge that
   // ends the cycle.
-  task automatic access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                        input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+  task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
     @(posedge clk);
     psel <= 1;
     penable <= 0;
@@ -45,13 +45,13 @@ module bt_apb_bfm (
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit error);
-    access(0, addr, '0, '0, data, error);
+    access (0, addr, '0, '0, data, error);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output bit error);
     logic [31:0] unused;
-    access(1, addr, data, strb, unused, error);
+    access (1, addr, data, strb, unused, error);
   endtask
 
   // protocol

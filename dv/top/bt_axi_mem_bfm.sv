@@ -6,37 +6,37 @@ module bt_axi_mem_bfm
     input logic rst_n,
     input logic l2_ready,
 
-    input  logic                  awvalid,
-    output logic                  awready,
-    input  logic [  AXI_ID_W-1:0] awid,
-    input  logic [    ADDR_W-1:0] awaddr,
-    input  logic [           7:0] awlen,
-    input  logic [           2:0] awsize,
-    input  logic [           1:0] awburst,
-    input  logic [           3:0] awcache,
-    input  logic [           2:0] awprot,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [AXI_ID_W-1:0] awid,
+    input  logic [  ADDR_W-1:0] awaddr,
+    input  logic [         7:0] awlen,
+    input  logic [         2:0] awsize,
+    input  logic [         1:0] awburst,
+    input  logic [         3:0] awcache,
+    input  logic [         2:0] awprot,
 
     input  logic                  wvalid,
     output logic                  wready,
     input  logic [AXI_DATA_W-1:0] wdata,
-    input  logic [           31:0] wstrb,
+    input  logic [          31:0] wstrb,
     input  logic                  wlast,
     input  logic [           0:0] wuser,
 
-    output logic                  bvalid,
-    input  logic                  bready,
-    output logic [  AXI_ID_W-1:0] bid,
-    output logic [           1:0] bresp,
+    output logic                bvalid,
+    input  logic                bready,
+    output logic [AXI_ID_W-1:0] bid,
+    output logic [         1:0] bresp,
 
-    input  logic                  arvalid,
-    output logic                  arready,
-    input  logic [  AXI_ID_W-1:0] arid,
-    input  logic [    ADDR_W-1:0] araddr,
-    input  logic [           7:0] arlen,
-    input  logic [           2:0] arsize,
-    input  logic [           1:0] arburst,
-    input  logic [           3:0] arcache,
-    input  logic [           2:0] arprot,
+    input  logic                arvalid,
+    output logic                arready,
+    input  logic [AXI_ID_W-1:0] arid,
+    input  logic [  ADDR_W-1:0] araddr,
+    input  logic [         7:0] arlen,
+    input  logic [         2:0] arsize,
+    input  logic [         1:0] arburst,
+    input  logic [         3:0] arcache,
+    input  logic [         2:0] arprot,
 
     output logic                  rvalid,
     input  logic                  rready,
@@ -93,31 +93,31 @@ module bt_axi_mem_bfm
     bit                  error;
   } write_rsp_t;
 
-  read_t      reads      [$];
-  write_t     writes     [$];
-  write_rsp_t write_rsps [$];
-  int         aw_pending [line_t];  // AW accepted, B not yet taken
+  read_t                              reads       [     $];
+  write_t                             writes      [     $];
+  write_rsp_t                         write_rsps  [     $];
+  int                                 aw_pending  [line_t];  // AW accepted, B not yet taken
 
-  int         r_beat;
-  bit         r_busy;
-  read_t      r_current;
-  line_data_t r_line;
-  bit         b_busy;
-  int         b_index;
-  int         w_beat;
-  line_data_t w_line;
-  bit         w_poison;
+  int                                 r_beat;
+  bit                                 r_busy;
+  read_t                              r_current;
+  line_data_t                         r_line;
+  bit                                 b_busy;
+  int                                 b_index;
+  int                                 w_beat;
+  line_data_t                         w_line;
+  bit                                 w_poison;
 
-  bit         ar_stalled;
-  logic [AXI_ID_W+ADDR_W+19:0] ar_held;
-  bit         aw_stalled;
-  logic [AXI_ID_W+ADDR_W+19:0] aw_held;
-  bit         w_stalled;
-  logic [AXI_DATA_W+33:0] w_held;
+  bit                                 ar_stalled;
+  logic        [AXI_ID_W+ADDR_W+19:0] ar_held;
+  bit                                 aw_stalled;
+  logic        [AXI_ID_W+ADDR_W+19:0] aw_held;
+  bit                                 w_stalled;
+  logic        [     AXI_DATA_W+33:0] w_held;
 
-  longint     cycle;
-  int unsigned reads_done;
-  int unsigned writes_done;
+  longint                             cycle;
+  int unsigned                        reads_done;
+  int unsigned                        writes_done;
 
   function automatic string where();
     return $sformatf("axi cycle %0d", cycle);
@@ -127,13 +127,32 @@ module bt_axi_mem_bfm
                                       input logic [ADDR_W-1:0] addr, input logic [7:0] len,
                                       input logic [2:0] size, input logic [1:0] burst,
                                       input logic [3:0] cache, input logic [2:0] prot);
-    expect_true(addr[OFFSET_W-1:0] == 0 && len == 8'd1 && size == 3'd5 && burst == 2'b01 &&
-                cache == 4'b0011 && prot == 3'b000, $sformatf(
-                "%s: %s id %h addr %h len %0d size %0d burst %0d cache %h prot %h", where(),
-                channel, id, addr, len, size, burst, cache, prot));
+    expect_true(
+        addr[OFFSET_W-1:0] == 0 && len == 8'd1 && size == 3'd5 && burst == 2'b01 &&
+                cache == 4'b0011 && prot == 3'b000,
+        $sformatf(
+        "%s: %s id %h addr %h len %0d size %0d burst %0d cache %h prot %h",
+        where(),
+        channel,
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        cache,
+        prot
+        ));
     expect_true(id[AXI_ID_W-1-:BANK_W] == bank_of(addr), $sformatf(
-                "%s: %s id %h names bank %0d, the address %h is in bank %0d", where(), channel,
-                id, id[AXI_ID_W-1-:BANK_W], addr, bank_of(addr)));
+                "%s: %s id %h names bank %0d, the address %h is in bank %0d",
+                where(),
+                channel,
+                id,
+                id[AXI_ID_W-1-:BANK_W],
+                addr,
+                bank_of(
+                    addr
+                )
+                ));
   endfunction
 
   // Oldest entry of each ID is eligible, and one of them is picked at random.
@@ -146,7 +165,7 @@ module bt_axi_mem_bfm
       if (!older && reads[i].ready_cycle <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   function automatic int pick_write_rsp();
@@ -158,7 +177,7 @@ module bt_axi_mem_bfm
       if (!older && write_rsps[i].ready_cycle <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   always @(posedge clk) begin
@@ -177,20 +196,18 @@ module bt_axi_mem_bfm
       cycle = 0;
       arready <= 0;
       awready <= 0;
-      wready <= 0;
-      rvalid <= 0;
-      bvalid <= 0;
+      wready  <= 0;
+      rvalid  <= 0;
+      bvalid  <= 0;
     end else begin
       // payload stability while stalled
       if (ar_stalled) begin
-        expect_true(arvalid && {arid, araddr, arlen, arsize, arburst, arcache, arprot} ==
-                    ar_held, $sformatf("%s: AR changed while stalled",
-                                                               where()));
+        expect_true(arvalid && {arid, araddr, arlen, arsize, arburst, arcache, arprot} == ar_held,
+                    $sformatf("%s: AR changed while stalled", where()));
       end
       if (aw_stalled) begin
-        expect_true(awvalid && {awid, awaddr, awlen, awsize, awburst, awcache, awprot} ==
-                    aw_held, $sformatf("%s: AW changed while stalled",
-                                                               where()));
+        expect_true(awvalid && {awid, awaddr, awlen, awsize, awburst, awcache, awprot} == aw_held,
+                    $sformatf("%s: AW changed while stalled", where()));
       end
       if (w_stalled) begin
         expect_true(wvalid && {wdata, wstrb, wlast, wuser} == w_held, $sformatf(
@@ -204,8 +221,8 @@ module bt_axi_mem_bfm
       w_held = {wdata, wstrb, wlast, wuser};
 
       if (l2_ready) begin
-        expect_true(rready && bready, $sformatf("%s: rready %0d bready %0d while initialized",
-                                                where(), rready, bready));
+        expect_true(rready && bready, $sformatf(
+                    "%s: rready %0d bready %0d while initialized", where(), rready, bready));
       end
 
       // AR
@@ -246,8 +263,8 @@ module bt_axi_mem_bfm
         line_t line;
         line = line_of_addr(awaddr);
         check_burst("AW", awid, awaddr, awlen, awsize, awburst, awcache, awprot);
-        expect_true(awid[RD_ENTRY_W-1:0] == 0, $sformatf("%s: AWID %h is not {bank, 0}",
-                                                          where(), awid));
+        expect_true(awid[RD_ENTRY_W-1:0] == 0, $sformatf(
+                    "%s: AWID %h is not {bank, 0}", where(), awid));
         writes.push_back('{id: awid, line: line});
         if (!aw_pending.exists(line)) aw_pending[line] = 0;
         aw_pending[line]++;
@@ -259,8 +276,8 @@ module bt_axi_mem_bfm
         expect_true(wstrb == '1 && wlast == (w_beat == AXI_BEATS_PER_LINE - 1), $sformatf(
                     "%s: W beat %0d strb %h last %0d", where(), w_beat, wstrb, wlast));
         if (w_beat == 0) w_poison = wuser[0];
-        else expect_true(w_poison == wuser[0], $sformatf("%s: wuser differs between beats",
-                                                         where()));
+        else
+          expect_true(w_poison == wuser[0], $sformatf("%s: wuser differs between beats", where()));
         w_line[AXI_DATA_W*w_beat+:AXI_DATA_W] = wdata;
         w_beat++;
         if (w_beat == AXI_BEATS_PER_LINE) begin
@@ -281,7 +298,7 @@ module bt_axi_mem_bfm
             end
           end
           write_rsps.push_back('{id: write.id, line: write.line, ready_cycle: ready,
-                                 error: error});
+                               error: error});
           w_beat = 0;
           writes_done++;
         end
@@ -298,7 +315,7 @@ module bt_axi_mem_bfm
       end
       if (!b_busy && ($urandom_range(99) >= backpressure)) begin
         b_index = pick_write_rsp();
-        b_busy = (b_index >= 0);
+        b_busy  = (b_index >= 0);
       end
 
       // drive
@@ -306,8 +323,9 @@ module bt_axi_mem_bfm
       rid <= r_current.id;
       rdata <= r_line[AXI_DATA_W*r_beat+:AXI_DATA_W];
       rlast <= (r_beat == AXI_BEATS_PER_LINE - 1);
-      rresp <= (read_error_line.exists(r_current.line) && r_beat == int'(r_current.line[0])) ?
-          RESP_SLVERR : RESP_OKAY;
+      rresp <= (read_error_line.exists(
+          r_current.line
+      ) && r_beat == int'(r_current.line[0])) ? RESP_SLVERR : RESP_OKAY;
       bvalid <= b_busy;
       bid <= b_busy ? write_rsps[b_index].id : '0;
       bresp <= (b_busy && write_rsps[b_index].error) ? RESP_SLVERR : RESP_OKAY;

@@ -61,17 +61,17 @@ module bt_l1_bfm
   end
 
   // CACHE AND BUFFERS
-  mesi_e      state        [line_t];
-  line_data_t data         [line_t];
-  bit         line_poison  [line_t];
-  line_data_t wb_buffer    [line_t];
-  bit         wb_poison    [line_t];
-  bit         busy         [line_t];
-  line_t      fill_order   [$];
+  mesi_e      state      [line_t];
+  line_data_t data       [line_t];
+  bit         line_poison[line_t];
+  line_data_t wb_buffer  [line_t];
+  bit         wb_poison  [line_t];
+  bit         busy       [line_t];
+  line_t      fill_order [     $];
 
   typedef struct {
     bit         valid;
-    bit         internal;  // eviction chosen by the model, no command behind it
+    bit         internal;          // eviction chosen by the model, no command behind it
     cmd_t       cmd;
     logic [3:0] opcode;
     line_t      line;
@@ -80,7 +80,7 @@ module bt_l1_bfm
     longint     first_beat_cycle;
   } entry_t;
 
-  entry_t table_q[64];
+  entry_t table_q [64];
   int     next_id;
   int     fills;
 
@@ -96,7 +96,7 @@ module bt_l1_bfm
     int                beats;
   } request_t;
 
-  request_t send_q[$];
+  request_t send_q    [$];
   int       send_beat;
 
   typedef struct {
@@ -106,25 +106,25 @@ module bt_l1_bfm
     line_data_t data;
   } reply_t;
 
-  reply_t reply_q[$];
-  int     reply_beat;
+  reply_t             reply_q          [$];
+  int                 reply_beat;
 
   // response assembly
-  int          rsp_beat;
-  line_data_t  rsp_line;
-  logic [1:0]  rsp_first_opcode;
-  logic [5:0]  rsp_first_id;
-  logic [1:0]  rsp_first_grant;
-  bit          rsp_any_poison;
-  bit          rsp_first_error;
+  int                 rsp_beat;
+  line_data_t         rsp_line;
+  logic       [  1:0] rsp_first_opcode;
+  logic       [  5:0] rsp_first_id;
+  logic       [  1:0] rsp_first_grant;
+  bit                 rsp_any_poison;
+  bit                 rsp_first_error;
 
   // stability of the L2's outputs
-  bit          rsp_stalled;
-  logic [140:0] rsp_held;
-  bit          snp_stalled;
-  logic [47:0] snp_held;
+  bit                 rsp_stalled;
+  logic       [140:0] rsp_held;
+  bit                 snp_stalled;
+  logic       [ 47:0] snp_held;
 
-  longint      cycle;
+  longint             cycle;
 
   function automatic string where(input line_t line);
     return $sformatf("core %0d cycle %0d line %h", CORE, cycle, line);
@@ -155,8 +155,16 @@ module bt_l1_bfm
     request_t request;
     int id;
     id = allocate_id();
-    table_q[id] = '{valid: 1, internal: internal, cmd: cmd, opcode: opcode, line: line,
-                    version: version_of(line), accept_cycle: -1, first_beat_cycle: -1};
+    table_q[id] = '{
+        valid: 1,
+        internal: internal,
+        cmd: cmd,
+        opcode: opcode,
+        line: line,
+        version: version_of(line),
+        accept_cycle: -1,
+        first_beat_cycle: -1
+    };
     busy[line] = 1;
     outstanding[CORE]++;
     if (opcode == REQ_READ_SHARED || opcode == REQ_READ_UNIQUE) fills++;
@@ -196,7 +204,7 @@ module bt_l1_bfm
 
   function automatic bit make_room();
     line_t candidates[$];
-    cmd_t none;
+    cmd_t  none;
     if (state.num() + fills < capacity) return 1;
     none = empty_cmd();
     none.pc = 12'($urandom);
@@ -219,15 +227,15 @@ module bt_l1_bfm
     end
     foreach (state[line]) if (!busy.exists(line)) candidates.push_back(line);
     if (candidates.size() == 0) return 0;
-    evict_line(candidates[$urandom_range(candidates.size() - 1)], 1, none);
+    evict_line(candidates[$urandom_range(candidates.size()-1)], 1, none);
     return 0;
   endfunction
 
   function automatic void check_copy(input line_t line);
     if (poisoned.exists(line)) return;
-    expect_true(data[line] == current(line), $sformatf(
-                "%s: L1 copy %h differs from the latest value %h", where(line), data[line],
-                current(line)));
+    expect_true(
+        data[line] == current(line), $sformatf(
+        "%s: L1 copy %h differs from the latest value %h", where(line), data[line], current(line)));
   endfunction
 
   function automatic void do_store(input line_t line, input cmd_t cmd);
@@ -243,7 +251,7 @@ module bt_l1_bfm
     line_t line;
     result_t result;
     int offset;
-    line = line_of_addr(cmd.addr);
+    line   = line_of_addr(cmd.addr);
     result = empty_result();
     if (busy.exists(line) && cmd.kind != CMD_FLUSH) return 0;
 
@@ -251,7 +259,7 @@ module bt_l1_bfm
       CMD_LOAD: begin
         if (state.exists(line)) begin
           check_copy(line);
-          result.hit = 1;
+          result.hit  = 1;
           result.data = data[line][WORD_W*cmd.word+:WORD_W];
           complete(CORE, cmd.seq, result);
           return 1;
@@ -352,8 +360,15 @@ module bt_l1_bfm
       latest = current(line);
       for (int w = 0; w < WORDS_PER_LINE; w++) begin
         if (payload[WORD_W*w+:WORD_W] != latest[WORD_W*w+:WORD_W]) begin
-          fail($sformatf("%s: data word %0d is %h, the latest write is %h", where(line), w,
-                         payload[WORD_W*w+:WORD_W], latest[WORD_W*w+:WORD_W]));
+          fail($sformatf(
+               "%s: data word %0d is %h, the latest write is %h",
+               where(
+                   line
+               ),
+               w,
+               payload[WORD_W*w+:WORD_W],
+               latest[WORD_W*w+:WORD_W]
+               ));
         end
       end
     end
@@ -367,8 +382,17 @@ module bt_l1_bfm
       return;
     end
     expect_true(resolve(line, memory_value(line)), $sformatf(
-                "%s: memory holds %h after the clean, the latest value is %h", where(line),
-                memory_value(line), current(line)));
+                "%s: memory holds %h after the clean, the latest value is %h",
+                where(
+                    line
+                ),
+                memory_value(
+                    line
+                ),
+                current(
+                    line
+                )
+                ));
   endfunction
 
   function automatic void install(input line_t line, input mesi_e new_state,
@@ -383,12 +407,12 @@ module bt_l1_bfm
   function automatic void handle_response(input logic [5:0] id, input rsp_op_e op,
                                           input grant_e grant, input bit error, input bit poison,
                                           input line_data_t payload);
-    entry_t entry;
-    line_t line;
+    entry_t  entry;
+    line_t   line;
     result_t result;
-    string tag;
-    if (!table_q[id].valid) fail($sformatf("core %0d cycle %0d: response with unknown id %0d",
-                                           CORE, cycle, id));
+    string   tag;
+    if (!table_q[id].valid)
+      fail($sformatf("core %0d cycle %0d: response with unknown id %0d", CORE, cycle, id));
     entry = table_q[id];
     line = entry.line;
     tag = $sformatf("%s id %0d request %0d", where(line), id, entry.opcode);
@@ -401,14 +425,17 @@ module bt_l1_bfm
 
     case (entry.opcode)
       REQ_READ_SHARED: begin
-        expect_true(op == RSP_DATA && !error && (grant == GRANT_S || grant == GRANT_E),
-                    $sformatf("%s: ReadShared answered op %0d grant %0d error %0d", tag, op,
-                              grant, error));
+        expect_true(op == RSP_DATA && !error && (grant == GRANT_S || grant == GRANT_E), $sformatf(
+                    "%s: ReadShared answered op %0d grant %0d error %0d", tag, op, grant, error));
         expect_data(line, payload, poison);
         if (grant == GRANT_E) begin
           expect_true(holders(line, CORE) == 0, $sformatf(
-                      "%s: ReadShared granted E while %0d other cores hold the line", tag,
-                      holders(line, CORE)));
+                      "%s: ReadShared granted E while %0d other cores hold the line",
+                      tag,
+                      holders(
+                          line, CORE
+                      )
+                      ));
         end
         install(line, (grant == GRANT_E) ? MESI_E : MESI_S, payload, poison);
         result.data = payload[WORD_W*entry.cmd.word+:WORD_W];
@@ -419,21 +446,22 @@ module bt_l1_bfm
         expect_true(op == RSP_DATA && !error && grant == GRANT_E, $sformatf(
                     "%s: ReadUnique answered op %0d grant %0d error %0d", tag, op, grant, error));
         expect_data(line, payload, poison);
-        expect_true(holders(line, CORE) == 0, $sformatf(
-                    "%s: ReadUnique granted while %0d other cores hold the line", tag,
-                    holders(line, CORE)));
+        expect_true(
+            holders(line, CORE) == 0, $sformatf(
+            "%s: ReadUnique granted while %0d other cores hold the line", tag, holders(line, CORE)
+            ));
         install(line, MESI_E, payload, poison);
         do_store(line, entry.cmd);
         fills--;
       end
 
       REQ_CLEAN_UNIQUE: begin
-        expect_true(!error && grant == GRANT_E && (op == RSP_ACK || op == RSP_DATA),
-                    $sformatf("%s: CleanUnique answered op %0d grant %0d error %0d", tag, op,
-                              grant, error));
-        expect_true(holders(line, CORE) == 0, $sformatf(
-                    "%s: CleanUnique granted while %0d other cores hold the line", tag,
-                    holders(line, CORE)));
+        expect_true(!error && grant == GRANT_E && (op == RSP_ACK || op == RSP_DATA), $sformatf(
+                    "%s: CleanUnique answered op %0d grant %0d error %0d", tag, op, grant, error));
+        expect_true(
+            holders(line, CORE) == 0, $sformatf(
+            "%s: CleanUnique granted while %0d other cores hold the line", tag, holders(line, CORE)
+            ));
         if (op == RSP_ACK) begin
           expect_true(state.exists(line), $sformatf(
                       "%s: CleanUnique answered Ack after the copy was invalidated", tag));
@@ -482,8 +510,12 @@ module bt_l1_bfm
         expect_true(op == RSP_ACK && !error, $sformatf(
                     "%s: CleanShared answered op %0d error %0d", tag, op, error));
         expect_true(!state.exists(line) || state[line] == MESI_S, $sformatf(
-                    "%s: requester holds the line in %s after CleanShared", tag,
-                    state.exists(line) ? state[line].name() : "I"));
+                    "%s: requester holds the line in %s after CleanShared",
+                    tag,
+                    state.exists(
+                        line
+                    ) ? state[line].name() : "I"
+                    ));
         expect_memory(line, entry.version);
       end
 
@@ -510,7 +542,7 @@ module bt_l1_bfm
   // SNOOPS
   function automatic void handle_snoop(input logic [5:0] id, input snp_op_e op,
                                        input logic [ADDR_W-1:0] addr);
-    line_t line;
+    line_t  line;
     reply_t reply;
     line = line_of_addr(addr);
     expect_true(addr[OFFSET_W-1:0] == 0 && op <= SNP_CLEAN, $sformatf(
@@ -521,8 +553,8 @@ module bt_l1_bfm
     if (state.exists(line)) begin
       if (state[line] == MESI_M) begin
         check_copy(line);
-        reply.resp = SRSP_HIT_DIRTY;
-        reply.data = data[line];
+        reply.resp   = SRSP_HIT_DIRTY;
+        reply.data   = data[line];
         reply.poison = line_poison[line];
       end else begin
         reply.resp = SRSP_HIT_CLEAN;
@@ -534,8 +566,8 @@ module bt_l1_bfm
         set_state(CORE, line, MESI_S);
       end
     end else if (wb_buffer.exists(line)) begin
-      reply.resp = SRSP_HIT_DIRTY;
-      reply.data = wb_buffer[line];
+      reply.resp   = SRSP_HIT_DIRTY;
+      reply.data   = wb_buffer[line];
       reply.poison = wb_poison[line];
     end
     reply_q.push_back(reply);
@@ -570,9 +602,10 @@ module bt_l1_bfm
     end else begin
       // outputs of the L2 hold while stalled
       if (rsp_stalled) begin
-        expect_true(rsp_valid && {rsp_opcode, rsp_id, rsp_grant, rsp_data, rsp_last, rsp_poison,
-                                  rsp_error} == rsp_held, $sformatf(
-                    "core %0d cycle %0d: response changed while stalled", CORE, cycle));
+        expect_true(
+            rsp_valid && {rsp_opcode, rsp_id, rsp_grant, rsp_data, rsp_last, rsp_poison,
+                                  rsp_error} == rsp_held,
+            $sformatf("core %0d cycle %0d: response changed while stalled", CORE, cycle));
       end
       rsp_stalled = rsp_valid && !rsp_ready;
       rsp_held = {rsp_opcode, rsp_id, rsp_grant, rsp_data, rsp_last, rsp_poison, rsp_error};
@@ -597,16 +630,23 @@ module bt_l1_bfm
           rsp_first_error = rsp_error;
           rsp_any_poison = 0;
         end else begin
-          expect_true(rsp_opcode == rsp_first_opcode && rsp_id == rsp_first_id, $sformatf(
-                      "core %0d cycle %0d: response beats of id %0d interleaved", CORE, cycle,
-                      rsp_first_id));
+          expect_true(
+              rsp_opcode == rsp_first_opcode && rsp_id == rsp_first_id, $sformatf(
+              "core %0d cycle %0d: response beats of id %0d interleaved", CORE, cycle, rsp_first_id
+              ));
         end
         rsp_line[BEAT_W*rsp_beat+:BEAT_W] = rsp_data;
         rsp_any_poison |= rsp_poison;
         beats = (rsp_first_opcode == RSP_DATA) ? BEATS_PER_LINE : 1;
         expect_true(rsp_first_opcode != 2'd3 && rsp_last == (rsp_beat == beats - 1), $sformatf(
-                    "core %0d cycle %0d: response id %0d opcode %0d beat %0d last %0d", CORE,
-                    cycle, rsp_first_id, rsp_first_opcode, rsp_beat, rsp_last));
+                    "core %0d cycle %0d: response id %0d opcode %0d beat %0d last %0d",
+                    CORE,
+                    cycle,
+                    rsp_first_id,
+                    rsp_first_opcode,
+                    rsp_beat,
+                    rsp_last
+                    ));
         if (rsp_beat == beats - 1) begin
           handle_response(rsp_first_id, rsp_op_e'(rsp_first_opcode), grant_e'(rsp_first_grant),
                           rsp_first_error, rsp_any_poison, rsp_line);
@@ -658,7 +698,7 @@ module bt_l1_bfm
         req_last <= (send_beat == send_q[0].beats - 1);
       end else begin
         req_valid <= 0;
-        req_last <= 0;
+        req_last  <= 0;
       end
 
       if (reply_q.size() > 0) begin
@@ -670,7 +710,7 @@ module bt_l1_bfm
         snprsp_last <= (reply_q[0].resp != SRSP_HIT_DIRTY) || (reply_beat == BEATS_PER_LINE - 1);
       end else begin
         snprsp_valid <= 0;
-        snprsp_last <= 0;
+        snprsp_last  <= 0;
       end
 
       rsp_ready <= ($urandom_range(99) >= rsp_backpressure);

@@ -13,7 +13,7 @@ module bt_pwr_bfm
   // Raise the request and wait for an answer, at most timeout cycles.
   task automatic request(input int timeout, output pwr_outcome_e outcome, output int cycles);
     outcome = PWR_NONE;
-    cycles = 0;
+    cycles  = 0;
     @(posedge clk);
     pwr_req <= 1;
     while (outcome == PWR_NONE && cycles < timeout) begin

@@ -17,96 +17,96 @@ module tb_top;
   always #1 clk = ~clk;
 
   // DUT PORTS
-  logic l2_ready;
-  logic l2_restored;
-  logic irq;
+  logic                                          l2_ready;
+  logic                                          l2_restored;
+  logic                                          irq;
 
-  logic [NUM_CORES-1:0]                core_req_valid;
-  logic [NUM_CORES-1:0]                core_req_ready;
-  logic [NUM_CORES-1:0][          3:0] core_req_opcode;
-  logic [NUM_CORES-1:0][ REQ_ID_W-1:0] core_req_id;
-  logic [NUM_CORES-1:0][   ADDR_W-1:0] core_req_addr;
-  logic [NUM_CORES-1:0][     PC_W-1:0] core_req_pc;
-  logic [NUM_CORES-1:0][          3:0] core_req_amo_op;
-  logic [NUM_CORES-1:0]                core_req_amo_size64;
-  logic [NUM_CORES-1:0]                core_req_poison;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_req_data;
-  logic [NUM_CORES-1:0]                core_req_last;
+  logic [           NUM_CORES-1:0]               core_req_valid;
+  logic [           NUM_CORES-1:0]               core_req_ready;
+  logic [           NUM_CORES-1:0][         3:0] core_req_opcode;
+  logic [           NUM_CORES-1:0][REQ_ID_W-1:0] core_req_id;
+  logic [           NUM_CORES-1:0][  ADDR_W-1:0] core_req_addr;
+  logic [           NUM_CORES-1:0][    PC_W-1:0] core_req_pc;
+  logic [           NUM_CORES-1:0][         3:0] core_req_amo_op;
+  logic [           NUM_CORES-1:0]               core_req_amo_size64;
+  logic [           NUM_CORES-1:0]               core_req_poison;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_req_data;
+  logic [           NUM_CORES-1:0]               core_req_last;
 
-  logic [NUM_CORES-1:0]                core_rsp_valid;
-  logic [NUM_CORES-1:0]                core_rsp_ready;
-  logic [NUM_CORES-1:0][          1:0] core_rsp_opcode;
-  logic [NUM_CORES-1:0][ REQ_ID_W-1:0] core_rsp_id;
-  logic [NUM_CORES-1:0][          1:0] core_rsp_grant;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_rsp_data;
-  logic [NUM_CORES-1:0]                core_rsp_last;
-  logic [NUM_CORES-1:0]                core_rsp_poison;
-  logic [NUM_CORES-1:0]                core_rsp_error;
+  logic [           NUM_CORES-1:0]               core_rsp_valid;
+  logic [           NUM_CORES-1:0]               core_rsp_ready;
+  logic [           NUM_CORES-1:0][         1:0] core_rsp_opcode;
+  logic [           NUM_CORES-1:0][REQ_ID_W-1:0] core_rsp_id;
+  logic [           NUM_CORES-1:0][         1:0] core_rsp_grant;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_rsp_data;
+  logic [           NUM_CORES-1:0]               core_rsp_last;
+  logic [           NUM_CORES-1:0]               core_rsp_poison;
+  logic [           NUM_CORES-1:0]               core_rsp_error;
 
-  logic [NUM_CORES-1:0]                core_snp_valid;
-  logic [NUM_CORES-1:0]                core_snp_ready;
-  logic [NUM_CORES-1:0][          1:0] core_snp_opcode;
-  logic [NUM_CORES-1:0][ SNP_ID_W-1:0] core_snp_id;
-  logic [NUM_CORES-1:0][   ADDR_W-1:0] core_snp_addr;
+  logic [           NUM_CORES-1:0]               core_snp_valid;
+  logic [           NUM_CORES-1:0]               core_snp_ready;
+  logic [           NUM_CORES-1:0][         1:0] core_snp_opcode;
+  logic [           NUM_CORES-1:0][SNP_ID_W-1:0] core_snp_id;
+  logic [           NUM_CORES-1:0][  ADDR_W-1:0] core_snp_addr;
 
-  logic [NUM_CORES-1:0]                core_snprsp_valid;
-  logic [NUM_CORES-1:0]                core_snprsp_ready;
-  logic [NUM_CORES-1:0][ SNP_ID_W-1:0] core_snprsp_id;
-  logic [NUM_CORES-1:0][          1:0] core_snprsp_resp;
-  logic [NUM_CORES-1:0]                core_snprsp_poison;
-  logic [NUM_CORES-1:0][   BEAT_W-1:0] core_snprsp_data;
-  logic [NUM_CORES-1:0]                core_snprsp_last;
+  logic [           NUM_CORES-1:0]               core_snprsp_valid;
+  logic [           NUM_CORES-1:0]               core_snprsp_ready;
+  logic [           NUM_CORES-1:0][SNP_ID_W-1:0] core_snprsp_id;
+  logic [           NUM_CORES-1:0][         1:0] core_snprsp_resp;
+  logic [           NUM_CORES-1:0]               core_snprsp_poison;
+  logic [           NUM_CORES-1:0][  BEAT_W-1:0] core_snprsp_data;
+  logic [           NUM_CORES-1:0]               core_snprsp_last;
 
-  logic                  m_axi_awvalid;
-  logic                  m_axi_awready;
-  logic [  AXI_ID_W-1:0] m_axi_awid;
-  logic [    ADDR_W-1:0] m_axi_awaddr;
-  logic [           7:0] m_axi_awlen;
-  logic [           2:0] m_axi_awsize;
-  logic [           1:0] m_axi_awburst;
-  logic [           3:0] m_axi_awcache;
-  logic [           2:0] m_axi_awprot;
-  logic                  m_axi_wvalid;
-  logic                  m_axi_wready;
-  logic [AXI_DATA_W-1:0] m_axi_wdata;
-  logic [          31:0] m_axi_wstrb;
-  logic                  m_axi_wlast;
-  logic [           0:0] m_axi_wuser;
-  logic                  m_axi_bvalid;
-  logic                  m_axi_bready;
-  logic [  AXI_ID_W-1:0] m_axi_bid;
-  logic [           1:0] m_axi_bresp;
-  logic                  m_axi_arvalid;
-  logic                  m_axi_arready;
-  logic [  AXI_ID_W-1:0] m_axi_arid;
-  logic [    ADDR_W-1:0] m_axi_araddr;
-  logic [           7:0] m_axi_arlen;
-  logic [           2:0] m_axi_arsize;
-  logic [           1:0] m_axi_arburst;
-  logic [           3:0] m_axi_arcache;
-  logic [           2:0] m_axi_arprot;
-  logic                  m_axi_rvalid;
-  logic                  m_axi_rready;
-  logic [  AXI_ID_W-1:0] m_axi_rid;
-  logic [AXI_DATA_W-1:0] m_axi_rdata;
-  logic [           1:0] m_axi_rresp;
-  logic                  m_axi_rlast;
+  logic                                          m_axi_awvalid;
+  logic                                          m_axi_awready;
+  logic [            AXI_ID_W-1:0]               m_axi_awid;
+  logic [              ADDR_W-1:0]               m_axi_awaddr;
+  logic [                     7:0]               m_axi_awlen;
+  logic [                     2:0]               m_axi_awsize;
+  logic [                     1:0]               m_axi_awburst;
+  logic [                     3:0]               m_axi_awcache;
+  logic [                     2:0]               m_axi_awprot;
+  logic                                          m_axi_wvalid;
+  logic                                          m_axi_wready;
+  logic [          AXI_DATA_W-1:0]               m_axi_wdata;
+  logic [                    31:0]               m_axi_wstrb;
+  logic                                          m_axi_wlast;
+  logic [                     0:0]               m_axi_wuser;
+  logic                                          m_axi_bvalid;
+  logic                                          m_axi_bready;
+  logic [            AXI_ID_W-1:0]               m_axi_bid;
+  logic [                     1:0]               m_axi_bresp;
+  logic                                          m_axi_arvalid;
+  logic                                          m_axi_arready;
+  logic [            AXI_ID_W-1:0]               m_axi_arid;
+  logic [              ADDR_W-1:0]               m_axi_araddr;
+  logic [                     7:0]               m_axi_arlen;
+  logic [                     2:0]               m_axi_arsize;
+  logic [                     1:0]               m_axi_arburst;
+  logic [                     3:0]               m_axi_arcache;
+  logic [                     2:0]               m_axi_arprot;
+  logic                                          m_axi_rvalid;
+  logic                                          m_axi_rready;
+  logic [            AXI_ID_W-1:0]               m_axi_rid;
+  logic [          AXI_DATA_W-1:0]               m_axi_rdata;
+  logic [                     1:0]               m_axi_rresp;
+  logic                                          m_axi_rlast;
 
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
+  logic                                          psel;
+  logic                                          penable;
+  logic                                          pwrite;
+  logic [                    11:0]               paddr;
+  logic [                    31:0]               pwdata;
+  logic [                     3:0]               pstrb;
+  logic [                     2:0]               pprot;
+  logic [                    31:0]               prdata;
+  logic                                          pready;
+  logic                                          pslverr;
 
-  logic        pwr_req;
-  logic        pwr_accept;
-  logic        pwr_deny;
-  logic [NUM_BANKS*SRAM_PAIRS-1:0] sram_pair_pwr_en;
+  logic                                          pwr_req;
+  logic                                          pwr_accept;
+  logic                                          pwr_deny;
+  logic [NUM_BANKS*SRAM_PAIRS-1:0]               sram_pair_pwr_en;
 
   // DESIGN
   bt_l2 #(
@@ -340,14 +340,14 @@ module tb_top;
       end
     end
     if (!rst_n) begin
-      reset_seen <= 1;
+      reset_seen   <= 1;
       initializing <= 1;
     end else begin
       reset_seen <= 0;
       if (reset_seen) reset_release_cycle <= cycle;
       if (initializing && l2_ready) begin
         initializing <= 0;
-        ready_cycle <= cycle;
+        ready_cycle  <= cycle;
       end
     end
   end
@@ -361,8 +361,8 @@ module tb_top;
     if (trace && rst_n) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_req_valid[c] && core_req_ready[c]) begin
-          $display("%0d core %0d req op %0d id %0d addr %h last %0d", cycle, c,
-                   core_req_opcode[c], core_req_id[c], core_req_addr[c], core_req_last[c]);
+          $display("%0d core %0d req op %0d id %0d addr %h last %0d", cycle, c, core_req_opcode[c],
+                   core_req_id[c], core_req_addr[c], core_req_last[c]);
         end
         if (core_rsp_valid[c] && core_rsp_ready[c]) begin
           $display("%0d core %0d rsp op %0d id %0d grant %0d last %0d error %0d", cycle, c,
@@ -374,16 +374,15 @@ module tb_top;
                    core_snp_id[c], core_snp_addr[c]);
         end
         if (core_snprsp_valid[c] && core_snprsp_ready[c]) begin
-          $display("%0d core %0d snprsp resp %0d id %0d last %0d", cycle, c,
-                   core_snprsp_resp[c], core_snprsp_id[c], core_snprsp_last[c]);
+          $display("%0d core %0d snprsp resp %0d id %0d last %0d", cycle, c, core_snprsp_resp[c],
+                   core_snprsp_id[c], core_snprsp_last[c]);
         end
       end
       if (m_axi_arvalid && m_axi_arready) begin
         $display("%0d axi AR id %h addr %h", cycle, m_axi_arid, m_axi_araddr);
       end
       if (m_axi_rvalid && m_axi_rready) begin
-        $display("%0d axi R id %h last %0d resp %0d", cycle, m_axi_rid, m_axi_rlast,
-                 m_axi_rresp);
+        $display("%0d axi R id %h last %0d resp %0d", cycle, m_axi_rid, m_axi_rlast, m_axi_rresp);
       end
       if (m_axi_awvalid && m_axi_awready) begin
         $display("%0d axi AW id %h addr %h", cycle, m_axi_awid, m_axi_awaddr);
@@ -426,9 +425,15 @@ module tb_top;
         $display("rsp valid %b ready %b snp valid %b ready %b req valid %b ready %b",
                  core_rsp_valid, core_rsp_ready, core_snp_valid, core_snp_ready, core_req_valid,
                  core_req_ready);
-        fail($sformatf("cycle %0d: cores not idle after %0d cycles (outstanding %0d %0d %0d %0d)",
-                       cycle, timeout, outstanding[0], outstanding[1], outstanding[2],
-                       outstanding[3]));
+        fail($sformatf(
+             "cycle %0d: cores not idle after %0d cycles (outstanding %0d %0d %0d %0d)",
+             cycle,
+             timeout,
+             outstanding[0],
+             outstanding[1],
+             outstanding[2],
+             outstanding[3]
+             ));
       end
     end
   endtask
@@ -452,8 +457,9 @@ module tb_top;
     while (!results[core][seq].done) begin
       tick();
       waited++;
-      if (waited > 100_000) fail($sformatf("core %0d command %s on %h never completed", core,
-                                           cmd.kind.name(), cmd.addr));
+      if (waited > 100_000)
+        fail($sformatf("core %0d command %s on %h never completed", core, cmd.kind.name(), cmd.addr
+             ));
     end
     result = results[core][seq];
   endtask
@@ -499,29 +505,45 @@ module tb_top;
   function automatic void expect_state(input int core, input line_t line, input mesi_e state,
                                        input string what);
     expect_true(state_of(core, line) == state, $sformatf(
-                "%s: core %0d line %h is %s, expected %s", what, core, line,
-                state_of(core, line).name(), state.name()));
+                "%s: core %0d line %h is %s, expected %s",
+                what,
+                core,
+                line,
+                state_of(
+                    core, line
+                ).name(),
+                state.name()
+                ));
   endfunction
 
   function automatic void expect_result(input result_t result, input rsp_op_e op,
                                         input grant_e grant, input string what);
     expect_true(result.rsp_op == op && result.grant == grant && !result.error, $sformatf(
-                "%s: response op %s grant %s error %0d, expected %s grant %s", what,
-                result.rsp_op.name(), result.grant.name(), result.error, op.name(), grant.name()));
+                "%s: response op %s grant %s error %0d, expected %s grant %s",
+                what,
+                result.rsp_op.name(),
+                result.grant.name(),
+                result.error,
+                op.name(),
+                grant.name()
+                ));
   endfunction
 
   int fresh_count = 0;
 
   function automatic line_t fresh_line();
     fresh_count++;
-    return make_line(fresh_count % NUM_BANKS, (fresh_count * 7) % SETS_PER_BANK,
-                     64'h2000 + fresh_count);
+    return make_line(
+        fresh_count % NUM_BANKS, (fresh_count * 7) % SETS_PER_BANK, 64'h2000 + fresh_count
+    );
   endfunction
 
   task automatic wait_snoop(input int core, input line_t line);
     int waited;
     waited = 0;
-    while (!(core_snp_valid[core] && line_of_addr(core_snp_addr[core]) == line)) begin
+    while (!(core_snp_valid[core] && line_of_addr(
+        core_snp_addr[core]
+    ) == line)) begin
       tick();
       waited++;
       if (waited > 20_000) fail($sformatf("no snoop to core %0d for line %h", core, line));
@@ -553,9 +575,9 @@ module tb_top;
     logic [31:0] data;
     bit error;
     apb_read(addr, data, error);
-    expect_true(!error && data == expected, $sformatf(
-                "%s: APB read %h returned %h error %0d, expected %h", what, addr, data, error,
-                expected));
+    expect_true(
+        !error && data == expected, $sformatf(
+        "%s: APB read %h returned %h error %0d, expected %h", what, addr, data, error, expected));
   endtask
 
   // RANDOM TRAFFIC
@@ -571,8 +593,16 @@ module tb_top;
       end
     end else begin
       for (int i = 0; i < size; i++) begin
-        pool.push_back(make_line($urandom_range(NUM_BANKS - 1), $urandom_range(
-                                 SETS_PER_BANK - 1), $urandom_range(4095) + 64'h10000 * i));
+        pool.push_back(make_line(
+                       $urandom_range(
+                           NUM_BANKS - 1
+                       ),
+                       $urandom_range(
+                           SETS_PER_BANK - 1
+                       ),
+                       $urandom_range(
+                           4095) + 64'h10000 * i
+                       ));
       end
     end
   endfunction
@@ -581,8 +611,7 @@ module tb_top;
     line_t line;
     cmd_t cmd;
     int pick;
-    line = ($urandom_range(3) == 0) ? pool[$urandom_range(7)] : pool[$urandom_range(
-        pool.size() - 1)];
+    line = ($urandom_range(3) == 0) ? pool[$urandom_range(7)] : pool[$urandom_range(pool.size()-1)];
     pick = $urandom_range(99);
     if (pick < 36) cmd = new_cmd(CMD_LOAD, line);
     else if (pick < 66) cmd = new_cmd(CMD_STORE, line);
@@ -660,9 +689,9 @@ module tb_top;
     wait_idle();
     foreach (lines[i]) begin
       if (poisoned.exists(lines[i]) || write_error_line.exists(lines[i])) continue;
-      expect_true(memory_value(lines[i]) == current(lines[i]), $sformatf(
-                  "end of test: memory of line %h is not the latest value after CleanInvalid",
-                  lines[i]));
+      expect_true(
+          memory_value(lines[i]) == current(lines[i]), $sformatf(
+          "end of test: memory of line %h is not the latest value after CleanInvalid", lines[i]));
     end
     $display("%s: %0d lines read back, %0d memory reads, %0d memory writes", test_name,
              lines.size(), u_mem.reads_done, u_mem.writes_done);
@@ -675,10 +704,24 @@ module tb_top;
     string line;
     logic [31:0] value;
     bit error;
-    names = '{"sram_read_hits", "mram_read_hits", "sram_write_hits", "mram_write_hits",
-              "demand_misses", "write_backs", "memory_writes", "snoops", "back_invalidations",
-              "mram_writes", "migrations", "bypasses", "ecc_corrected", "ecc_uncorrectable",
-              "tag_accesses", "energy_pj"};
+    names = '{
+        "sram_read_hits",
+        "mram_read_hits",
+        "sram_write_hits",
+        "mram_write_hits",
+        "demand_misses",
+        "write_backs",
+        "memory_writes",
+        "snoops",
+        "back_invalidations",
+        "mram_writes",
+        "migrations",
+        "bypasses",
+        "ecc_corrected",
+        "ecc_uncorrectable",
+        "tag_accesses",
+        "energy_pj"
+    };
     line = "";
     for (int n = 0; n < 12; n++) begin
       apb_read(12'h100 + 12'(8 * n), value, error);
@@ -798,13 +841,17 @@ module tb_top;
             load(core, x, r);
             load(other, x, r);
           end
-          offset = size64 ? 8 * $urandom_range(7) : 4 * $urandom_range(15);
+          offset  = size64 ? 8 * $urandom_range(7) : 4 * $urandom_range(15);
           operand = {$urandom, $urandom};
           if (op == AMO_CAS && variant != 1) operand = amo_extract(current(x), offset, size64);
           atomic(core, addr_of(x) + offset, 4'(op), size64, operand, {$urandom, $urandom}, r);
           expect_true(r.rsp_op == RSP_ATOMIC && !r.error, $sformatf(
-                      "Atomic op %0d size64 %0d: response %s error %0d", op, size64,
-                      r.rsp_op.name(), r.error));
+                      "Atomic op %0d size64 %0d: response %s error %0d",
+                      op,
+                      size64,
+                      r.rsp_op.name(),
+                      r.error
+                      ));
           expect_state(core, x, MESI_I, "Atomic requester afterwards");
           expect_state(other, x, MESI_I, "other holder after Atomic");
           load(other, x, r);
@@ -911,8 +958,8 @@ module tb_top;
       // the core holds the lock line when it tries the compare-and-swap
       atomic(core, addr_of(lock), AMO_CAS, 1, 64'd0, 64'd1 + core, r);
       if (r.data != 0) continue;
-      expect_true(lock_owner < 0, $sformatf("lock taken by core %0d while core %0d owns it",
-                                            core, lock_owner));
+      expect_true(lock_owner < 0, $sformatf(
+                  "lock taken by core %0d while core %0d owns it", core, lock_owner));
       lock_owner = core;
 
       cmd = new_cmd(CMD_LOAD, counter);
@@ -991,8 +1038,8 @@ module tb_top;
           expect_true(results[c][seq[c]].rsp_op == RSP_DATA, "same-cycle ReadShared");
           if (results[c][seq[c]].grant == GRANT_E) begin
             for (int k = 0; k < NUM_CORES; k++) begin
-              expect_true(k == c || !in_round[k] || results[k][seq[k]].grant != GRANT_E,
-                          $sformatf("line %h: cores %0d and %0d both granted E", x, c, k));
+              expect_true(k == c || !in_round[k] || results[k][seq[k]].grant != GRANT_E, $sformatf(
+                          "line %h: cores %0d and %0d both granted E", x, c, k));
             end
           end
         end
@@ -1017,9 +1064,10 @@ module tb_top;
       wait_idle();
       tick(100);
       u_pwr.request(60_000, outcome, cycles);
-      expect_true(outcome == PWR_ACCEPT, $sformatf(
-                  "power-down after the cores flushed: outcome %s after %0d cycles",
-                  outcome.name(), cycles));
+      expect_true(
+          outcome == PWR_ACCEPT, $sformatf(
+          "power-down after the cores flushed: outcome %s after %0d cycles", outcome.name(), cycles
+          ));
       $display("%s: power-down accepted after %0d cycles", test_name, cycles);
       u_pwr.release_request();
       tick(10);
@@ -1051,18 +1099,18 @@ module tb_top;
       for (int c = 0; c < NUM_CORES; c++) cmd_q[c].delete();
       reset_all();
       eager_after_reset[0] = 1;
-      seq = push_cmd(0, new_cmd(CMD_LOAD, pool[$urandom_range(pool.size() - 1)]));
+      seq = push_cmd(0, new_cmd(CMD_LOAD, pool[$urandom_range(pool.size()-1)]));
       rst_n <= 1;
       do tick(); while (!l2_ready);
       expect_true(core_req_valid[0] && core_req_ready[0], $sformatf(
                   "request presented in the first l2_ready cycle was not accepted (valid %0d)",
-                  core_req_valid[0]));
+                  core_req_valid[0]
+                  ));
       eager_after_reset[0] = 0;
-      $display("%s: reset %0d after %0d cycles of traffic, l2_ready after %0d cycles",
-               test_name, round, run_cycles, cycle - reset_release_cycle);
+      $display("%s: reset %0d after %0d cycles of traffic, l2_ready after %0d cycles", test_name,
+               round, run_cycles, cycle - reset_release_cycle);
       wait_idle();
-      expect_result(results[0][seq], RSP_DATA, results[0][seq].grant,
-                    "first request after reset");
+      expect_result(results[0][seq], RSP_DATA, results[0][seq].grant, "first request after reset");
     end
     $display("%s: traffic after the last reset", test_name);
     random_traffic(300);
@@ -1078,11 +1126,11 @@ module tb_top;
   } reg_access_e;
 
   typedef struct {
-    logic [11:0] addr;
-    string       name;
+    logic [11:0]         addr;
+    string               name;
     reg_access_e access;
-    logic [31:0] reset;
-    logic [31:0] mask;
+    logic [31:0]         reset;
+    logic [31:0]         mask;
   } reg_t;
 
   reg_t regs[$];
@@ -1090,7 +1138,7 @@ module tb_top;
   function automatic void add_reg(input logic [11:0] addr, input string name,
                                   input reg_access_e access, input logic [31:0] reset,
                                   input logic [31:0] mask);
-    regs.push_back('{addr: addr, name: name, access: access, reset: reset, mask: mask});
+    regs.push_back('{addr: addr, name: name, access : access, reset: reset, mask: mask});
   endfunction
 
   function automatic void build_reg_map();
@@ -1197,8 +1245,20 @@ module tb_top;
     apb_expect(12'h09C, 0, "ERR_COUNT after a clearing write");
 
     // unmapped addresses
-    unmapped = '{12'h02C, 12'h06C, 12'h078, 12'h07C, 12'h088, 12'h08C, 12'h0B0, 12'h0FC,
-                 12'h180, 12'h200, 12'h7F0, 12'hFFC};
+    unmapped = '{
+        12'h02C,
+        12'h06C,
+        12'h078,
+        12'h07C,
+        12'h088,
+        12'h08C,
+        12'h0B0,
+        12'h0FC,
+        12'h180,
+        12'h200,
+        12'h7F0,
+        12'hFFC
+    };
     foreach (unmapped[i]) begin
       apb_read(unmapped[i], data, error);
       expect_true(error && data == 0, $sformatf(
@@ -1321,8 +1381,8 @@ module tb_top;
       u_mem.inject_read_error(x);
       load(beat, x, r);
       expect_true(r.rsp_op == RSP_DATA && r.poison, $sformatf(
-                  "read error on beat %0d: response %s poison %0d", beat, r.rsp_op.name(),
-                  r.poison));
+                  "read error on beat %0d: response %s poison %0d", beat, r.rsp_op.name(), r.poison
+                  ));
       evict(beat, x, r);
     end
 

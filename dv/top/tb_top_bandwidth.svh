@@ -1,178 +1,182 @@
-  // BANDWIDTH WINDOW
-  bit     measuring = 0;
-  longint window_cycles;
-  longint rsp_beats      [NUM_CORES];
-  longint rsp_data_beats [NUM_CORES];
-  longint req_beats      [NUM_CORES];
-  longint lines_returned [NUM_CORES];
-  longint axi_r_beats;
-  longint axi_w_beats;
+// BANDWIDTH WINDOW
+bit     measuring = 0;
+longint window_cycles;
+longint rsp_beats     [NUM_CORES];
+longint rsp_data_beats[NUM_CORES];
+longint req_beats     [NUM_CORES];
+longint lines_returned[NUM_CORES];
+longint axi_r_beats;
+longint axi_w_beats;
 
-  always @(posedge clk) begin
-    if (measuring) begin
-      window_cycles++;
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_rsp_valid[c] && core_rsp_ready[c]) begin
-          rsp_beats[c]++;
-          if (core_rsp_opcode[c] == RSP_DATA) rsp_data_beats[c]++;
-          if (core_rsp_opcode[c] == RSP_DATA && core_rsp_last[c]) lines_returned[c]++;
-        end
-        if (core_req_valid[c] && core_req_ready[c]) req_beats[c]++;
+always @(posedge clk) begin
+  if (measuring) begin
+    window_cycles++;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_rsp_valid[c] && core_rsp_ready[c]) begin
+        rsp_beats[c]++;
+        if (core_rsp_opcode[c] == RSP_DATA) rsp_data_beats[c]++;
+        if (core_rsp_opcode[c] == RSP_DATA && core_rsp_last[c]) lines_returned[c]++;
       end
-      if (m_axi_rvalid && m_axi_rready) axi_r_beats++;
-      if (m_axi_wvalid && m_axi_wready) axi_w_beats++;
+      if (core_req_valid[c] && core_req_ready[c]) req_beats[c]++;
+    end
+    if (m_axi_rvalid && m_axi_rready) axi_r_beats++;
+    if (m_axi_wvalid && m_axi_wready) axi_w_beats++;
+  end
+end
+
+function automatic void open_window();
+  window_cycles = 0;
+  axi_r_beats   = 0;
+  axi_w_beats   = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    rsp_beats[c] = 0;
+    rsp_data_beats[c] = 0;
+    req_beats[c] = 0;
+    lines_returned[c] = 0;
+  end
+  measuring = 1;
+endfunction
+
+function automatic real percent(input longint part, input longint whole);
+  return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
+endfunction
+
+// STREAM SOURCES
+line_t stream_lines[NUM_CORES][$];
+int    stream_next [NUM_CORES];
+
+// Lines of one core, spread over every bank and over distinct sets.
+function automatic void build_stream_lines(input int lines_per_core, input longint tag_base);
+  for (int c = 0; c < NUM_CORES; c++) begin
+    stream_lines[c].delete();
+    stream_next[c] = 0;
+    for (int i = 0; i < lines_per_core; i++) begin
+      int set;
+      set = (i * 37 + c * 211 + 5) % SETS_PER_BANK;
+      stream_lines[c].push_back(make_line(i % NUM_BANKS, set, tag_base + 64'(c * 4096 + i)));
     end
   end
+endfunction
 
-  function automatic void open_window();
-    window_cycles = 0;
-    axi_r_beats = 0;
-    axi_w_beats = 0;
+// Keep every core's command queue topped up with one kind of command over its own lines.
+task automatic stream(input cmd_kind_e kind, input int cycles, input bit wrap);
+  for (int t = 0; t < cycles; t++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      rsp_beats[c] = 0;
-      rsp_data_beats[c] = 0;
-      req_beats[c] = 0;
-      lines_returned[c] = 0;
-    end
-    measuring = 1;
-  endfunction
-
-  function automatic real percent(input longint part, input longint whole);
-    return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
-  endfunction
-
-  // STREAM SOURCES
-  line_t stream_lines[NUM_CORES][$];
-  int    stream_next [NUM_CORES];
-
-  // Lines of one core, spread over every bank and over distinct sets.
-  function automatic void build_stream_lines(input int lines_per_core, input longint tag_base);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      stream_lines[c].delete();
-      stream_next[c] = 0;
-      for (int i = 0; i < lines_per_core; i++) begin
-        int set;
-        set = (i * 37 + c * 211 + 5) % SETS_PER_BANK;
-        stream_lines[c].push_back(make_line(i % NUM_BANKS, set, tag_base + 64'(c * 4096 + i)));
+      while (cmd_q[c].size() < 8 && (wrap || stream_next[c] < stream_lines[c].size())) begin
+        cmd_t cmd;
+        cmd = new_cmd(kind, stream_lines[c][stream_next[c]%stream_lines[c].size()]);
+        void'(push_cmd(c, cmd));
+        stream_next[c]++;
       end
     end
-  endfunction
+    tick();
+  end
+endtask
 
-  // Keep every core's command queue topped up with one kind of command over its own lines.
-  task automatic stream(input cmd_kind_e kind, input int cycles, input bit wrap);
-    for (int t = 0; t < cycles; t++) begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        while (cmd_q[c].size() < 8 && (wrap || stream_next[c] < stream_lines[c].size())) begin
-          cmd_t cmd;
-          cmd = new_cmd(kind, stream_lines[c][stream_next[c] % stream_lines[c].size()]);
-          void'(push_cmd(c, cmd));
-          stream_next[c]++;
-        end
-      end
-      tick();
-    end
-  endtask
-
-  // Load every stream line once and drop it from the L1s with Evict, so the lines are resident
-  // in the L2 (MRAM ways under the static rule) and in no L1.
-  task automatic warm_stream_lines();
-    for (int i = 0; i < stream_lines[0].size(); i++) begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        while (cmd_q[c].size() >= 8) tick();
-        void'(push_cmd(c, new_cmd(CMD_LOAD, stream_lines[c][i])));
-      end
-    end
-    wait_idle();
-    for (int c = 0; c < NUM_CORES; c++) void'(push_cmd(c, new_cmd(CMD_FLUSH, '0)));
-    wait_idle();
-    // let the MRAM write queues drain the fills
-    tick(3000);
-  endtask
-
-  function automatic longint counter_value(input int n);
-    return longint'(event_model[n]);
-  endfunction
-
-  task automatic report_window(input string name, input real target, input bit data_only,
-                               input bit enforce);
-    real worst;
-    worst = 100.0;
+// Load every stream line once and drop it from the L1s with Evict, so the lines are resident
+// in the L2 (MRAM ways under the static rule) and in no L1.
+task automatic warm_stream_lines();
+  for (int i = 0; i < stream_lines[0].size(); i++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      real busy, data;
-      busy = percent(rsp_beats[c], window_cycles);
-      data = percent(rsp_data_beats[c], window_cycles);
-      $display("BANDWIDTH %s core%0d %.1f%% response channel, %.1f%% data beats, %0d lines in %0d cycles",
-               name, c, busy, data, lines_returned[c], window_cycles);
-      if ((data_only ? data : busy) < worst) worst = data_only ? data : busy;
+      while (cmd_q[c].size() >= 8) tick();
+      void'(push_cmd(c, new_cmd(CMD_LOAD, stream_lines[c][i])));
     end
-    if (enforce) begin
-      expect_true(worst >= target, $sformatf(
-                  "%s: the worst core got %.1f%% of its response channel, target %.1f%%", name,
-                  worst, target));
-    end
-  endtask
+  end
+  wait_idle();
+  for (int c = 0; c < NUM_CORES; c++) void'(push_cmd(c, new_cmd(CMD_FLUSH, '0)));
+  wait_idle();
+  // let the MRAM write queues drain the fills
+  tick(3000);
+endtask
 
-  // STREAMING READ HITS
-  // Every core streams ReadShared over its own resident lines. The L1 holds 16 lines, so each
-  // read is preceded by the Evict of the core's oldest line on the same request channel.
-  task automatic test_stream_hits();
-    int window;
-    if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
-    build_stream_lines(128, 64'h4_0000);
-    warm_stream_lines();
-    stream(CMD_LOAD, 600, 1);
-    open_window();
-    stream(CMD_LOAD, window, 1);
-    measuring = 0;
-    report_window("stream_hits", 90.0, 0, 1);
-    $display("BANDWIDTH stream_hits note: every line costs 4 data beats and the 1-beat Ack of an Evict");
-    wait_idle();
-    end_check();
-  endtask
+function automatic longint counter_value(input int n);
+  return longint'(event_model[n]);
+endfunction
 
-  // MISS STREAMS
-  // Every core reads lines that are in no cache, with the memory at 60 cycles and no
-  // backpressure. R-channel transfers are counted over the window.
-  task automatic test_stream_misses();
-    int window;
-    real r_share;
-    if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
-    build_stream_lines(window / 4 + 400, 64'h8_0000);
-    stream(CMD_LOAD, 600, 0);
-    open_window();
-    stream(CMD_LOAD, window, 0);
-    measuring = 0;
-    r_share = percent(axi_r_beats, window_cycles);
-    $display("BANDWIDTH stream_misses axi_r %.1f%% of %0d cycles (%0d beats), memory latency %0d",
-             r_share, window_cycles, axi_r_beats, u_mem.latency);
-    report_window("stream_misses", 0.0, 0, 0);
-    expect_true(r_share >= 80.0, $sformatf(
-                "stream_misses: R channel busy in %.1f%% of the cycles, target 80%%", r_share));
-    wait_idle();
-    end_check();
-  endtask
+task automatic report_window(input string name, input real target, input bit data_only,
+                             input bit enforce);
+  real worst;
+  worst = 100.0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    real busy, data;
+    busy = percent(rsp_beats[c], window_cycles);
+    data = percent(rsp_data_beats[c], window_cycles);
+    $display(
+        "BANDWIDTH %s core%0d %.1f%% response channel, %.1f%% data beats, %0d lines in %0d cycles",
+        name, c, busy, data, lines_returned[c], window_cycles);
+    if ((data_only ? data : busy) < worst) worst = data_only ? data : busy;
+  end
+  if (enforce) begin
+    expect_true(
+        worst >= target, $sformatf(
+        "%s: the worst core got %.1f%% of its response channel, target %.1f%%", name, worst, target
+        ));
+  end
+endtask
 
-  // READ-MODIFY-WRITE OVER RESIDENT MRAM LINES
-  // Every core stores to its own lines resident in MRAM: ReadUnique hits, the store dirties the
-  // line, and the L1 writes it back when it makes room. Reported only.
-  task automatic test_stream_rmw();
-    int window;
-    longint mram_writes_before, write_hits_before[2];
-    if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
-    build_stream_lines(128, 64'hC_0000);
-    warm_stream_lines();
-    stream(CMD_STORE, 600, 1);
-    open_window();
-    mram_writes_before = counter_value(9);
-    write_hits_before[0] = counter_value(2);
-    write_hits_before[1] = counter_value(3);
-    stream(CMD_STORE, window, 1);
-    measuring = 0;
-    report_window("rmw_mram", 0.0, 1, 0);
-    $display("BANDWIDTH rmw_mram events: %0d MRAM line writes (%.3f per cycle per bank), %0d SRAM and %0d MRAM write hits",
-             counter_value(9) - mram_writes_before,
-             real'(counter_value(9) - mram_writes_before) / real'(window_cycles * NUM_BANKS),
-             counter_value(2) - write_hits_before[0], counter_value(3) - write_hits_before[1]);
-    wait_idle();
-    end_check();
-  endtask
+// STREAMING READ HITS
+// Every core streams ReadShared over its own resident lines. The L1 holds 16 lines, so each
+// read is preceded by the Evict of the core's oldest line on the same request channel.
+task automatic test_stream_hits();
+  int window;
+  if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
+  build_stream_lines(128, 64'h4_0000);
+  warm_stream_lines();
+  stream(CMD_LOAD, 600, 1);
+  open_window();
+  stream(CMD_LOAD, window, 1);
+  measuring = 0;
+  report_window("stream_hits", 90.0, 0, 1);
+  $display(
+      "BANDWIDTH stream_hits note: every line costs 4 data beats and the 1-beat Ack of an Evict");
+  wait_idle();
+  end_check();
+endtask
+
+// MISS STREAMS
+// Every core reads lines that are in no cache, with the memory at 60 cycles and no
+// backpressure. R-channel transfers are counted over the window.
+task automatic test_stream_misses();
+  int  window;
+  real r_share;
+  if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
+  build_stream_lines(window / 4 + 400, 64'h8_0000);
+  stream(CMD_LOAD, 600, 0);
+  open_window();
+  stream(CMD_LOAD, window, 0);
+  measuring = 0;
+  r_share   = percent(axi_r_beats, window_cycles);
+  $display("BANDWIDTH stream_misses axi_r %.1f%% of %0d cycles (%0d beats), memory latency %0d",
+           r_share, window_cycles, axi_r_beats, u_mem.latency);
+  report_window("stream_misses", 0.0, 0, 0);
+  expect_true(r_share >= 80.0, $sformatf(
+              "stream_misses: R channel busy in %.1f%% of the cycles, target 80%%", r_share));
+  wait_idle();
+  end_check();
+endtask
+
+// READ-MODIFY-WRITE OVER RESIDENT MRAM LINES
+// Every core stores to its own lines resident in MRAM: ReadUnique hits, the store dirties the
+// line, and the L1 writes it back when it makes room. Reported only.
+task automatic test_stream_rmw();
+  int window;
+  longint mram_writes_before, write_hits_before[2];
+  if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
+  build_stream_lines(128, 64'hC_0000);
+  warm_stream_lines();
+  stream(CMD_STORE, 600, 1);
+  open_window();
+  mram_writes_before   = counter_value(9);
+  write_hits_before[0] = counter_value(2);
+  write_hits_before[1] = counter_value(3);
+  stream(CMD_STORE, window, 1);
+  measuring = 0;
+  report_window("rmw_mram", 0.0, 1, 0);
+  $display(
+      "BANDWIDTH rmw_mram events: %0d MRAM line writes (%.3f per cycle per bank), %0d SRAM and %0d MRAM write hits",
+      counter_value(9) - mram_writes_before, real'(counter_value(9
+      ) - mram_writes_before) / real'(window_cycles * NUM_BANKS), counter_value(2
+      ) - write_hits_before[0], counter_value(3) - write_hits_before[1]);
+  wait_idle();
+  end_check();
+endtask

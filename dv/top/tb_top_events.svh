@@ -1,102 +1,102 @@
-  // EVENT MODEL
-  // The bank event outputs are read through hierarchical references and summed here the way
-  // doc/interface.rst defines the event counters, so the counters and the energy estimate can be
-  // compared with an independent sum.
-  bank_events_t bank_events[NUM_BANKS];
+// EVENT MODEL
+// The bank event outputs are read through hierarchical references and summed here the way
+// doc/interface.rst defines the event counters, so the counters and the energy estimate can be
+// compared with an independent sum.
+bank_events_t bank_events[NUM_BANKS];
 
-  assign bank_events[0] = u_dut.g_bank[0].u_bank.events;
-  assign bank_events[1] = u_dut.g_bank[1].u_bank.events;
-  assign bank_events[2] = u_dut.g_bank[2].u_bank.events;
-  assign bank_events[3] = u_dut.g_bank[3].u_bank.events;
+assign bank_events[0] = u_dut.g_bank[0].u_bank.events;
+assign bank_events[1] = u_dut.g_bank[1].u_bank.events;
+assign bank_events[2] = u_dut.g_bank[2].u_bank.events;
+assign bank_events[3] = u_dut.g_bank[3].u_bank.events;
 
-  localparam int EVENT_COUNTERS = 16;
-  localparam int HISTORY = 64;
+localparam int EVENT_COUNTERS = 16;
+localparam int HISTORY = 64;
 
-  typedef enum int {
-    W_SRAM_RD,
-    W_SRAM_WR,
-    W_MRAM_RD,
-    W_MRAM_WR,
-    W_TAG_RD,
-    W_TAG_WR,
-    W_MEM_RD,
-    W_MEM_WR
-  } weight_e;
+typedef enum int {
+  W_SRAM_RD,
+  W_SRAM_WR,
+  W_MRAM_RD,
+  W_MRAM_WR,
+  W_TAG_RD,
+  W_TAG_WR,
+  W_MEM_RD,
+  W_MEM_WR
+} weight_e;
 
-  logic [63:0] event_model    [EVENT_COUNTERS];
-  logic [63:0] event_history  [EVENT_COUNTERS][HISTORY];  // model after each edge, by cycle
-  int unsigned energy_weight  [8] = '{180, 180, 80, 690, 10, 10, 2000, 2000};
+logic [63:0] event_model[EVENT_COUNTERS];
+logic [63:0] event_history[EVENT_COUNTERS][HISTORY];  // model after each edge, by cycle
+int unsigned energy_weight[8] = '{180, 180, 80, 690, 10, 10, 2000, 2000};
 
-  function automatic int unsigned events_in(input bank_events_t e, input int n);
-    case (n)
-      0: return e.read_hit_sram;
-      1: return e.read_hit_mram;
-      2: return e.write_hit_sram;
-      3: return e.write_hit_mram;
-      4: return e.demand_miss;
-      5: return e.write_back;
-      6: return e.mem_write;
-      7: return e.snoop_sent;
-      8: return e.back_invalidation;
-      9: return e.mram_writes;
-      10: return e.migration;
-      11: return e.bypass;
-      12: return e.ecc_corrected;
-      13: return e.ecc_uncorrectable;
-      14: return e.tag_read + e.tag_write;
-      default: return 0;
-    endcase
-  endfunction
+function automatic int unsigned events_in(input bank_events_t e, input int n);
+  case (n)
+    0: return e.read_hit_sram;
+    1: return e.read_hit_mram;
+    2: return e.write_hit_sram;
+    3: return e.write_hit_mram;
+    4: return e.demand_miss;
+    5: return e.write_back;
+    6: return e.mem_write;
+    7: return e.snoop_sent;
+    8: return e.back_invalidation;
+    9: return e.mram_writes;
+    10: return e.migration;
+    11: return e.bypass;
+    12: return e.ecc_corrected;
+    13: return e.ecc_uncorrectable;
+    14: return e.tag_read + e.tag_write;
+    default: return 0;
+  endcase
+endfunction
 
-  // Our reading of "the weight of every tag, SRAM, MRAM and memory access": tag reads and
-  // writes, SRAM read and write hits, MRAM read hits, finished MRAM line writes, demand misses
-  // (memory reads) and memory writes, each at its own weight.
-  function automatic int unsigned energy_of(input bank_events_t e);
-    return e.tag_read * energy_weight[W_TAG_RD] + e.tag_write * energy_weight[W_TAG_WR] +
+// Our reading of "the weight of every tag, SRAM, MRAM and memory access": tag reads and
+// writes, SRAM read and write hits, MRAM read hits, finished MRAM line writes, demand misses
+// (memory reads) and memory writes, each at its own weight.
+function automatic int unsigned energy_of(input bank_events_t e);
+  return e.tag_read * energy_weight[W_TAG_RD] + e.tag_write * energy_weight[W_TAG_WR] +
         e.read_hit_sram * energy_weight[W_SRAM_RD] + e.write_hit_sram * energy_weight[W_SRAM_WR] +
         e.read_hit_mram * energy_weight[W_MRAM_RD] + e.mram_writes * energy_weight[W_MRAM_WR] +
         e.demand_miss * energy_weight[W_MEM_RD] + e.mem_write * energy_weight[W_MEM_WR];
-  endfunction
+endfunction
 
-  longint last_event_cycle = 0;
+longint last_event_cycle = 0;
 
-  // A counter write takes the written word, and the events of the write's own cycle are added
-  // to it.
-  function automatic void model_counter_write(input logic [11:0] addr, input logic [31:0] data,
-                                              input logic [3:0] strobe);
-    int n;
-    logic [31:0] word;
-    n = int'((addr - 12'h100) >> 3);
-    word = addr[2] ? event_model[n][63:32] : event_model[n][31:0];
-    for (int i = 0; i < 4; i++) if (strobe[i]) word[8*i+:8] = data[8*i+:8];
-    if (addr[2]) event_model[n][63:32] = word;
-    else event_model[n][31:0] = word;
-  endfunction
+// A counter write takes the written word, and the events of the write's own cycle are added
+// to it.
+function automatic void model_counter_write(input logic [11:0] addr, input logic [31:0] data,
+                                            input logic [3:0] strobe);
+  int n;
+  logic [31:0] word;
+  n = int'((addr - 12'h100) >> 3);
+  word = addr[2] ? event_model[n][63:32] : event_model[n][31:0];
+  for (int i = 0; i < 4; i++) if (strobe[i]) word[8*i+:8] = data[8*i+:8];
+  if (addr[2]) event_model[n][63:32] = word;
+  else event_model[n][31:0] = word;
+endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      foreach (event_model[n]) event_model[n] = '0;
-      energy_weight = '{180, 180, 80, 690, 10, 10, 2000, 2000};
-    end else if (l2_ready) begin
-      if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h100 &&
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (event_model[n]) event_model[n] = '0;
+    energy_weight = '{180, 180, 80, 690, 10, 10, 2000, 2000};
+  end else if (l2_ready) begin
+    if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h100 &&
           paddr < 12'h180 && paddr[1:0] == 0) begin
-        model_counter_write(paddr, pwdata, pstrb);
+      model_counter_write(paddr, pwdata, pstrb);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_events[b] != '0) last_event_cycle = cycle;
+      for (int n = 0; n < EVENT_COUNTERS - 1; n++) begin
+        event_model[n] += 64'(events_in(bank_events[b], n));
       end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (bank_events[b] != '0) last_event_cycle = cycle;
-        for (int n = 0; n < EVENT_COUNTERS - 1; n++) begin
-          event_model[n] += 64'(events_in(bank_events[b], n));
-        end
-        event_model[15] += 64'(energy_of(bank_events[b]));
-      end
+      event_model[15] += 64'(energy_of(bank_events[b]));
+    end
 
-      // a new weight applies from the cycle after its write
-      if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h030 &&
+    // a new weight applies from the cycle after its write
+    if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h030 &&
           paddr <= 12'h04C && paddr[1:0] == 0) begin
-        for (int i = 0; i < 2; i++) begin
-          if (pstrb[i]) energy_weight[(paddr-12'h030)>>2][8*i+:8] = pwdata[8*i+:8];
-        end
+      for (int i = 0; i < 2; i++) begin
+        if (pstrb[i]) energy_weight[(paddr-12'h030)>>2][8*i+:8] = pwdata[8*i+:8];
       end
     end
-    foreach (event_model[n]) event_history[n][cycle%HISTORY] = event_model[n];
   end
+  foreach (event_model[n]) event_history[n][cycle%HISTORY] = event_model[n];
+end
