@@ -47,7 +47,8 @@ Testbenches
      - four MESI L1 models, an AXI memory with latency, backpressure, out-of-order completion and
        error injection, an APB master and a power controller; the reference model
        ``dv/ref/bt_ref_pkg.sv`` checks every response, grant and atomic result, and memory at
-       the end of each test after the lines are cleaned out
+       the end of each test after the lines are cleaned out; an event model sums the bank event
+       outputs for the counter and energy checks
 
 Top-level tests
 ---------------
@@ -78,6 +79,79 @@ Top-level tests
      - unloaded read hits from SRAM and MRAM ways against the 12 and 24 cycle targets
    * - ``top_axi_errors``
      - RRESP poison and BRESP interrupt
+   * - ``top_atomics``, ``top_atomics_small``
+     - every atomic operation at 32 and 64 bits at every aligned offset, CAS with a matching and
+       a differing compare value, with the line in the L2 only, held M by another core, held M
+       by the requester or held S by two cores; reserved operations and every misaligned
+       offset, refused without a snoop and without a change to the line
+   * - ``top_masks``, ``top_masks_small``
+     - WAY_MASK with one usable way per region, an empty SRAM mask, an empty MRAM mask and both
+       empty (bypass), checked by the read-hit, miss and bypass counters, then random traffic
+       under the masks
+   * - ``top_counters``
+     - write-hit counters 2 and 3 on taken WriteBacks over SRAM and MRAM lines and on an
+       Atomic, none on a dropped WriteBack, demand misses, read hits, then every counter
+       against the event model
+   * - ``top_energy_small``
+     - every counter and the energy estimate against the event model after random traffic,
+       with the reset weights and with random weights
+   * - ``top_counter_rules``
+     - 64-bit counter reads across a low-word wrap under traffic, counter writes in cycles
+       with events
+   * - ``top_interrupts``
+     - ``counter_overflow`` and ``axi_write_error``: set, masked and unmasked on ``irq``,
+       write-one-to-clear bit by bit
+   * - ``top_bandwidth_hits``, ``top_bandwidth_misses``, ``top_bandwidth_rmw``
+     - the bandwidth measurements below
+   * - ``top_long_small``, ``top_long_full``
+     - 40,000 and 32,000 random operations over 24 and 48 lines with 30% backpressure on every
+       core and AXI channel
+   * - ``top_random_small_gated``
+     - ``top_random_small_s21`` with ``CTRL.clock_gate_en`` set and a GATE_IDLE of 4; it also
+       requires that some bank clock stopped
+
+Bandwidth
+---------
+
+The bandwidth tests run at full size with the AXI memory at 60 cycles and no backpressure on
+any channel. Each L1 model runs in streaming mode: it holds 16 lines, keeps up to 48 requests in
+flight and makes room by evicting its oldest line, so an Evict or WriteBack shares the request
+channel with every read. The figures are counted over a window of 4,000 cycles that starts 600
+cycles into the stream, and every line returned is still checked by the reference model.
+
+* Streaming hits. Each core owns 128 lines, 32 in every bank, which are read once and dropped
+  with Evict, so they sit in MRAM ways and in no L1. The cores then read them round-robin. The
+  test requires each core's response channel to be busy in 90% of the window's cycles, and it
+  prints the share of data beats beside it.
+* Miss streams. Each core reads lines that are in no cache. The test requires R transfers
+  (``m_axi_rvalid && m_axi_rready``) in 80% of the window's cycles.
+* Read-modify-write over MRAM lines (review case B5). Each core stores to its own resident MRAM
+  lines, so every ReadUnique hits MRAM and every line comes back as a WriteBack. The test prints
+  the share of data beats and the MRAM line writes per bank and cycle, and sets no target.
+
+Each figure is printed on a line that starts with ``BANDWIDTH``.
+
+Counters and energy
+-------------------
+
+The event model reads the ``events`` output of every bank through hierarchical references
+(``u_dut.g_bank[b].u_bank.events``) and sums them the way the counter table defines, starting
+at ``l2_ready``. It follows the tests' own counter and weight writes on the APB bus. Counters
+are compared with it only at a quiet point, after the cores are idle and no bank has reported
+an event for 400 cycles, so the compare does not depend on the counters' internal pipeline.
+
+Our reading of the energy estimate is that each bank event is weighted as follows: tag reads
+and writes by E_TAG_RD and E_TAG_WR, SRAM read and write hits by E_SRAM_RD and E_SRAM_WR, MRAM
+read hits by E_MRAM_RD, every finished MRAM line write by E_MRAM_WR, demand misses by E_MEM_RD
+and memory writes by E_MEM_WR. A new weight applies from the cycle after its write.
+
+A counter write is modelled as taking the written word in the cycle in which the APB access
+completes, with the events that the banks report in that same cycle added to it. A 64-bit read
+is EVENT_LO followed by EVENT_HI of the same counter, and the pair must equal a value that the
+model held in the 16 cycles before the EVENT_LO read.
+
+The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
+use the event model. Their expected counts follow from the flows in the specification.
 
 Planned tests
 -------------
@@ -93,9 +167,10 @@ the list when its unit lands.
   followed by traffic and a reset, which must initialize and not restore (R4).
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
 * A scrub correction racing a WriteBack of the same line (R2).
-* Bandwidth: four cores streaming read hits with learned placement, Evicts and prefetch on
-  (B1, B2), and miss streams over lines left dirty in MRAM (B4), against the 90% and 80%
-  targets; a read-modify-write stream over resident MRAM lines reported beside them (B5).
+* Bandwidth with learned placement and prefetch on (B1), and miss streams over lines left dirty
+  in MRAM (B4), against the 90% and 80% targets.
+* Interrupt sources that are not built: ``ecc_fatal`` (patrol scrub), ``maint_done`` and
+  ``restore_error``.
 * Learned placement against the static rule on read-heavy, write-heavy, mixed and streaming
   traces, with the predictor's weights compared bit for bit with the reference model.
 

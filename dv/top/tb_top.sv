@@ -1444,7 +1444,7 @@ module tb_top;
                cycle - from_cycle);
       gated += stopped;
     end
-    soft_check(gated > 0, "clock gating was enabled, yet no bank clock ever stopped");
+    soft_check(gated > 100, $sformatf("clock gating was enabled, yet the bank clocks stopped in only %0d cycles", gated));
   endfunction
 
   // TEST SELECTION

@@ -115,20 +115,25 @@ task automatic report_window(input string name, input real target, input bit dat
 endtask
 
 // STREAMING READ HITS
-// Every core streams ReadShared over its own resident lines. The L1 holds 16 lines, so each
-// read is preceded by the Evict of the core's oldest line on the same request channel.
+// Every core streams ReadShared over its own resident lines. With a small L1 each read follows
+// the Evict of the core's oldest line on the same request channel, and every Evict costs a
+// one-beat Ack on the response channel, so data beats can fill at most four cycles in five and
+// the target applies to the whole channel. With +STREAM_LINES larger than the window needs and
+// an L1 that holds them all, no line is evicted and the target applies to the data beats.
 task automatic test_stream_hits();
   int window;
+  int lines;
+  bit data_only;
   if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
-  build_stream_lines(128, 64'h4_0000);
+  if (!$value$plusargs("STREAM_LINES=%d", lines)) lines = 128;
+  data_only = $test$plusargs("BW_DATA");
+  build_stream_lines(lines, 64'h4_0000);
   warm_stream_lines();
   stream(CMD_LOAD, 600, 1);
   open_window();
   stream(CMD_LOAD, window, 1);
   measuring = 0;
-  report_window("stream_hits", 90.0, 0, 1);
-  $display(
-      "BANDWIDTH stream_hits note: every line costs 4 data beats and the 1-beat Ack of an Evict");
+  report_window(data_only ? "stream_hits_no_evict" : "stream_hits", 90.0, data_only, 1);
   wait_idle();
   end_check();
 endtask
