@@ -104,7 +104,7 @@ Top-level tests
    * - ``top_bandwidth_hits``, ``top_bandwidth_misses``, ``top_bandwidth_rmw``
      - the bandwidth measurements below
    * - ``top_long_small``, ``top_long_full``
-     - 40,000 and 32,000 random operations over 24 and 48 lines with 30% backpressure on every
+     - 24,000 and 20,000 random operations over 24 and 48 lines with 30% backpressure on every
        core and AXI channel
    * - ``top_random_small_gated``
      - ``top_random_small_s21`` with ``CTRL.clock_gate_en`` set and a GATE_IDLE of 4; it also
