@@ -153,6 +153,20 @@ model held in the 16 cycles before the EVENT_LO read.
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.
 
+Way masks
+---------
+
+The specification gives the WAY_MASK fields but not their effect at the ports. ``top_masks``
+reads them as follows, in line with the replacement rules of doc/architecture.rst:
+
+* A core's mask limits the ways that its own fills and allocating WriteBacks may take. Hits are
+  not affected, so every core can hit a line that another core's fill placed.
+* When the region chosen by the placement rule has no way in the mask, the fill goes to the
+  other region.
+* When both fields are empty, a fill is bypassed. The data is returned, nothing is allocated,
+  counter 11 counts the fill, and a later read of the line is a demand miss. A WriteBack from
+  such a core goes to memory.
+
 Planned tests
 -------------
 

@@ -106,7 +106,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13).
 - The stride prefetcher is not built, so CTRL.prefetch_en has no effect.
 - The energy target (learned placement at least 15% below the static rule) is not measured, because the predictor is not built.
-- The bandwidth targets (90% of the core channels for streaming hits, 80% of AXI read bandwidth for miss streams) are not measured by any test yet.
+- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Bandwidth with learned placement and prefetch on, and miss streams over dirty MRAM lines (review cases B1 and B4), are not measured yet.
 - The power-down targets (checkpoint within 32,000 cycles, restore within 8,000) are not measured, because power-down is not built.
 - `make coverage`, `make formal`, `make synth` and `make pnr` are not set up, so there are no coverage, proof, timing or layout results. P3 of the bank holds the 16-way compare, the decision and the victim choice in one stage and has not been timed.
 - Way state and snoop-filter rows (about 1 Mbit over four banks) sit in 1R1W arrays for which the PDK has no macro of that size. The fix (four single-port macros per array, interleaved by the low set bits, with a P0 hold on collisions) is specified in `doc/design_review.rst` but not built. The AXI read first-beat buffer (64 x 257 bits) likewise exceeds the flow's 4,096-bit limit for flop memories.
@@ -114,7 +114,9 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
 - A core's request that waits for a credit of one bank holds that core's later requests to other banks.
 - In the MRAM controller reads go ahead of writes, so a read stream of one read every two cycles to one sub-array starves its writes.
-- Event counters 2 and 3 (write hits in SRAM and MRAM) are not pulsed by a taken WriteBack. A probe outside the test suite showed it at the bank, and no test checks these counters yet.
+- `top_counters` fails: event counters 2 and 3 (write hits in SRAM and MRAM) do not count a taken WriteBack, and counter 2 counts a WriteBack that was dropped because it crossed a SnpShared.
+- `top_random_small_gated` fails: bank clock gating is not built, so with `CTRL.clock_gate_en` set no bank clock ever stops.
+- The interrupt sources `ecc_fatal`, `maint_done` and `restore_error` have no top-level test, because patrol scrub, maintenance and restore are not built.
 - Event counter 9 (MRAM array writes) counts two writes that finish in the same cycle once. For one cycle after a counter's low word wraps, its high word reads one low, and a counter write loses that cycle's events.
 - The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run).
 
