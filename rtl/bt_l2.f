@@ -9,6 +9,7 @@ rtl/if/bt_maint_if.sv
 -f rtl/ecc/ecc.f
 -f rtl/mramc/mramc.f
 -f rtl/bank/bank.f
+-f rtl/place/place.f
 rtl/top/bt_rr_arbiter.sv
 rtl/top/bt_flop_fifo.sv
 rtl/top/bt_flop_fifo_checker.sv

@@ -191,12 +191,8 @@ module bt_l2
 
     assign bank_ready[bank]               = port_if[bank].bank_ready;
 
-    // Predictor, power sequencer and maintenance sequencer are not present, so their sides
-    // of the bank interfaces are held idle.
-    assign place_if[bank].event_ready     = 1'b1;
-    assign place_if[bank].update_valid    = 1'b0;
-    assign place_if[bank].update_index    = '0;
-    assign place_if[bank].update_decision = '0;
+    // Power sequencer and maintenance sequencer are not present, so their sides of the bank
+    // interfaces are held idle.
     assign pwr_if[bank].wake              = 1'b1;
     assign pwr_if[bank].pair_off_req      = '0;
     assign pwr_if[bank].quiesce_req       = 1'b0;
@@ -220,6 +216,17 @@ module bt_l2
     assign maint_if[bank].way             = '0;
     assign maint_if[bank].line            = '0;
   end
+
+  // PREDICTOR
+  logic [2:0][31:0] pred_data;
+
+  bt_place u_place (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .place_if (place_if),
+      .cfg      (place_cfg),
+      .pred_data(pred_data)
+  );
 
   // Gated with the reset itself so that no port is ready in the first cycle of a reset, before
   // the first edge has cleared the bank flops.
@@ -299,7 +306,7 @@ module bt_l2
       .err_way        ('0),
       .err_bank       ('0),
       .err_syndrome   ('0),
-      .pred_data      ('0),
+      .pred_data      (pred_data),
       .cfg            (cfg),
       .place_cfg      (place_cfg),
       .pwr_cfg        (pwr_cfg),
@@ -308,13 +315,13 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The predictor, prefetcher, power and maintenance sequencers that read these are not built.
+  // The prefetcher, power and maintenance sequencers that read these are not built.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{place_cfg, pwr_cfg, prefetch_en, maint_cmd};
+  assign unused_controls = ^{pwr_cfg, prefetch_en, maint_cmd};
 
   // POWER
   // Until the power sequencer exists every power-down request is denied and every SRAM way
