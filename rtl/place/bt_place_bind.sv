@@ -17,17 +17,13 @@ bind bt_place_slice bt_place_slice_checker u_checker (
     .event_valid(event_valid),
     .event_ready(event_ready),
     .stage_valid({
-      issue_q.valid,
-      read_q.valid,
-      accumulate_q.valid,
-      ratio_q.valid,
-      test_q.valid,
-      weigh_q.valid,
-      write_q.valid
+      issue_q.valid, read_q.valid, accumulate_q.valid, test_q.valid, weigh_q.valid, write_q.valid
     }),
     .applied(advance && write_q.valid),
     .forward_needed(accumulate_q.valid && !accumulate_q.from_ram),
     .forward_found(accumulate_q.window_select != '0),
+    .weight_needed(weigh_q.valid && !weigh_q.from_ram),
+    .weight_found(weigh_q.weight_select != '0),
     .ram_write(ram_write),
     .ram_read(ram_read),
     .debug_read(debug_read),

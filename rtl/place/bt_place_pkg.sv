@@ -10,7 +10,7 @@ package bt_place_pkg;
   localparam int ENERGY_TERM_W = ENERGY_WEIGHT_W + 2;  // up to three weights
   localparam int RATIO_W = ENERGY_SUM_W + 2;  // S plus or minus its two shifts, and M
   localparam int WEIGHT_DIFF_W = LOG_WEIGHT_W + 2;
-  localparam int HISTORY_DEPTH = 5;  // writes that a weight read can miss, see the slice
+  localparam int HISTORY_DEPTH = 4;  // writes that a weight read can miss, see the slice
   localparam int UPDATE_FIFO_DEPTH = 4;
 
   // ENTRY

@@ -28,11 +28,11 @@ module bt_place_slice
     output entry_t debug_entry
 );
 
-  localparam int WindowSources = 6;
+  localparam int WindowSources = 5;
   localparam int WeightSources = HISTORY_DEPTH + 1;
 
   // STAGE RECORDS
-  // Stages are issue, read, accumulate, ratio, test, weigh and write. The window fields are
+  // Stages are issue, read, accumulate, test, weigh and write. The window fields are
   // final after accumulate and the weights after weigh, and each group is forwarded into its
   // own stage from the younger stages and from the history of recent writes.
   typedef struct packed {
@@ -63,19 +63,7 @@ module bt_place_slice
     logic                     window_end;
     window_class_e            window_class;
     weights_t                 ram_weights;
-  } ratio_stage_t;
-
-  typedef struct packed {
-    logic                      valid;
-    logic [SLICE_INDEX_W-1:0]  index;
-    logic                      eviction;
-    logic                      reused;
-    window_t                   window;        // as stored
-    logic                      window_end;
-    window_class_e             window_class;
-    logic signed [RATIO_W-1:0] difference;    // S - M
-    logic [RATIO_W-1:0]        shifted;       // (S >> 5) + (S >> 6)
-    weights_t                  ram_weights;
+    logic                     from_ram;
   } test_stage_t;
 
   typedef struct packed {
@@ -89,6 +77,7 @@ module bt_place_slice
     logic [7:0]               increment;
     logic [WeightSources-1:0] weight_select;
     weights_t                 ram_weights;
+    logic                     from_ram;
   } weigh_stage_t;
 
   typedef struct packed {
@@ -107,7 +96,6 @@ module bt_place_slice
   issue_stage_t issue_q;
   read_stage_t read_q;
   accumulate_stage_t accumulate_q;
-  ratio_stage_t ratio_q;
   test_stage_t test_q;
   weigh_stage_t weigh_q;
   write_stage_t write_q;
@@ -149,19 +137,16 @@ module bt_place_slice
 
   // An event whose entry is still in the pipeline takes every field from the pipeline and the
   // history, so it does not read the RAM.
-  assign issue_hit = same_entry(
-      read_q.valid, read_q.event_data.index, issue_q.event_data.index
-  ) || same_entry(
-      accumulate_q.valid, accumulate_q.event_data.index, issue_q.event_data.index
-  ) || same_entry(
-      ratio_q.valid, ratio_q.index, issue_q.event_data.index
-  ) || same_entry(
-      test_q.valid, test_q.index, issue_q.event_data.index
-  ) || same_entry(
-      weigh_q.valid, weigh_q.index, issue_q.event_data.index
-  ) || same_entry(
-      write_q.valid, write_q.index, issue_q.event_data.index
-  );
+  always_comb begin
+    logic [4:0] match;
+    match[0] = same_entry(read_q.valid, read_q.event_data.index, issue_q.event_data.index);
+    match[1] =
+        same_entry(accumulate_q.valid, accumulate_q.event_data.index, issue_q.event_data.index);
+    match[2] = same_entry(test_q.valid, test_q.index, issue_q.event_data.index);
+    match[3] = same_entry(weigh_q.valid, weigh_q.index, issue_q.event_data.index);
+    match[4] = same_entry(write_q.valid, write_q.index, issue_q.event_data.index);
+    issue_hit = |match;
+  end
 
   // Writes own the port, and a read that meets a write to its RAM waits a cycle. A pending
   // debug read holds the issue stage so that the port frees within the pipeline length.
@@ -240,11 +225,10 @@ module bt_place_slice
   always_comb begin
     window_match[0] =
         same_entry(accumulate_q.valid, accumulate_q.event_data.index, read_q.event_data.index);
-    window_match[1] = same_entry(ratio_q.valid, ratio_q.index, read_q.event_data.index);
-    window_match[2] = same_entry(test_q.valid, test_q.index, read_q.event_data.index);
-    window_match[3] = same_entry(weigh_q.valid, weigh_q.index, read_q.event_data.index);
-    window_match[4] = same_entry(write_q.valid, write_q.index, read_q.event_data.index);
-    window_match[5] = same_entry(history_valid_q[0], history_q[0].index, read_q.event_data.index);
+    window_match[1] = same_entry(test_q.valid, test_q.index, read_q.event_data.index);
+    window_match[2] = same_entry(weigh_q.valid, weigh_q.index, read_q.event_data.index);
+    window_match[3] = same_entry(write_q.valid, write_q.index, read_q.event_data.index);
+    window_match[4] = same_entry(history_valid_q[0], history_q[0].index, read_q.event_data.index);
     window_select = '0;
     for (int source = 0; source < WindowSources; source++) begin
       if (window_match[source] && window_select == '0) window_select[source] = 1'b1;
@@ -284,22 +268,21 @@ module bt_place_slice
     end
   end
 
-  window_t ratio_window_stored;
+  window_t test_window_stored;
   window_t window_old;
   window_t window_new;
   logic window_end;
   window_class_e window_class;
 
-  assign ratio_window_stored = ratio_q.window_end ? '0 : ratio_q.window;
+  assign test_window_stored = test_q.window_end ? '0 : test_q.window;
 
   always_comb begin
     window_t [WindowSources-1:0] sources;
-    sources[0] = ratio_window_stored;
-    sources[1] = test_q.window;
-    sources[2] = weigh_q.window;
-    sources[3] = write_q.entry.window;
-    sources[4] = history_q[0].entry.window;
-    sources[5] = history_q[1].entry.window;
+    sources[0] = test_window_stored;
+    sources[1] = weigh_q.window;
+    sources[2] = write_q.entry.window;
+    sources[3] = history_q[0].entry.window;
+    sources[4] = history_q[1].entry.window;
     window_old = (accumulate_q.window_select == '0) ? accumulate_q.ram_entry.window : '0;
     for (int source = 0; source < WindowSources; source++) begin
       if (accumulate_q.window_select[source]) window_old |= sources[source];
@@ -323,72 +306,56 @@ module bt_place_slice
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ratio_q.valid <= 1'b0;
-    end else if (advance) begin
-      ratio_q.valid <= accumulate_q.valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      ratio_q.index <= accumulate_q.event_data.index;
-      ratio_q.eviction <= accumulate_q.event_data.eviction;
-      ratio_q.reused <= accumulate_q.event_data.reused;
-      ratio_q.window <= window_new;
-      ratio_q.window_end <= window_end;
-      ratio_q.window_class <= window_class;
-      ratio_q.ram_weights <= accumulate_q.ram_entry.weights;
-    end
-  end
-
-  // RATIO
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       test_q.valid <= 1'b0;
     end else if (advance) begin
-      test_q.valid <= ratio_q.valid;
+      test_q.valid <= accumulate_q.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      test_q.index <= ratio_q.index;
-      test_q.eviction <= ratio_q.eviction;
-      test_q.reused <= ratio_q.reused;
-      test_q.window <= ratio_window_stored;
-      test_q.window_end <= ratio_q.window_end;
-      test_q.window_class <= ratio_q.window_class;
-      test_q.difference <= signed'(RATIO_W'(ratio_q.window.sram_sum))
-          - signed'(RATIO_W'(ratio_q.window.mram_sum));
-      test_q.shifted <= RATIO_W'(ratio_q.window.sram_sum >> 5)
-          + RATIO_W'(ratio_q.window.sram_sum >> 6);
-      test_q.ram_weights <= ratio_q.ram_weights;
+      test_q.index <= accumulate_q.event_data.index;
+      test_q.eviction <= accumulate_q.event_data.eviction;
+      test_q.reused <= accumulate_q.event_data.reused;
+      test_q.window <= window_new;
+      test_q.window_end <= window_end;
+      test_q.window_class <= window_class;
+      test_q.ram_weights <= accumulate_q.ram_entry.weights;
+      test_q.from_ram <= accumulate_q.from_ram;
     end
   end
 
   // TEST
+  // The class test is one compare of S, its two shifts and M, which the adder tree takes as a
+  // single carry chain of RATIO_W bits.
   logic raise_mram;
   logic [7:0] increment;
   logic [WeightSources-1:0] weight_match;
   logic [WeightSources-1:0] weight_select;
 
   always_comb begin
+    logic signed [RATIO_W-1:0] sram_sum;
+    logic signed [RATIO_W-1:0] mram_sum;
+    logic signed [RATIO_W-1:0] shifted;
     logic signed [RATIO_W-1:0] margin;
+    sram_sum = signed'(RATIO_W'(test_q.window.sram_sum));
+    mram_sum = signed'(RATIO_W'(test_q.window.mram_sum));
+    shifted = signed'(RATIO_W'(test_q.window.sram_sum >> 5) + RATIO_W'(test_q.window.sram_sum >> 6));
     case (test_q.window_class)
       CLASS_READ_ONLY: begin
-        margin = test_q.difference + signed'(test_q.shifted);
+        margin = sram_sum + shifted - mram_sum;
         increment = inc_ro;
       end
       CLASS_WRITE_ONLY: begin
-        margin = test_q.difference - signed'(test_q.shifted);
+        margin = sram_sum - shifted - mram_sum;
         increment = inc_wo;
       end
       CLASS_READ_WRITE: begin
-        margin = test_q.difference;
+        margin = sram_sum - mram_sum;
         increment = inc_rw;
       end
       default: begin
-        margin = test_q.difference;
+        margin = sram_sum - mram_sum;
         increment = inc_rw;
       end
     endcase
@@ -422,12 +389,13 @@ module bt_place_slice
       weigh_q.index <= test_q.index;
       weigh_q.eviction <= test_q.eviction;
       weigh_q.reused <= test_q.reused;
-      weigh_q.window <= test_q.window;
+      weigh_q.window <= test_window_stored;
       weigh_q.window_end <= test_q.window_end;
       weigh_q.raise_mram <= raise_mram;
       weigh_q.increment <= increment;
       weigh_q.weight_select <= weight_select;
       weigh_q.ram_weights <= test_q.ram_weights;
+      weigh_q.from_ram <= test_q.from_ram;
     end
   end
 

@@ -6,10 +6,12 @@ module bt_place_slice_checker (
     input logic       init,
     input logic       event_valid,
     input logic       event_ready,
-    input logic [6:0] stage_valid,     // issue to write
+    input logic [5:0] stage_valid,     // issue to write
     input logic       applied,         // write stage leaves
     input logic       forward_needed,  // accumulate stage holds an event that read no RAM
     input logic       forward_found,
+    input logic       weight_needed,   // weigh stage holds an event that read no RAM
+    input logic       weight_found,
     input logic [1:0] ram_write,
     input logic [1:0] ram_read,
     input logic [1:0] debug_read,
@@ -44,6 +46,9 @@ module bt_place_slice_checker (
   // FORWARDING
   a_forward_found :
   assert property (@(posedge clk) disable iff (!rst_n) forward_needed |-> forward_found);
+
+  a_weight_found :
+  assert property (@(posedge clk) disable iff (!rst_n) weight_needed |-> weight_found);
 
   // RAM PORTS
   for (genvar ram = 0; ram < 2; ram++) begin : g_ram

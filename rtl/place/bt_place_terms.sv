@@ -3,14 +3,17 @@ module bt_place_terms
   import bt_pkg::*;
   import bt_place_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  place_cfg_t                    cfg,
-    output energy_table_t                 energy_table,
-    output logic          [  COUNT_W-1:0] window_last,   // access count before the last access
-    output logic          [          7:0] inc_ro,
-    output logic          [          7:0] inc_wo,
-    output logic          [          7:0] inc_rw
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // E_MEM_WR and the debug index are not used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  place_cfg_t                  cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output energy_table_t               energy_table,
+    output logic          [COUNT_W-1:0] window_last,   // access count before the last access
+    output logic          [        7:0] inc_ro,
+    output logic          [        7:0] inc_wo,
+    output logic          [        7:0] inc_rw
 );
 
   localparam int PairW = ENERGY_WEIGHT_W + 1;
@@ -64,12 +67,5 @@ module bt_place_terms
       inc_rw <= cfg.inc_rw;
     end
   end
-
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused_cfg;
-  `pragma diagnostic pop
-
-  assign unused_cfg = ^{cfg.e_mem_wr, cfg.debug_index};
 
 endmodule
