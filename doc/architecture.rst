@@ -229,11 +229,81 @@ of rewriting the line itself.
 Placement
 ---------
 
-The predictor is split into four 256-entry slices by core, each with its own training pipeline,
-behind a crossbar from the four banks, so it trains up to four events per cycle. Decision bits are
-copied into a small 1R1W array in each bank, rewritten whenever an entry's decision changes, so a
-pass reads its placement in P1 without a shared port. Each bank has an event FIFO and stalls P0
-when it is full, so no training event is lost. The fixed-point rules are in doc/interface.rst.
+The predictor (``bt_place``) is split into four 256-entry slices by core, each with its own
+training pipeline, behind a crossbar from the four banks. Each bank has an event FIFO and stalls
+P0 when it is full, so no training event is lost. Decision bits are copied into a small 1R1W
+array in each bank, rewritten whenever an entry's decision changes, so a pass reads its
+placement in P1 without a shared port. The fixed-point rules are in doc/interface.rst.
+
+Crossbar and order
+~~~~~~~~~~~~~~~~~~
+
+Every bank offers the head of its event FIFO each cycle. A slice takes the offer of the
+lowest-numbered bank among those offering to it, and at most one per cycle, so four events can
+be taken in one cycle when they go to four slices. The order is fixed, so a bank that keeps
+offering to one slice at the slice's full rate holds back the higher-numbered banks that offer
+to the same slice. Banks send at most two events per pass and the passes of one core are spread
+over four banks, so we accept this.
+
+Slice pipeline
+~~~~~~~~~~~~~~
+
+An entry is 75 bits (two 8-bit weight magnitudes, dead counter, trained bit, two 8-bit counts
+and two 20-bit sums). A slice keeps its entries in two single-port RAMs of 128 entries, one for
+even and one for odd indices, and cleans both with a 128-cycle walk after reset. No event is
+taken during the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - issue
+     - event taken from the crossbar with its two energy terms. It reads its RAM, or reads
+       nothing when an older event to the same entry is still in the pipeline
+   * - read
+     - RAM data, choice of the window forwarding source
+   * - accumulate
+     - counts, both saturating sums, window end and class
+   * - ratio
+     - ``S - M`` and ``(S >> 5) + (S >> 6)``
+   * - test
+     - class test and increment, choice of the weight forwarding source
+   * - weigh
+     - weight raise and normalization, trained bit, dead counter, old and new decision
+   * - write
+     - RAM write, decision update into the slice's queue
+
+The window fields (counts and sums) are final after accumulate, and the weights, dead counter
+and trained bit after weigh. Each group closes its loop in one stage. A back-to-back event to
+the same entry takes the older event's result from the next stage register, and older results
+come from the later stages or from a history of the last five writes. Five covers every write
+that can land between an event's RAM read and its weigh stage. An event that found its entry in
+the pipeline at issue always finds it again in both stages, and the slice checker asserts it.
+
+Writes own the RAM port. A read that meets a write to its RAM waits a cycle. A slice therefore
+takes one event per cycle for a stream to one entry and for streams that alternate between even
+and odd indices, and one every two cycles for distinct entries of one parity. Demand events of
+one core are bounded by its request channel, and data responses take four beats each, so half
+the peak rate is enough for four streaming cores. The smoke test measures the three rates.
+
+The energy terms are registered from the E registers in two stages (one add each), one pair of
+terms per access type and reuse class. A reuse code of 3, which no bank sends, trains as long.
+The whole pipeline holds while the write stage has a decision change and the slice's update
+queue is full. Every RAM access waits with it, so a read's data stays on the RAM output.
+
+Decision updates and the debug copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change of an entry's decision bits is queued in a 4-entry queue per slice. The four queues
+are merged round robin into one registered update stream, and every bank receives the same
+stream, one update per cycle at most. An update follows the event that caused it by about nine
+cycles when the queues are empty.
+
+Each slice keeps a registered copy of the entry at ``PRED_INDEX`` (low eight bits). After the
+index changes the slice holds its issue stage until the port is free and reads the entry, which
+takes at most about ten cycles, and every later write of that entry also updates the copy.
+``PRED_DATA`` shows the copy of the slice named by the index's core bits, through one register.
 
 Migration, power and maintenance
 --------------------------------
