@@ -265,10 +265,9 @@ taken during the walk.
      - RAM data, choice of the window forwarding source
    * - accumulate
      - counts, both saturating sums, window end and class
-   * - ratio
-     - ``S - M`` and ``(S >> 5) + (S >> 6)``
    * - test
-     - class test and increment, choice of the weight forwarding source
+     - class test (``S``, its two shifts and ``M`` in one adder tree) and increment, choice of
+       the weight forwarding source
    * - weigh
      - weight raise and normalization, trained bit, dead counter, old and new decision
    * - write
@@ -277,8 +276,10 @@ taken during the walk.
 The window fields (counts and sums) are final after accumulate, and the weights, dead counter
 and trained bit after weigh. Each group closes its loop in one stage. A back-to-back event to
 the same entry takes the older event's result from the next stage register, and older results
-come from the later stages or from a history of the last five writes. Five covers every write
-that can land between an event's RAM read and its weigh stage. An event that found its entry in
+come from the later stages or from a history of the last four writes. Four covers every write
+that can land between an event's RAM read and its weigh stage. A read is five cycles ahead of
+its write, an odd distance, so a stream that alternates between even and odd entries never has
+a read meet a write of its own RAM. An event that found its entry in
 the pipeline at issue always finds it again in both stages, and the slice checker asserts it.
 
 Writes own the RAM port. A read that meets a write to its RAM waits a cycle. A slice therefore
