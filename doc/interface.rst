@@ -633,6 +633,71 @@ its pass reads it.
 follows the entry within 16 cycles of a change or of a write to ``PRED_INDEX``, so software reads
 it after training has stopped.
 
+Prefetch
+--------
+
+Each core has a stride prefetcher that brings lines into the L2 ahead of the core's load misses.
+It runs while ``CTRL.prefetch_en`` is 1 and is off after reset. A prefetch fills the L2 only. The
+core receives no response for it, gets no snoop-filter entry, and its L1 state does not change.
+The line is placed as a prefetch by the placement rules, in the triggering core's signature, and
+its prefetch bit is set. A prefetch for a line that is in the L2, is listed in the snoop filter or
+has a miss in flight completes without any effect.
+
+Training
+~~~~~~~~
+
+A core's prefetcher trains on the ReadShared requests that its request channel accepts while
+``prefetch_en`` is 1. No other opcode trains it. It holds four streams, and a request with line
+address ``L`` (``addr[39:6]``) and PC ``p`` uses stream ``p[1:0] ^ p[3:2] ^ p[5:4] ^ p[7:6] ^
+p[9:8] ^ p[11:10]``. A stream holds a valid bit, the PC that owns it, the last line address, a
+stride in lines from -63 to 63, and a confidence from 0 to 3. With ``D = L - last`` as a signed
+difference, the request updates its stream as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - update
+   * - stream invalid, or owned by another PC
+     - valid, owner ``p``, last ``L``, stride 0, confidence 0
+   * - ``D`` = 0
+     - none
+   * - ``D`` equals the stride
+     - last ``L``, confidence + 1, saturating at 3
+   * - any other ``D`` from -63 to 63
+     - last ``L``, stride ``D``, confidence 1
+   * - ``D`` below -63 or above 63
+     - last ``L``, stride 0, confidence 0
+
+When the confidence after the update is 2 or more, the request asks for a prefetch of line
+``T = L + 2 * stride``, as long as ``T`` is in the same 4 KB page as ``L`` (``T[33:6]`` equals
+``L[33:6]``). The prefetcher does not cross a page because the L2 sees physical addresses, and
+the next page may belong to another mapping. A stream that has seen the line addresses ``A``,
+``A + s`` and ``A + 2s`` therefore asks for ``A + 4s``, and every further step of the stream asks
+for the line two strides ahead.
+
+Every stream is invalid after reset and in every cycle in which ``prefetch_en`` is 0. Software
+changes ``prefetch_en`` while the cores have no request in flight, because a ReadShared accepted
+within four cycles of the change may or may not train.
+
+Issue and counting
+~~~~~~~~~~~~~~~~~~
+
+A prefetch goes to the line's bank as a ReadShared with the core's number and the trigger's PC.
+It never delays a demand request and never takes an input-queue slot that a demand request
+needs.
+
+* A prefetch is sent to a bank only in a cycle in which no demand request goes to that bank, and
+  only while the core holds at least two credits for it, so a demand request of that core always
+  finds a slot.
+* A prefetch that is not sent within two cycles, or that is displaced by the core's next
+  prefetch, is dropped. Prefetches are never queued.
+* While ``prefetch_en`` is 0 no prefetch is sent, and one not yet sent is discarded without
+  being counted.
+
+``PERF[2]`` counts the prefetches sent to a bank and ``PERF[3]`` those dropped, over all cores.
+Every prefetch asked for while ``prefetch_en`` stays 1 is counted in exactly one of the two.
+
 Register map
 ------------
 
