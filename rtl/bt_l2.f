@@ -18,6 +18,8 @@ rtl/ingress/bt_ingress_srsp_port.sv
 rtl/ingress/bt_ingress_srsp_port_checker.sv
 rtl/ingress/bt_ingress_egress.sv
 rtl/ingress/bt_ingress_egress_checker.sv
+rtl/ingress/bt_ingress_prefetch.sv
+rtl/ingress/bt_ingress_prefetch_checker.sv
 rtl/ingress/bt_ingress.sv
 rtl/ingress/bt_ingress_checker.sv
 rtl/axi/bt_axi_read.sv

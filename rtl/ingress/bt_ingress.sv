@@ -1,4 +1,4 @@
-// Core ports, bank hash, credits and the crossbars between the cores and the banks.
+// Core ports, bank hash, credits, prefetchers and the crossbars between the cores and the banks.
 module bt_ingress
   import bt_pkg::*;
 (
@@ -45,11 +45,17 @@ module bt_ingress
     input  logic [NUM_CORES-1:0][          BEAT_W-1:0] core_snprsp_data,
     input  logic [NUM_CORES-1:0]                       core_snprsp_last,
 
+    // PREFETCH
+    input  logic                 prefetch_en,
+    output logic [NUM_CORES-1:0] prefetch_issued,
+    output logic [NUM_CORES-1:0] prefetch_dropped,
+
     // BANKS
     bt_bank_port_if.ingress port_if[NUM_BANKS]
 );
 
   localparam int CreditW = $clog2(INPUT_QUEUE_DEPTH + 1);
+  localparam int Slots = 2;  // request slots per core
 
   // BANK STATUS
   logic [NUM_BANKS-1:0] bank_ready;
@@ -62,16 +68,17 @@ module bt_ingress
   assign all_ready = &bank_ready;
 
   // REQUEST PORTS
-  logic      [NUM_CORES-1:0]             head_valid;
-  logic      [NUM_CORES-1:0][BANK_W-1:0] head_bank;
-  bank_req_t [NUM_CORES-1:0]             head_req;
-  logic      [NUM_CORES-1:0]             head_pop;
-  logic      [NUM_CORES-1:0]             decode_valid;
-  logic      [NUM_CORES-1:0][BANK_W-1:0] decode_bank;
+  logic      [NUM_CORES-1:0][ Slots-1:0]             head_valid;
+  logic      [NUM_CORES-1:0][ Slots-1:0][BANK_W-1:0] head_bank;
+  bank_req_t [NUM_CORES-1:0][ Slots-1:0]             head_req;
+  logic      [NUM_CORES-1:0][ Slots-1:0]             head_pop;
+  logic      [NUM_CORES-1:0]                         decode_valid;
+  logic      [NUM_CORES-1:0][BANK_W-1:0]             decode_bank;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_req_port
     bt_ingress_req_port #(
-        .CORE(core)
+        .CORE (core),
+        .SLOTS(Slots)
     ) u_req_port (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -96,10 +103,40 @@ module bt_ingress
     );
   end
 
+  // PREFETCHERS
+  logic [NUM_CORES-1:0]                  train_valid;
+  logic [NUM_CORES-1:0]                  offer_valid;
+  logic [NUM_CORES-1:0][     BANK_W-1:0] offer_bank;
+  logic [NUM_CORES-1:0][LINE_ADDR_W-1:0] offer_line;
+  logic [NUM_CORES-1:0][       PC_W-1:0] offer_pc;
+  logic [NUM_CORES-1:0]                  offer_taken;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_prefetch
+    assign train_valid[core] = core_req_valid[core] && core_req_ready[core] &&
+        core_req_last[core] && core_req_opcode[core] == REQ_READ_SHARED;
+
+    bt_ingress_prefetch u_prefetch (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .enable     (prefetch_en),
+        .train_valid(train_valid[core]),
+        .train_line (core_req_addr[core][ADDR_W-1:OFFSET_W]),
+        .train_pc   (core_req_pc[core]),
+        .offer_valid(offer_valid[core]),
+        .offer_bank (offer_bank[core]),
+        .offer_line (offer_line[core]),
+        .offer_pc   (offer_pc[core]),
+        .offer_taken(offer_taken[core]),
+        .issued     (prefetch_issued[core]),
+        .dropped    (prefetch_dropped[core])
+    );
+  end
+
   // CREDITS
   logic [NUM_CORES-1:0][NUM_BANKS-1:0][CreditW-1:0] credit_q;
   logic [NUM_BANKS-1:0][NUM_CORES-1:0]              credit_return;
   logic [NUM_BANKS-1:0][NUM_CORES-1:0]              send;
+  logic [NUM_BANKS-1:0][NUM_CORES-1:0]              prefetch_send;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_credit_return
     assign credit_return[bank] = port_if[bank].req_credit;
@@ -115,35 +152,65 @@ module bt_ingress
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          credit_q[core][bank] <= credit_q[core][bank] - CreditW'(send[bank][core]) +
-                                  CreditW'(credit_return[bank][core]);
+          credit_q[core][bank] <= credit_q[core][bank] -
+              CreditW'(send[bank][core] || prefetch_send[bank][core]) +
+              CreditW'(credit_return[bank][core]);
         end
       end
     end
   end
 
   // REQUEST CROSSBAR
-  // Each core offers only its queue head, which names one bank, so the per-bank arbiters
-  // never grant one core twice.
+  // The two slots of a core that may be sent name different banks, so each bank arbiter sees at
+  // most one slot of a core. A prefetch goes to a bank only when no demand request asks for it,
+  // and only while the core keeps a credit there for its own next demand request.
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] bank_request;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] bank_slot;  // slot of the core that names the bank
   logic      [NUM_BANKS-1:0][   CORE_W-1:0] bank_grant_core;
   logic      [NUM_BANKS-1:0]                bank_grant_valid;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] prefetch_request;
+  logic      [NUM_BANKS-1:0][   CORE_W-1:0] prefetch_grant_core;
+  logic      [NUM_BANKS-1:0]                prefetch_grant_valid;
   logic      [NUM_BANKS-1:0]                req_valid_q;
   bank_req_t [NUM_BANKS-1:0]                req_q;
+  bank_req_t [NUM_CORES-1:0]                prefetch_req;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int core = 0; core < NUM_CORES; core++) begin
-        bank_request[bank][core] = head_valid[core] && int'(head_bank[core]) == bank &&
-                                   credit_q[core][bank] != '0 && bank_ready[bank];
+        bank_slot[bank][core] = head_valid[core][1] && int'(head_bank[core][1]) == bank;
+        bank_request[bank][core] = (bank_slot[bank][core] ||
+            (head_valid[core][0] && int'(head_bank[core][0]) == bank)) &&
+            credit_q[core][bank] != '0 && bank_ready[bank];
+        prefetch_request[bank][core] = prefetch_en && offer_valid[core] &&
+            int'(offer_bank[core]) == bank && int'(credit_q[core][bank]) >= 2 &&
+            bank_ready[bank] && bank_request[bank] == '0;
       end
     end
   end
 
   always_comb begin
     head_pop = '0;
+    offer_taken = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      head_pop = head_pop | send[bank];
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (send[bank][core]) begin
+          head_pop[core][bank_slot[bank][core]] = 1'b1;
+        end
+      end
+      offer_taken = offer_taken | prefetch_send[bank];
+    end
+  end
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      prefetch_req[core] = '0;
+      prefetch_req[core].core = CORE_W'(core);
+      prefetch_req[core].opcode = REQ_READ_SHARED;
+      prefetch_req[core].addr = {offer_line[core], OFFSET_W'(0)};
+      prefetch_req[core].pc = offer_pc[core];
+      prefetch_req[core].amo_op = AMO_SWAP;
+      prefetch_req[core].prefetch = 1'b1;
     end
   end
 
@@ -160,17 +227,31 @@ module bt_ingress
         .grant_valid(bank_grant_valid[bank])
     );
 
+    bt_rr_arbiter #(
+        .N(NUM_CORES)
+    ) u_prefetch_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (prefetch_request[bank]),
+        .advance    (1'b1),
+        .grant      (prefetch_send[bank]),
+        .grant_index(prefetch_grant_core[bank]),
+        .grant_valid(prefetch_grant_valid[bank])
+    );
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         req_valid_q[bank] <= 1'b0;
       end else begin
-        req_valid_q[bank] <= bank_grant_valid[bank];
+        req_valid_q[bank] <= bank_grant_valid[bank] || prefetch_grant_valid[bank];
       end
     end
 
     always_ff @(posedge clk) begin
       if (bank_grant_valid[bank]) begin
-        req_q[bank] <= head_req[bank_grant_core[bank]];
+        req_q[bank] <= head_req[bank_grant_core[bank]][bank_slot[bank][bank_grant_core[bank]]];
+      end else if (prefetch_grant_valid[bank]) begin
+        req_q[bank] <= prefetch_req[prefetch_grant_core[bank]];
       end
     end
 

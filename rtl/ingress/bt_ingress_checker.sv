@@ -1,10 +1,11 @@
-// Credit, crossbar and snoop-response handshake properties of the ingress.
+// Credit, crossbar, prefetch and snoop-response handshake properties of the ingress.
 `ifndef SYNTHESIS
 
 module bt_ingress_checker
   import bt_pkg::*;
 #(
-    parameter int CREDIT_W = 3
+    parameter int CREDIT_W = 3,
+    parameter int SLOTS = 2
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -13,8 +14,13 @@ module bt_ingress_checker
     input logic     [NUM_CORES-1:0]                              core_snprsp_ready,
     input logic     [NUM_CORES-1:0][NUM_BANKS-1:0][CREDIT_W-1:0] credit_q,
     input logic     [NUM_BANKS-1:0][NUM_CORES-1:0]               send,
+    input logic     [NUM_BANKS-1:0][NUM_CORES-1:0]               prefetch_send,
+    input logic     [NUM_CORES-1:0]                              offer_valid,
+    input logic                                                  prefetch_en,
+    input logic     [NUM_CORES-1:0]                              prefetch_issued,
+    input logic     [NUM_CORES-1:0]                              prefetch_dropped,
     input logic     [NUM_BANKS-1:0][NUM_CORES-1:0]               credit_return,
-    input logic     [NUM_CORES-1:0]                              head_pop,
+    input logic     [NUM_CORES-1:0][    SLOTS-1:0]               head_pop,
     input logic     [NUM_BANKS-1:0]                              srsp_valid_q,
     input snp_rsp_t [NUM_BANKS-1:0]                              srsp_q,
     input logic     [NUM_BANKS-1:0]                              srsp_ready
@@ -30,16 +36,43 @@ module bt_ingress_checker
       assert property (@(posedge clk) disable iff (!rst_n)
                        send[bank][core] |-> credit_q[core][bank] != '0);
 
+      a_prefetch_leaves_a_credit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       prefetch_send[bank][core] |-> int'(credit_q[core][bank]) >= 2);
+
       a_no_credit_overflow :
       assert property (@(posedge clk) disable iff (!rst_n)
-                       credit_return[bank][core] && !send[bank][core] |->
+                       credit_return[bank][core] && !send[bank][core] &&
+                       !prefetch_send[bank][core] |->
                        int'(credit_q[core][bank]) < INPUT_QUEUE_DEPTH);
     end
 
-    a_one_bank_per_core :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    a_one_bank_per_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
         {send[3][core], send[2][core], send[1][core], send[0][core]}
+    ) == $countones(
+        head_pop[core]
     ));
+
+    a_one_prefetch_per_core :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {
+          prefetch_send[3][core],
+          prefetch_send[2][core],
+          prefetch_send[1][core],
+          prefetch_send[0][core]
+        }
+    ));
+
+    a_prefetch_offered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (prefetch_send[0][core] || prefetch_send[1][core] ||
+                      prefetch_send[2][core] || prefetch_send[3][core]) |->
+                     offer_valid[core] && prefetch_en);
+
+    a_prefetch_issued_or_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(prefetch_issued[core] && prefetch_dropped[core]));
 
     a_ports_closed_until_ready :
     assert property (@(posedge clk) !(&bank_ready) |-> !core_req_ready[core] &&
@@ -48,7 +81,12 @@ module bt_ingress_checker
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_port
     a_send_only_when_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) send[bank] != '0 |-> bank_ready[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (send[bank] | prefetch_send[bank]) != '0 |-> bank_ready[bank]);
+
+    a_demand_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     prefetch_send[bank] != '0 |-> send[bank] == '0);
 
     a_srsp_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,13 +97,17 @@ module bt_ingress_checker
   end
 
   a_pop_matches_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   head_pop == (send[0] | send[1] | send[2] | send[3]));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      head_pop
+  ) == $countones(
+      {send[0], send[1], send[2], send[3]}
+  ));
 
 endmodule
 
 bind bt_ingress bt_ingress_checker #(
-    .CREDIT_W(CreditW)
+    .CREDIT_W(CreditW),
+    .SLOTS(Slots)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -74,6 +116,11 @@ bind bt_ingress bt_ingress_checker #(
     .core_snprsp_ready(core_snprsp_ready),
     .credit_q(credit_q),
     .send(send),
+    .prefetch_send(prefetch_send),
+    .offer_valid(offer_valid),
+    .prefetch_en(prefetch_en),
+    .prefetch_issued(prefetch_issued),
+    .prefetch_dropped(prefetch_dropped),
     .credit_return(credit_return),
     .head_pop(head_pop),
     .srsp_valid_q(srsp_valid_q),

@@ -128,6 +128,8 @@ module bt_l2
   place_cfg_t                   place_cfg;
   pwr_cfg_t                     pwr_cfg;
   logic                         prefetch_en;
+  logic         [NUM_CORES-1:0] prefetch_issued;
+  logic         [NUM_CORES-1:0] prefetch_dropped;
   maint_cmd_t                   maint_cmd;
   bank_events_t [NUM_BANKS-1:0] bank_events;
   logic         [NUM_BANKS-1:0] bank_ready;
@@ -169,6 +171,9 @@ module bt_l2
       .core_snprsp_poison (core_snprsp_poison),
       .core_snprsp_data   (core_snprsp_data),
       .core_snprsp_last   (core_snprsp_last),
+      .prefetch_en        (prefetch_en),
+      .prefetch_issued    (prefetch_issued),
+      .prefetch_dropped   (prefetch_dropped),
       .port_if            (port_if)
   );
 
@@ -308,13 +313,14 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The predictor, prefetcher, power and maintenance sequencers that read these are not built.
+  // The predictor, power and maintenance sequencers that read these are not built, and the
+  // prefetch counts wait for their register inputs.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{place_cfg, pwr_cfg, prefetch_en, maint_cmd};
+  assign unused_controls = ^{place_cfg, pwr_cfg, maint_cmd, prefetch_issued, prefetch_dropped};
 
   // POWER
   // Until the power sequencer exists every power-down request is denied and every SRAM way
