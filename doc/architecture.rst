@@ -108,6 +108,39 @@ credits per core and bank, one per slot of that bank's input queue for the core,
 most one request per bank per cycle, round-robin over the cores. A WriteBack is collected into a
 whole line before it is sent, so a bank always sees complete requests.
 
+Each core port has two request slots in age order. A slot may be sent when no older slot of the
+core names the same bank, so the two slots that may be sent always name different banks and a
+core can send to two banks in one cycle. A request that waits for one bank's credit therefore
+holds back neither the other slot nor later requests to other banks. The port stops accepting
+only when both slots wait. Requests of one core to one bank leave in arrival order, which keeps
+the order of every line, and requests to different banks have no order between them.
+
+Stride prefetcher
+~~~~~~~~~~~~~~~~~
+
+Every core port has its own prefetcher (``bt_ingress_prefetch``) with the four streams of
+doc/interface.rst in flip-flops. A ReadShared accepted in cycle ``t`` goes through three
+registered steps:
+
+* cycle ``t + 1``: the stream's owner and last line are read and the 34-bit line difference is
+  taken, with its range check;
+* cycle ``t + 2``: the stream is written, and the target line and its bank are formed. The target
+  only adds twice the stride to the line within the 4 KB page, an 8-bit add;
+* cycles ``t + 3`` and ``t + 4``: the prefetch is offered from a one-entry issue slot.
+
+The update step writes the owner and the last line on every trigger, so a trigger one cycle
+behind another on the same stream takes both from the update step. Stride and confidence are
+read only in the update step, one cycle after the previous write, and need no forwarding.
+
+Each bank has a second round-robin arbiter for prefetches. It grants only in a cycle in which no
+demand slot of any core asks for the bank, and only to a core that holds at least two credits for
+it. A sent prefetch takes a credit, which the bank returns at P4 like any other. A prefetch that
+is not granted in its two offer cycles, or that a newer prefetch of the core displaces, is dropped.
+``prefetch_issued`` pulses in the cycle after the grant and ``prefetch_dropped`` in the cycle
+after the last offer. While ``prefetch_en`` is 0 the streams, the steps and the slot are cleared
+and no drop is counted. The demand path is unchanged, so the unloaded hit latencies stay as they
+were.
+
 Each bank keeps one ordered stream per core for its responses and snoops. An entry is allocated
 in P4 in decision order and its data may arrive later (two cycles for SRAM, about fifteen for
 MRAM), so the head waits for its data and order is kept. The ingress drains each stream into the
