@@ -128,6 +128,8 @@ module bt_l2
   place_cfg_t                   place_cfg;
   pwr_cfg_t                     pwr_cfg;
   logic                         prefetch_en;
+  logic         [NUM_CORES-1:0] prefetch_issued;
+  logic         [NUM_CORES-1:0] prefetch_dropped;
   maint_cmd_t                   maint_cmd;
   bank_events_t [NUM_BANKS-1:0] bank_events;
   logic         [NUM_BANKS-1:0] bank_ready;
@@ -169,6 +171,9 @@ module bt_l2
       .core_snprsp_poison (core_snprsp_poison),
       .core_snprsp_data   (core_snprsp_data),
       .core_snprsp_last   (core_snprsp_last),
+      .prefetch_en        (prefetch_en),
+      .prefetch_issued    (prefetch_issued),
+      .prefetch_dropped   (prefetch_dropped),
       .port_if            (port_if)
   );
 
@@ -299,8 +304,8 @@ module bt_l2
       .pair_status    ('0),
       .axi_write_error(axi_write_error),
       .bank_events    (bank_events),
-      .prefetch_issued('0),
-      .prefetch_dropped('0),
+      .prefetch_issued(prefetch_issued),
+      .prefetch_dropped(prefetch_dropped),
       .err_valid      (1'b0),
       .err_line       ('0),
       .err_type       ('0),
@@ -317,13 +322,13 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The prefetcher, power and maintenance sequencers that read these are not built.
+  // The power and maintenance sequencers that read these are not built.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{pwr_cfg, prefetch_en, maint_cmd};
+  assign unused_controls = ^{pwr_cfg, maint_cmd};
 
   // POWER
   // Until the power sequencer exists every power-down request is denied and every SRAM way
