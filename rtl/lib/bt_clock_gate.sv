@@ -6,11 +6,20 @@ module bt_clock_gate (
     output logic clk_o
 );
 
+`ifdef SYNTHESIS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
+  );
+`else
   bt_icg_cell u_icg (
       .CLK (clk_i),
       .ENA (enable_i),
       .SE  (test_enable_i),
       .GCLK(clk_o)
   );
+`endif
 
 endmodule

@@ -28,6 +28,29 @@ module bt_mram_macro
     $error("bt_mram_macro: ROWS must be at least 2");
   end
 
+`ifdef SYNTHESIS
+  // SRAM STAND-IN
+  bt_mram_sram #(
+      .ROWS         (ROWS),
+      .READ_LATENCY (READ_LATENCY),
+      .READ_INTERVAL(READ_INTERVAL),
+      .WRITE_CYCLES (WRITE_CYCLES)
+  ) u_array (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_valid_i(cmd_valid_i),
+      .cmd_write_i(cmd_write_i),
+      .cmd_row_i  (cmd_row_i),
+      .cmd_data_i (cmd_data_i),
+      .cmd_wen_i  (cmd_wen_i),
+      .busy_o     (busy_o),
+      .rd_valid_o (rd_valid_o),
+      .rd_data_o  (rd_data_o),
+      .wr_done_o  (wr_done_o),
+      .wr_fail_o  (wr_fail_o)
+  );
+`else
+  // BEHAVIORAL MODEL
   bt_mram_array #(
       .ROWS         (ROWS),
       .INSTANCE     (INSTANCE),
@@ -48,5 +71,7 @@ module bt_mram_macro
       .wr_done_o  (wr_done_o),
       .wr_fail_o  (wr_fail_o)
   );
+
+`endif
 
 endmodule

@@ -16,7 +16,79 @@ module bt_ram_sp #(
     $error("bt_ram_sp: DEPTH must be at least 2");
   end
 
-  // MACRO
+`ifdef SYNTHESIS
+  import bt_macro_pkg::*;
+
+  localparam int AddrW = $clog2(DEPTH);
+
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+    // FLIP-FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en_i) begin
+        if (we_i) begin
+          mem[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem[addr_i];
+        end
+      end
+    end
+  end else begin : g_macros
+    // MACRO TILES
+    // Rows tile the depth and columns the width. Unused top bits of the last column are
+    // written as zero and never read.
+    localparam int Macro = pick_sp(DEPTH, WIDTH);
+    localparam int MacroDepth = SpDepth[Macro];
+    localparam int MacroWidth = SpWidth[Macro];
+    localparam int MacroAddrW = $clog2(MacroDepth);
+    localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int RowW = Rows > 1 ? $clog2(Rows) : 1;
+
+    logic [Columns*MacroWidth-1:0] wide_wdata;
+    logic [Rows-1:0][Columns*MacroWidth-1:0] row_rdata;
+    logic [MacroAddrW-1:0] macro_addr;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] read_row_q;
+
+    assign wide_wdata = (Columns * MacroWidth)'(wdata_i);
+
+    if (Rows > 1) begin : g_rows
+      assign macro_addr = addr_i[MacroAddrW-1:0];
+      assign row = RowW'(addr_i[AddrW-1:MacroAddrW]);
+    end else begin : g_one_row
+      assign macro_addr = MacroAddrW'(addr_i);
+      assign row = '0;
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        bt_ram_sp_macro #(
+            .MACRO(Macro)
+        ) u_tile (
+            .clk    (clk),
+            .en_i   (en_i && row == RowW'(r)),
+            .we_i   (we_i),
+            .addr_i (macro_addr),
+            .wdata_i(wide_wdata[c*MacroWidth+:MacroWidth]),
+            .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    // The output follows the row of the last read. A write into that row changes the macro
+    // output, so read data is only defined in the cycle after its read.
+    always_ff @(posedge clk) begin
+      if (en_i && !we_i) begin
+        read_row_q <= row;
+      end
+    end
+
+    assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
+  end
+`else
+  // BEHAVIORAL MODEL
   bt_sram_sp_array #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
@@ -28,5 +100,6 @@ module bt_ram_sp #(
       .wd_in  (wdata_i),
       .rd_out (rdata_o)
   );
+`endif
 
 endmodule
