@@ -148,17 +148,18 @@ module bt_axi_read
   assign r_accept = m_axi_rvalid && m_axi_rready;
   assign first_store = r_accept && !m_axi_rlast;
 
-  bt_ram_1r1w #(
+  // A beat that is not the last writes the store and the last beat reads it, so one
+  // single-port RAM serves both.
+  bt_ram_sp #(
       .DEPTH(BeatStoreDepth),
       .WIDTH(AXI_DATA_W + 1)
   ) u_first_beats (
-      .clk      (clk),
-      .rd_en_i  (r_accept && m_axi_rlast),
-      .rd_addr_i(m_axi_rid),
-      .rd_data_o(first_beat),
-      .wr_en_i  (first_store),
-      .wr_addr_i(m_axi_rid),
-      .wr_data_i({m_axi_rresp != RespOkay, m_axi_rdata})
+      .clk    (clk),
+      .en_i   (r_accept),
+      .we_i   (first_store),
+      .addr_i (m_axi_rid),
+      .wdata_i({m_axi_rresp != RespOkay, m_axi_rdata}),
+      .rdata_o(first_beat)
   );
 
   always_ff @(posedge clk) begin
