@@ -1,0 +1,34 @@
+# bt_l2 at full size (1,024 sets per bank) on ASAP7, synthesis only.
+# SYNTH_DIR is the run folder that make synth fills with the sources and this file list.
+export DESIGN_NAME = bt_l2
+export DESIGN_NICKNAME = bt_l2
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(shell cat $(SYNTH_DIR)/files.txt)
+export SDC_FILE = $(SYNTH_DIR)/constraints.sdc
+export VERILOG_TOP_PARAMS = SETS_PER_BANK 1024
+
+# FRONTEND
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+export ADDER_MAP_FILE =
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# MACROS
+MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeram_256x128 \
+  fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 fakeregfile_32x46 \
+  fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The fakeram Liberty files have one corner, so both corners read the same macro views.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export ABC_CLOCK_PERIOD_IN_PS = 2083
+export NUM_CORES = 2
