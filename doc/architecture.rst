@@ -145,12 +145,24 @@ A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter se
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
 
-The tag array (tag and signature index per way) and the SRAM data arrays are single-port and are
-written only on fills, evictions, migrations, retirements and maintenance. A P4 write takes the
-port, so P0 holds a read that would collide with it. Way state (MESI, dirty, poison, reused,
-prefetch, write count, frequency, retired), replacement state, snoop-filter rows and the bank's
-copy of the decision bits change on most passes and live in 1R1W arrays read in P1 and written in
-P4.
+Arrays
+~~~~~~
+
+The PDK has no dual-port macro, so every set-indexed array of the bank is single-port
+(``bt_ram_sp``). The tag array (tag and signature index) has one RAM per way and is written only
+on fills, retirements, tag-row writes and maintenance. Way state (MESI, dirty, poison, reused,
+prefetch, write count, frequency, retired), replacement ages and snoop-filter rows are rewritten
+by every pass, so each of these three arrays is split over four RAMs by ``set[1:0]``. The
+snoop-filter set has the same low bits, so one compare serves all three. The read is issued in P0
+with the data in P1, and the row is written back in P4.
+
+A P0 read must never meet a P4 write in the same RAM. P0 therefore holds every source whose
+``set[1:0]`` equals that of the pass in P4, and every source while P4 writes the tag array, and a
+lower source whose RAMs are free may go instead. A cycle in which no pass enters and a source was
+held only by an array port raises ``array_stall`` (PERF counter 0), and one in which a source was
+held only because the predictor event FIFO lacks room raises ``place_stall`` (PERF counter 1).
+The bank's copy of the decision bits (1,024 x 3 bits) is below the 4,096-bit limit and stays a
+1R1W array.
 
 Hazards and replay
 ~~~~~~~~~~~~~~~~~~

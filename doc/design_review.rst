@@ -177,7 +177,8 @@ Second reading
      - Interleave the set-indexed state arrays over four single-port macros by the low set bits
        and hold P0 on a collision with a P4 write in the same macro, counting the stalls in the
        bandwidth budget.
-     - open, see the README's known issues
+     - bank checker assertions ``a_row_port_free`` and ``a_tag_port_free`` in every bank test,
+       stall fraction printed by ``bank_random1024``
 
 Protocol models
 ---------------

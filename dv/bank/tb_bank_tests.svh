@@ -346,6 +346,10 @@
 
     // the footprint is sized so that these happen, so none of them means the run missed its aim
     expect_that(total_writes != 0, "random: no dirty line left the bank");
+    expect_that(array_stalls != 0, "random: P0 never waited for a single-port array");
+    $display("random: %0d passes, %0d cycles held for an array port (%0.1f%% of pass and held cycles), %0d held for the event FIFO",
+             p0_passes, array_stalls, 100.0 * real'(array_stalls) / real'(p0_passes + array_stalls),
+             place_stalls);
     if (SETS <= 16)
       expect_that(event_count[7] != 0, "random: no snoop-filter back-invalidation happened");
   endtask
@@ -808,6 +812,30 @@
     read_back('{in_l2, in_filter, missed, merged, unique_line, own});
   endtask
 
+  // PREDICTOR EVENT FIFO STALL
+  // With the predictor refusing events the FIFO fills, P0 stops and counts each held cycle.
+  task automatic test_stalls();
+    int unsigned passes_before;
+    int unsigned stalls_before;
+    send_percent = 100;
+    event_ready_percent = 0;
+    for (int i = 0; i < 24; i++) push_kind(i % NUM_CORES, OP_LOAD, make_line(i % SETS, 1500 + i));
+    tick(400);
+    passes_before = p0_passes;
+    stalls_before = place_stalls;
+    tick(200);
+    $display("stalls: %0d passes and %0d event-FIFO stalls in 200 cycles with the predictor stopped",
+             p0_passes - passes_before, place_stalls - stalls_before);
+    expect_that(p0_passes == passes_before,
+                "stalls: passes entered P0 while the predictor event FIFO was full");
+    expect_that(place_stalls - stalls_before == 200,
+                $sformatf("stalls: %0d of 200 held cycles counted as event-FIFO stalls",
+                          place_stalls - stalls_before));
+    event_ready_percent = 100;
+    wait_all();
+    evict_all();
+  endtask
+
   task automatic run_test(input string name);
     start_bank();
     case (name)
@@ -826,6 +854,7 @@
       "errors": test_errors();
       "refetch": test_refetch();
       "prefetch": test_prefetch();
+      "stalls": test_stalls();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

@@ -3,6 +3,7 @@ rtl/bank/bt_bank_inq.sv
 rtl/bank/bt_bank_replay.sv
 rtl/bank/bt_bank_egress.sv
 rtl/bank/bt_bank_place.sv
+rtl/bank/bt_bank_rows.sv
 rtl/bank/bt_bank_arrays.sv
 rtl/bank/bt_snoopf.sv
 rtl/bank/bt_mshr.sv

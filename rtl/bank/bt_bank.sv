@@ -178,8 +178,10 @@ module bt_bank
 
   // P0 SOURCE SELECTION
   // A pass waits in P0 while any pass in P1-P4 has its snoop-filter set, and while P4 writes
-  // the tag array, whose single port it would need.
+  // a single-port RAM that its P1 read needs.
   logic p4_tag_write;
+  logic array_stall;
+  logic place_stall;
   logic replay_pick_valid;
   logic [REPLAY_W-1:0] replay_pick_index;
   bank_req_t replay_pick_req;
@@ -234,6 +236,8 @@ module bt_bank
       .replay_free_count(replay_free_count),
       .egress_spare     (egress_spare),
       .evict_spare      (evict_spare),
+      .array_stall      (array_stall),
+      .place_stall      (place_stall),
       .p0               (p0)
   );
 
@@ -803,8 +807,8 @@ module bt_bank
   always_comb begin
     events = p4.pass.valid ? q_events : '0;
     events.mram_writes = 3'($countones(mram_event_write));
-    events.array_stall = 1'b0;
-    events.place_stall = 1'b0;
+    events.array_stall = array_stall;
+    events.place_stall = place_stall;
     events.ecc_corrected = events.ecc_corrected || (p4.pass.valid && sram_corrected)
         || p4_row_corrected || mram_event_corrected;
     events.ecc_uncorrectable = events.ecc_uncorrectable || (p4.pass.valid && sram_uncorrectable)

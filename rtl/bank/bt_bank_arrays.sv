@@ -158,17 +158,17 @@ module bt_bank_arrays
     );
   end
 
-  bt_ram_1r1w #(
-      .DEPTH(SETS),
+  bt_bank_rows #(
+      .ROWS (SETS),
       .WIDTH(NUM_WAYS * STATE_CODE_W)
   ) u_state (
-      .clk      (clk),
-      .rd_en_i  (read_valid),
-      .rd_addr_i(read_set),
-      .rd_data_o(state_read),
-      .wr_en_i  (init_valid || state_write),
-      .wr_addr_i(init_valid ? init_set : write_set),
-      .wr_data_i(state_row)
+      .clk        (clk),
+      .read_valid (read_valid),
+      .read_row   (read_set),
+      .read_data  (state_read),
+      .write_valid(init_valid || state_write),
+      .write_row  (init_valid ? init_set : write_set),
+      .write_data (state_row)
   );
 
   // REPLACEMENT ARRAY
@@ -188,17 +188,17 @@ module bt_bank_arrays
     end
   end
 
-  bt_ram_1r1w #(
-      .DEPTH(SETS),
+  bt_bank_rows #(
+      .ROWS (SETS),
       .WIDTH(AGE_ROW_W)
   ) u_age (
-      .clk      (clk),
-      .rd_en_i  (read_valid),
-      .rd_addr_i(read_set),
-      .rd_data_o(age_read),
-      .wr_en_i  (init_valid || state_write),
-      .wr_addr_i(init_valid ? init_set : write_set),
-      .wr_data_i(age_row)
+      .clk        (clk),
+      .read_valid (read_valid),
+      .read_row   (read_set),
+      .read_data  (age_read),
+      .write_valid(init_valid || state_write),
+      .write_row  (init_valid ? init_set : write_set),
+      .write_data (age_row)
   );
 
   // P1 CAPTURE, P2 DECODE, P3 VIEW

@@ -197,6 +197,13 @@ module bt_bank_checker
   a_prefetch_no_replay :
   assert property (replay_insert |-> !p4_pass.prefetch);
 
+  // SINGLE-PORT ARRAYS
+  // A P0 read never meets a P4 write in the same tag, state, age or filter RAM.
+  a_tag_port_free :
+  assert property (p0_pass.valid |-> tag_write == '0);
+  a_row_port_free :
+  assert property (p0_pass.valid && p4_pass.valid |-> p0_pass.line[3:2] != p4_pass.line[3:2]);
+
   // Every snoop response belongs to a snoop still waiting for it.
   a_srsp_expected :
   assert property (

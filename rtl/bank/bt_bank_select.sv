@@ -57,6 +57,10 @@ module bt_bank_select
     output logic [NUM_CORES-1:0] egress_spare,  // room for two more
     output logic evict_spare,
 
+    // stall events
+    output logic array_stall,
+    output logic place_stall,
+
     output stage_t p0
 );
 
@@ -68,6 +72,8 @@ module bt_bank_select
   logic [NUM_CORES-1:0][2:0] egress_reserved;
   logic [3:0] evict_reserved;
   logic resources_ok;
+  logic queues_ok;
+  logic event_room;
   logic [NUM_CORES-1:0] egress_room;
   logic evict_room;
   logic replay_room;
@@ -89,10 +95,11 @@ module bt_bank_select
     evict_room = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd1;
     evict_spare = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd2;
     replay_room = 4'(replay_free_count) >= 4'(inflight_core) + 4'd1;
-    resources_ok = bank_ready
+    queues_ok = bank_ready
         && (6'(mram_rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p13) + 6'd1)
-        && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1)
-        && (6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2);
+        && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1);
+    event_room = 6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2;
+    resources_ok = queues_ok && event_room;
   end
 
   // Set helpers take the whole line address and keep only the index bits.
@@ -116,6 +123,16 @@ module bt_bank_select
     ) == set) || (s4.pass.valid && sf_set_of(
         s4.pass.line
     ) == set);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ARRAY PORTS
+  // Every P4 pass writes its state, age and filter rows into the RAMs picked by set[1:0], and
+  // a P4 tag write takes the port of every tag RAM, so a P0 read of those RAMs waits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic port_clash(input logic [LINE_ADDR_W-1:0] line, input stage_t s4,
+                                      input logic tag_busy);
+    return tag_busy || (s4.pass.valid && line[2+:2] == s4.pass.line[2+:2]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -147,6 +164,8 @@ module bt_bank_select
   logic [MSHR_W-1:0] mshr_pick;
   logic [NUM_CORES-1:0] mshr_need;
   logic core_found;
+  logic core_held;
+  logic core_waiting;
   logic [CORE_W-1:0] core_pick;
   logic [CORE_W-1:0] round_robin;
   logic [LINE_ADDR_W-1:0] retire_line;
@@ -170,17 +189,25 @@ module bt_bank_select
         & ~mshr[mshr_pick].target_prefetch;
 
     core_found = 1'b0;
+    core_held = 1'b0;
+    core_waiting = 1'b0;
     core_pick = '0;
     for (int i = NUM_CORES - 1; i >= 0; i--) begin
       logic [CORE_W-1:0] c;
+      logic eligible;
       c = round_robin + CORE_W'(unsigned'(i));
-      if (head_valid[c] && (egress_room[c] || head[c].prefetch) && !set_busy(
-              head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
-          )) begin
+      eligible = head_valid[c] && (egress_room[c] || head[c].prefetch) &&
+          !set_busy(head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
+      if (eligible) core_waiting = 1'b1;
+      if (eligible && port_clash(head[c].addr[ADDR_W-1:OFFSET_W], p4, tag_port_busy)) begin
+        core_held = 1'b1;
+      end else if (eligible) begin
         core_found = 1'b1;
         core_pick  = c;
       end
     end
+    core_held = core_held && replay_room;
+    core_waiting = core_waiting && replay_room;
 
     // A retirement pass carries only its set, and its tag bits stay zero.
     retire_line = '0;
@@ -189,6 +216,35 @@ module bt_bank_select
 
   // SELECTION
   // Snoop responses, MSHR completions, retirements, refetch drops, replay, then cores in turn.
+  // A source whose array read would meet a P4 write waits, and a lower one may go instead.
+  logic srsp_ok;
+  logic mshr_ok;
+  logic retire_ok;
+  logic refetch_ok;
+  logic replay_ok;
+  logic srsp_clash;
+  logic mshr_clash;
+  logic retire_clash;
+  logic refetch_clash;
+  logic replay_clash;
+
+  always_comb begin
+    srsp_ok = srsp_head_valid && !set_busy(srsp_line, p1, p2, p3, p4) &&
+        (srsp_head.resp != SRSP_HIT_DIRTY || evict_room);
+    mshr_ok = mshr_found && ((mshr_need & ~egress_room) == '0) &&
+        !set_busy(mshr[mshr_pick].line, p1, p2, p3, p4);
+    retire_ok = retire_valid && evict_room && !set_busy(retire_line, p1, p2, p3, p4);
+    refetch_ok = refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4);
+    replay_ok = replay_pick_valid
+        && (egress_room[replay_pick_req.core] || replay_pick_req.prefetch)
+        && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
+    srsp_clash = port_clash(srsp_line, p4, tag_port_busy);
+    mshr_clash = port_clash(mshr[mshr_pick].line, p4, tag_port_busy);
+    retire_clash = port_clash(retire_line, p4, tag_port_busy);
+    refetch_clash = port_clash(refetch_line, p4, tag_port_busy);
+    replay_clash = port_clash(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p4, tag_port_busy);
+  end
+
   always_comb begin
     p0 = '0;
     head_pop = '0;
@@ -197,10 +253,8 @@ module bt_bank_select
     retire_take = 1'b0;
     refetch_take = 1'b0;
 
-    if (resources_ok && !tag_port_busy) begin
-      if (srsp_head_valid && !set_busy(
-              srsp_line, p1, p2, p3, p4
-          ) && (srsp_head.resp != SRSP_HIT_DIRTY || evict_room)) begin
+    if (resources_ok) begin
+      if (srsp_ok && !srsp_clash) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_SNOOP_RSP;
         p0.pass.index = srsp_head.slot;
@@ -211,9 +265,7 @@ module bt_bank_select
         p0.pass.data = srsp_head.data;
         p0.evict = srsp_head.resp == SRSP_HIT_DIRTY;
         srsp_pop = 1'b1;
-      end else if (mshr_found && ((mshr_need & ~egress_room) == '0) && !set_busy(
-              mshr[mshr_pick].line, p1, p2, p3, p4
-          )) begin
+      end else if (mshr_ok && !mshr_clash) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_MSHR;
         p0.pass.index = 4'(mshr_pick);
@@ -227,23 +279,21 @@ module bt_bank_select
         p0.pass.poison = mshr[mshr_pick].poison;
         p0.pass.data = mshr_buffer[mshr_pick];
         p0.egress = mshr_need;
-      end else if (retire_valid && evict_room && !set_busy(retire_line, p1, p2, p3, p4)) begin
+      end else if (retire_ok && !retire_clash) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_RETIRE;
         p0.pass.index = 4'(SRAM_WAYS) + 4'(retire_way);
         p0.pass.line = retire_line;
         p0.evict = 1'b1;
         retire_take = 1'b1;
-      end else if (refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4)) begin
+      end else if (refetch_ok && !refetch_clash) begin
         p0.pass.valid  = 1'b1;
         p0.pass.source = SOURCE_REFETCH;
         p0.pass.line   = refetch_line;
         refetch_take   = 1'b1;
-      end else if (replay_pick_valid && egress_room[replay_pick_req.core] && !set_busy(
-              replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4
-          )) begin
+      end else if (replay_ok && !replay_clash) begin
         p0.pass = pass_of_request(replay_pick_req, SOURCE_REPLAY, 4'(replay_pick_index));
-        p0.egress = NUM_CORES'(1) << replay_pick_req.core;
+        p0.egress = replay_pick_req.prefetch ? '0 : NUM_CORES'(1) << replay_pick_req.core;
         replay_take = 1'b1;
       end else if (core_found && replay_room) begin
         p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
@@ -251,6 +301,20 @@ module bt_bank_select
         head_pop[core_pick] = 1'b1;
       end
     end
+  end
+
+  // STALL EVENTS
+  // A cycle counts when no pass entered and a source was held only by an array port or only
+  // by the predictor event FIFO.
+  always_comb begin
+    logic port_held;
+    logic waiting;
+    port_held = (srsp_ok && srsp_clash) || (mshr_ok && mshr_clash)
+        || (retire_ok && retire_clash) || (refetch_ok && refetch_clash)
+        || (replay_ok && replay_clash) || core_held;
+    waiting = srsp_ok || mshr_ok || retire_ok || refetch_ok || replay_ok || core_waiting;
+    array_stall = resources_ok && !p0.pass.valid && port_held;
+    place_stall = queues_ok && !event_room && waiting;
   end
 
   always_ff @(posedge clk) begin

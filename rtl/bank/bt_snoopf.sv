@@ -93,17 +93,17 @@ module bt_snoopf
   assign ram_write = init_valid || write_valid;
   assign ram_write_set = init_valid ? init_set : write_set;
 
-  bt_ram_1r1w #(
-      .DEPTH(SF_SETS),
+  bt_bank_rows #(
+      .ROWS (SF_SETS),
       .WIDTH(ROW_W)
   ) u_rows (
-      .clk      (clk),
-      .rd_en_i  (read_valid),
-      .rd_addr_i(read_set),
-      .rd_data_o(read_row),
-      .wr_en_i  (ram_write),
-      .wr_addr_i(ram_write_set),
-      .wr_data_i(write_row)
+      .clk        (clk),
+      .read_valid (read_valid),
+      .read_row   (read_set),
+      .read_data  (read_row),
+      .write_valid(ram_write),
+      .write_row  (ram_write_set),
+      .write_data (write_row)
   );
 
   // P1 CAPTURE
