@@ -236,7 +236,9 @@ write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire th
 entry's current data with the tag the bank holds at that moment.
 
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
-pause, and a WriteBack that hits an MRAM line moves it to an SRAM way.
+pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
+an SRAM write hit, because its data is written there, and every other taken WriteBack that hits
+counts in the region it hits.
 
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.

@@ -9,6 +9,7 @@ rtl/if/bt_maint_if.sv
 -f dv/models.f
 -f rtl/ecc/ecc.f
 -f rtl/mramc/mramc.f
+-f rtl/maint/maint.f
 -f rtl/bank/bank.f
 -f dv/lib.f
 +incdir+dv/bank

@@ -812,6 +812,36 @@
     read_back('{in_l2, in_filter, missed, merged, unique_line, own});
   endtask
 
+  // WRITE HITS
+  // A taken WriteBack counts as a write hit in the region it hits.
+  localparam int EV_WRITE_HIT_SRAM = 2;
+  localparam int EV_WRITE_HIT_MRAM = 3;
+
+  task automatic test_write_hits();
+    line_t x = make_line(6, 1601);
+    line_t y = make_line(7, 1602);
+    send_percent = 100;
+
+    do_op(0, OP_STORE, x);
+    mark_events();
+    do_op(0, OP_EVICT, x);
+    expect_that(events_since(EV_WRITE_HIT_SRAM) == 1 && events_since(EV_WRITE_HIT_MRAM) == 0,
+                $sformatf("write_hits: WriteBack of SRAM line %h counted %0d SRAM and %0d MRAM write hits",
+                          x, events_since(EV_WRITE_HIT_SRAM), events_since(EV_WRITE_HIT_MRAM)));
+
+    do_op(1, OP_LOAD, y);
+    expect_that(last_grant[1] == GRANT_E, $sformatf("write_hits: lone read of %h got %s", y,
+                                                    last_grant[1].name()));
+    do_op(1, OP_STORE, y);
+    mark_events();
+    do_op(1, OP_EVICT, y);
+    expect_that(events_since(EV_WRITE_HIT_MRAM) == 1 && events_since(EV_WRITE_HIT_SRAM) == 0,
+                $sformatf("write_hits: WriteBack of MRAM line %h counted %0d SRAM and %0d MRAM write hits",
+                          y, events_since(EV_WRITE_HIT_SRAM), events_since(EV_WRITE_HIT_MRAM)));
+    read_back('{x, y});
+    evict_all();
+  endtask
+
   // PREDICTOR EVENT FIFO STALL
   // With the predictor refusing events the FIFO fills, P0 stops and counts each held cycle.
   task automatic test_stalls();
@@ -855,6 +885,7 @@
       "refetch": test_refetch();
       "prefetch": test_prefetch();
       "stalls": test_stalls();
+      "write_hits": test_write_hits();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

@@ -7,7 +7,6 @@ rtl/bank/bt_bank_rows.sv
 rtl/bank/bt_bank_arrays.sv
 rtl/bank/bt_snoopf.sv
 rtl/bank/bt_mshr.sv
-rtl/bank/bt_bank_atomic.sv
 rtl/bank/bt_bank_refetch.sv
 rtl/bank/bt_bank_select.sv
 rtl/bank/bt_bank_match.sv

@@ -286,7 +286,7 @@ module bt_bank
   logic [WORD_W-1:0] amo_old;
   logic p2_atomic;
 
-  bt_bank_atomic u_atomic (
+  bt_maint_atomic u_atomic (
       .line     (p2.pass.data),
       .offset   (p2.pass.offset[OFFSET_W-1:2]),
       .op       (p2.pass.amo_op),

@@ -338,6 +338,9 @@ module bt_bank_request
             event_data[0].reuse = (!l2_hit || hit_state.prefetch) ? REUSE_LONG
                 : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
             moved = move_to_sram && sram_region;
+            // A moved line counts as an SRAM write hit, because its data is written there.
+            events.write_hit_sram = l2_hit && (!hit_mram || moved);
+            events.write_hit_mram = l2_hit && hit_mram && !moved;
             if (l2_hit && !moved) begin
               new_state[hit_way].dirty = 1'b1;
               new_state[hit_way].poison = pass.poison;

@@ -1,5 +1,5 @@
 // Atomic ALU: read-modify-write of one 32- or 64-bit field of a line.
-module bt_bank_atomic
+module bt_maint_atomic
   import bt_pkg::*;
 (
     input  logic    [  LINE_W-1:0] line,

@@ -1,0 +1,1 @@
+rtl/maint/bt_maint_atomic.sv
