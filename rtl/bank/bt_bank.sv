@@ -252,10 +252,7 @@ module bt_bank
 
   // P1 ADDRESS MATCHES
   match_t p1_match;
-  match_t p2_match;
   match_t p3_match;
-  release_t p2_released;
-  release_t p3_released;
   release_t p4_released;
   logic [NUM_WAYS-1:0] way_held;
   logic [SF_WAYS-1:0] sf_held;
@@ -280,49 +277,21 @@ module bt_bank
       .sf_held     (sf_held)
   );
 
-  // P2 ATOMIC ALU
-  // An atomic completion carries its line in the pass data, and P3 sees the result in its place.
-  logic [LINE_W-1:0] amo_line;
-  logic [WORD_W-1:0] amo_old;
-  logic p2_atomic;
-
-  bt_maint_atomic u_atomic (
-      .line     (p2.pass.data),
-      .offset   (p2.pass.offset[OFFSET_W-1:2]),
-      .op       (p2.pass.amo_op),
-      .size64   (p2.pass.amo_size64),
-      .operand  (p2.pass.operand),
-      .new_line (amo_line),
-      .old_value(amo_old)
+  // STAGES
+  bt_bank_stages u_stages (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .p0         (p0),
+      .p1_match   (p1_match),
+      .releases   (releases),
+      .p1         (p1),
+      .p2         (p2),
+      .p3         (p3),
+      .p4         (p4),
+      .p3_match   (p3_match),
+      .p3_amo_old (p3_amo_old),
+      .p4_released(p4_released)
   );
-
-  assign p2_atomic = p2.pass.source == SOURCE_MSHR && p2.pass.opcode == REQ_ATOMIC;
-
-  // PIPELINE ADVANCE
-  // P1-P4 never stall, so each stage register simply follows the one before it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      p1 <= '0;
-      p2 <= '0;
-      p3 <= '0;
-      p4 <= '0;
-    end else begin
-      p1 <= p0;
-      p2 <= p1;
-      p3 <= p2;
-      if (p2_atomic) p3.pass.data <= amo_line;
-      p4 <= p3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    p2_match <= p1_match;
-    p3_match <= p2_match;
-    p3_amo_old <= amo_old;
-    p2_released <= releases;
-    p3_released <= p2_released | releases;
-    p4_released <= p3_released | releases;
-  end
 
   // ARRAYS
   logic [NUM_WAYS-1:0][TAG_W-1:0] row_tag;
@@ -474,13 +443,11 @@ module bt_bank
       .decision  (decision),
       .event_push(q_event_push & {2{p4.pass.valid}}),
       .event_data(q_event_data),
-      .free_count(event_free)
+      .free_count(event_free),
+      .bypass_tick(p4.pass.valid && q_bypass_tick),
+      .bypass_count(bypass_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) bypass_count <= '0;
-    else if (p4.pass.valid && q_bypass_tick) bypass_count <= bypass_count + 4'd1;
-  end
 
   // P3 DECISION AND ITS P4 REGISTERS
   logic q_refetch_ok;
@@ -598,143 +565,51 @@ module bt_bank
   assign mram_if.wr_data  = p4.pass.data;
   assign mram_if.wr_full  = q_mram_full;
 
-  // MRAM READ DATA
-  logic mram_to_evict;
-  logic mram_to_mshr;
-  logic mram_to_egress;
-  logic [NUM_CORES-1:0] mram_core_select;
-  logic mram_poison;
-
-  assign mram_to_evict = mram_if.rsp_valid && mram_if.rsp_tag[MRAM_TAG_EVICT]
-      && !mram_if.rsp_tag[MRAM_TAG_MSHR];
-  assign mram_to_mshr = mram_if.rsp_valid && mram_if.rsp_tag[MRAM_TAG_EVICT]
-      && mram_if.rsp_tag[MRAM_TAG_MSHR];
-  assign mram_to_egress = mram_if.rsp_valid && !mram_if.rsp_tag[MRAM_TAG_EVICT];
-  assign mram_core_select = NUM_CORES'(1) << mram_if.rsp_tag[EGRESS_SLOT_W+:CORE_W];
-  assign mram_poison = mram_if.rsp_status == ECC_UNCORRECTABLE;
-
-  // REFETCH ENTRY
-  logic [NUM_CORES-1:0] sram_hold;
-  logic mram_hold;
+  // DATA SIDE
   logic refetch_read;
-  logic refetch_issued;
-  logic late_valid;
-  logic [NUM_CORES-1:0] late_core_select;
-  logic [EGRESS_SLOT_W-1:0] late_slot;
-  logic [LINE_W-1:0] late_data;
-  logic late_poison;
-  logic p4_reply_data;
 
-  assign p4_reply_data = p4.pass.valid && q_commit && p4_egress_first[p4.pass.core].valid
-      && !p4_egress_first[p4.pass.core].msg.is_snoop
-      && p4_egress_first[p4.pass.core].msg.rsp_op == RSP_DATA;
-
-  bt_bank_refetch u_refetch (
+  bt_bank_data u_data (
       .clk               (clk),
       .rst_n             (rst_n),
-      .p4_reply          (p4_reply_data && q_refetch_ok),
-      .p4_source         (p4_reply_data ? p4_egress_first[p4.pass.core].source : DATA_NONE),
-      .p4_core           (p4.pass.core),
-      .p4_slot           (q_reply_slot),
-      .p4_line           (p4.pass.line),
+      .mem_if            (mem_if),
+      .p4_pass           (p4.pass),
+      .p4_commit         (q_commit),
+      .egress_first      (p4_egress_first),
+      .egress_second     (p4_egress_second),
+      .refetch_ok        (q_refetch_ok),
+      .reply_slot        (q_reply_slot),
+      .evict_alloc       (p4_evict_alloc),
+      .mshr_cmd          (q_mshr_cmd),
+      .sram_line         (sram_line),
       .sram_uncorrectable(sram_uncorrectable),
-      .sram_hold         (sram_hold),
-      .mram_valid        (mram_to_egress),
-      .mram_core         (mram_if.rsp_tag[EGRESS_SLOT_W+:CORE_W]),
-      .mram_slot         (mram_if.rsp_tag[EGRESS_SLOT_W-1:0]),
-      .mram_uncorrectable(mram_poison),
-      .mram_hold         (mram_hold),
-      .drop_valid        (refetch_drop),
-      .line              (refetch_line),
-      .drop_take         (refetch_take),
-      .read_valid        (refetch_read),
-      .read_issued       (refetch_issued),
-      .fill_valid        (mem_if.fill_valid),
-      .fill_entry        (mem_if.fill_entry),
-      .fill_data         (mem_if.fill_data),
-      .fill_error        (mem_if.fill_error),
-      .late_valid        (late_valid),
-      .late_core_select  (late_core_select),
-      .late_slot         (late_slot),
-      .late_data         (late_data),
-      .late_poison       (late_poison)
-  );
-
-  // MSHRS AND EVICTIONS
-  // A retired line leaves with the queue entry's data as the controller hands it over.
-  logic [LINE_W-1:0] evict_data;
-  evict_alloc_t evict_alloc_fixed;
-
-  always_comb begin
-    if (p4_evict_alloc.source == DATA_SRAM) evict_data = sram_line;
-    else if (p4.pass.source == SOURCE_RETIRE) evict_data = mram_if.retire_data;
-    else evict_data = p4.pass.data;
-    evict_alloc_fixed = p4_evict_alloc;
-    if (p4_evict_alloc.source == DATA_SRAM) begin
-      evict_alloc_fixed.poison = p4_evict_alloc.poison || sram_uncorrectable;
-    end
-  end
-
-  bt_mshr u_mshr (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cmd             (q_mshr_cmd),
-      .cmd_data        (p4.pass.data),
-      .evict_alloc     (evict_alloc_fixed),
-      .evict_data      (evict_data),
-      .sram_data       (sram_line),
-      .sram_poison     (sram_uncorrectable),
-      .mram_valid      (mram_to_evict),
-      .mram_index      (mram_if.rsp_tag[EVICT_W-1:0]),
-      .mram_mshr_valid (mram_to_mshr),
-      .mram_mshr_index (mram_if.rsp_tag[MSHR_W-1:0]),
-      .mram_data       (mram_if.rsp_data),
-      .mram_poison     (mram_poison),
-      .refetch_read    (refetch_read),
-      .refetch_line    (refetch_line),
-      .refetch_issued  (refetch_issued),
-      .mem_if          (mem_if),
-      .entry           (mshr),
-      .buffer          (mshr_buffer),
-      .evict_valid     (evict_valid),
-      .evict_line      (evict_line),
-      .evict_seq       (evict_seq),
-      .await_valid     (await_valid),
-      .await_line      (await_line),
-      .await_seq       (await_seq),
-      .evict_free_count(evict_free_count),
-      .evict_next_index(evict_next_index),
-      .next_write_seq  (next_write_seq),
-      .write_done_count(write_done_count),
-      .mshr_freed      (mshr_freed),
-      .evict_freed     (evict_freed)
-  );
-
-  // EGRESS
-  bt_bank_egress u_egress (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .alloc_first     (p4_egress_first),
-      .alloc_second    (p4_egress_second),
-      .sram_data       (sram_line),
-      .sram_poison     (sram_uncorrectable),
-      .sram_hold       (sram_hold),
-      .mram_valid      (mram_to_egress),
-      .mram_core_select(mram_core_select),
-      .mram_slot       (mram_if.rsp_tag[EGRESS_SLOT_W-1:0]),
-      .mram_data       (mram_if.rsp_data),
-      .mram_poison     (mram_poison),
-      .mram_hold       (mram_hold),
-      .late_valid      (late_valid),
-      .late_core_select(late_core_select),
-      .late_slot       (late_slot),
-      .late_data       (late_data),
-      .late_poison     (late_poison),
-      .msg_valid       (port_if.msg_valid),
-      .msg             (port_if.msg),
-      .msg_ready       (port_if.msg_ready),
-      .free_count      (egress_free),
-      .next_slot       (egress_next_slot)
+      .mram_rsp_valid    (mram_if.rsp_valid),
+      .mram_rsp_tag      (mram_if.rsp_tag),
+      .mram_rsp_data     (mram_if.rsp_data),
+      .mram_rsp_status   (mram_if.rsp_status),
+      .retire_data       (mram_if.retire_data),
+      .msg_valid         (port_if.msg_valid),
+      .msg               (port_if.msg),
+      .msg_ready         (port_if.msg_ready),
+      .refetch_drop      (refetch_drop),
+      .refetch_line      (refetch_line),
+      .refetch_take      (refetch_take),
+      .refetch_read      (refetch_read),
+      .mshr              (mshr),
+      .mshr_buffer       (mshr_buffer),
+      .evict_valid       (evict_valid),
+      .evict_line        (evict_line),
+      .evict_seq         (evict_seq),
+      .await_valid       (await_valid),
+      .await_line        (await_line),
+      .await_seq         (await_seq),
+      .evict_free_count  (evict_free_count),
+      .evict_next_index  (evict_next_index),
+      .next_write_seq    (next_write_seq),
+      .write_done_count  (write_done_count),
+      .mshr_freed        (mshr_freed),
+      .evict_freed       (evict_freed),
+      .egress_free       (egress_free),
+      .egress_next_slot  (egress_next_slot)
   );
 
   // REPLAY

@@ -19,7 +19,11 @@ module bt_bank_place
     // P4 events
     input  logic         [                       1:0] event_push,
     input  place_event_t [                       1:0] event_data,
-    output logic         [$clog2(EVENT_FIFO_DEPTH):0] free_count
+    output logic         [$clog2(EVENT_FIFO_DEPTH):0] free_count,
+
+    // bypass decisions, one in 16 of which allocates
+    input  logic       bypass_tick,
+    output logic [3:0] bypass_count
 );
 
   localparam int PTR_W = $clog2(EVENT_FIFO_DEPTH);
@@ -45,6 +49,12 @@ module bt_bank_place
   always_ff @(posedge clk) begin
     stage <= read_data;
     decision <= stage;
+  end
+
+  // BYPASS COUNT
+  always_ff @(posedge clk) begin
+    if (!rst_n) bypass_count <= '0;
+    else if (bypass_tick) bypass_count <= bypass_count + 4'd1;
   end
 
   // EVENT QUEUE
