@@ -178,12 +178,24 @@ A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter se
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
 
-The tag array (tag and signature index per way) and the SRAM data arrays are single-port and are
-written only on fills, evictions, migrations, retirements and maintenance. A P4 write takes the
-port, so P0 holds a read that would collide with it. Way state (MESI, dirty, poison, reused,
-prefetch, write count, frequency, retired), replacement state, snoop-filter rows and the bank's
-copy of the decision bits change on most passes and live in 1R1W arrays read in P1 and written in
-P4.
+Arrays
+~~~~~~
+
+The PDK has no dual-port macro, so every set-indexed array of the bank is single-port
+(``bt_ram_sp``). The tag array (tag and signature index) has one RAM per way and is written only
+on fills, retirements, tag-row writes and maintenance. Way state (MESI, dirty, poison, reused,
+prefetch, write count, frequency, retired), replacement ages and snoop-filter rows are rewritten
+by every pass, so each of these three arrays is split over four RAMs by ``set[1:0]``. The
+snoop-filter set has the same low bits, so one compare serves all three. The read is issued in P0
+with the data in P1, and the row is written back in P4.
+
+A P0 read must never meet a P4 write in the same RAM. P0 therefore holds every source whose
+``set[1:0]`` equals that of the pass in P4, and every source while P4 writes the tag array, and a
+lower source whose RAMs are free may go instead. A cycle in which no pass enters and a source was
+held only by an array port raises ``array_stall`` (PERF counter 0), and one in which a source was
+held only because the predictor event FIFO lacks room raises ``place_stall`` (PERF counter 1).
+The bank's copy of the decision bits (1,024 x 3 bits) is below the 4,096-bit limit and stays a
+1R1W array.
 
 Hazards and replay
 ~~~~~~~~~~~~~~~~~~
@@ -257,7 +269,9 @@ write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire th
 entry's current data with the tag the bank holds at that moment.
 
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
-pause, and a WriteBack that hits an MRAM line moves it to an SRAM way.
+pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
+an SRAM write hit, because its data is written there, and every other taken WriteBack that hits
+counts in the region it hits.
 
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
