@@ -170,12 +170,13 @@ less energy than static mode with a miss rate at most one percentage point highe
 
 The reference model is fed from a monitor on the bank-to-predictor interfaces inside ``bt_l2``,
 through hierarchical references to ``u_dut.place_if[b].event_valid``, ``event_ready`` and
-``event_data``, in bank order within a cycle. After each run up to 96 trained entries and four
+``event_data``, in bank order within a cycle. After each run up to 96 entries that received events and four
 untouched ones are read through PRED_INDEX and PRED_DATA and compared with the model.
 
 The traces are written by ``scripts/gen_traces.py`` (Python standard library, fixed seeds) into
-``dv/tests/cases/traces/``, one line per access: core, L or S, byte address and 12-bit PC. Each
-core has 32 load and store sites of four kinds:
+``dv/tests/cases/traces/``, one line per access: core, L or S, byte address and 12-bit PC. A trace
+has 8,000 accesses per core, which keeps each test at about a minute of simulation for both runs.
+Each core has 32 load and store sites of four kinds:
 
 * read-mostly sites over a region with a hot fifth, some with a rare store, some reading a table
   that every core shares;
@@ -220,6 +221,44 @@ reused regions of the four cores cover about 5,600 lines against 4,096 (about 90
 65,536 at full size), and the L1 model's 32 lines keep the L1 at 1/128 of the L2, as a 32 KB L1
 is of 4 MB. Learned and static runs are compared on the same reduced cache, so the saving is a
 ratio of two runs of one configuration.
+
+The L1 model absorbs most short reuse, so the L2 sees a high miss rate even on the read-heavy
+trace. The static runs below were measured before the predictor was built, when learned mode still
+followed the static rule, so their saving only shows the run-to-run noise of the testbench.
+
+.. list-table:: Energy runs without the predictor (``make test``, ``energy_<trace>``)
+   :header-rows: 1
+
+   * - trace
+     - static energy, pJ
+     - static miss rate
+     - learned energy, pJ
+     - learned miss rate
+     - saving (target 15%)
+   * - ``read_heavy``
+     - 38,561,490
+     - 57.48%
+     - 38,539,400
+     - 57.44%
+     - 0.1%
+   * - ``write_heavy``
+     - 46,220,100
+     - 51.64%
+     - 46,079,340
+     - 51.72%
+     - 0.3%
+   * - ``mixed``
+     - 47,295,160
+     - 59.62%
+     - 47,191,410
+     - 59.81%
+     - 0.2%
+   * - ``streaming``
+     - 78,347,190
+     - 93.14%
+     - 78,257,940
+     - 93.18%
+     - 0.1%
 
 Mutants
 -------
