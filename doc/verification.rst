@@ -170,8 +170,9 @@ less energy than static mode with a miss rate at most one percentage point highe
 
 The reference model is fed from a monitor on the bank-to-predictor interfaces inside ``bt_l2``,
 through hierarchical references to ``u_dut.place_if[b].event_valid``, ``event_ready`` and
-``event_data``, in bank order within a cycle. After each run up to 96 entries that received events and four
-untouched ones are read through PRED_INDEX and PRED_DATA and compared with the model.
+``event_data``, in bank order within a cycle. After each run up to 96 entries that received
+events and four untouched ones are read through PRED_INDEX and PRED_DATA and compared with the
+model.
 
 The traces are written by ``scripts/gen_traces.py`` (Python standard library, fixed seeds) into
 ``dv/tests/cases/traces/``, one line per access: core, L or S, byte address and 12-bit PC. A trace
