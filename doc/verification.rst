@@ -153,6 +153,9 @@ is idle.
    * - ``place_reset``
      - a reset in the middle of traffic, after which every entry and decision must read zero
 
+A run with ``+TRACE_INDEX=n`` prints every event of entry ``n`` as it is accepted, with the
+model's PRED_DATA words after it, which is the event sequence of a failing entry.
+
 ``place_window_lower`` reads the rules literally. The access count is an 8-bit counter, so an
 entry that is past a lowered window counts on, wraps at 256 and ends its window when the count next
 equals ``WINDOW``.
