@@ -455,6 +455,83 @@ module tb_place;
     check_entries(name);
   endtask
 
+  // MODEL SELF-CHECK
+  // Worked cases whose results were computed by hand from the rules, so that a slip in the
+  // model cannot pass as agreement with the design.
+  function automatic void expect_entry(input string what, input place_entry_t entry,
+                                       input int sram_weight, input int mram_weight, input int dead,
+                                       input bit trained, input int accesses, input int sram_sum,
+                                       input int mram_sum);
+    bt_tb_pkg::check(
+        entry.sram_weight == sram_weight && entry.mram_weight == mram_weight &&
+        entry.dead == dead && entry.trained == trained && entry.accesses == accesses &&
+        entry.sram_sum == sram_sum && entry.mram_sum == mram_sum,
+        $sformatf(
+        "model self-check, %s: weights %0d %0d dead %0d trained %0d accesses %0d sums %0d %0d",
+        what,
+        entry.sram_weight,
+        entry.mram_weight,
+        entry.dead,
+        entry.trained,
+        entry.accesses,
+        entry.sram_sum,
+        entry.mram_sum
+        ));
+  endfunction
+
+  function automatic void model_self_check();
+    place_cfg_t   worked;
+    place_entry_t entry;
+
+    // 20 short reads: S 3600, M 1600, read-only test 3600 + 112 + 56 > 1600 raises MRAM by 1
+    worked = default_cfg();
+    entry  = '0;
+    for (int n = 0; n < 20; n++) entry = train(entry, access_event(0, 0, REUSE_SHORT), worked);
+    expect_entry("read-only window", entry, 1, 0, 0, 1, 0, 0, 0);
+    bt_tb_pkg::check(decision_of(entry) == 3'b110, "model self-check: read-only decision");
+
+    // window 0 and one long write: S 2190, M 2700, write-only test 2190 - 68 - 34 <= 2700
+    worked.window = 8'd0;
+    entry = '0;
+    entry = train(entry, access_event(0, 1, REUSE_LONG), worked);
+    expect_entry("write-only window of one", entry, 0, 2, 0, 1, 0, 0, 0);
+    bt_tb_pkg::check(decision_of(entry) == 3'b100, "model self-check: write-only decision");
+
+    // a medium read adds E_MEM_RD and E_TAG_RD + E_MRAM_RD
+    worked = default_cfg();
+    entry  = '0;
+    entry  = train(entry, access_event(0, 0, REUSE_MEDIUM), worked);
+    expect_entry("medium read", entry, 0, 0, 0, 0, 1, 2000, 90);
+
+    // six long reads of 3 x 65535 saturate the sums
+    worked.e_sram_rd = 16'hFFFF;
+    worked.e_mram_rd = 16'hFFFF;
+    worked.e_tag_rd = 16'hFFFF;
+    worked.e_mem_rd = 16'hFFFF;
+    worked.window = 8'd100;
+    entry = '0;
+    for (int n = 0; n < 6; n++) entry = train(entry, access_event(0, 0, REUSE_LONG), worked);
+    expect_entry("saturated sums", entry, 0, 0, 0, 0, 6, 20'hFFFFF, 20'hFFFFF);
+
+    // two read-only windows of 200 towards MRAM: the SRAM magnitude clips at 255
+    worked = default_cfg();
+    worked.window = 8'd1;
+    worked.inc_ro = 8'd200;
+    entry = '0;
+    entry = train(entry, access_event(0, 0, REUSE_SHORT), worked);
+    expect_entry("first large increment", entry, 200, 0, 0, 1, 0, 0, 0);
+    entry = train(entry, access_event(0, 0, REUSE_SHORT), worked);
+    expect_entry("clipped weight", entry, 255, 0, 0, 1, 0, 0, 0);
+
+    // four evictions without reuse saturate the dead counter, one with reuse steps it back
+    entry = '0;
+    for (int n = 0; n < 4; n++) entry = train(entry, eviction_event(0, 0), worked);
+    expect_entry("dead counter saturated", entry, 0, 0, 3, 0, 0, 0, 0);
+    bt_tb_pkg::check(decision_of(entry) == 3'b001, "model self-check: dead decision");
+    entry = train(entry, eviction_event(0, 1), worked);
+    expect_entry("dead counter after reuse", entry, 0, 0, 2, 0, 0, 0, 0);
+  endfunction
+
   // TESTS
   task automatic test_random(input int per_bank);
     int pool[$];
@@ -635,6 +712,7 @@ module tb_place;
     event_valid = '0;
     for (int b = 0; b < NUM_BANKS; b++) event_data[b] = '0;
     $display("%s: seed %0d", test_name, seed);
+    model_self_check();
     apply_reset();
 
     case (test_name)
