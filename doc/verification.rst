@@ -105,6 +105,9 @@ The predictor has a reference model of its own, ``dv/ref/bt_ref_place_pkg.sv``. 
 order the predictor accepts it: the per-reuse energy terms, saturation of the sums, the window end,
 the class and the ratio test with its shifts, the log-weight update and normalization, the trained
 bit and the dead counter. It also gives the decision bits and the PRED_DATA words of an entry.
+Before every unit test the testbench runs the model on a few cases worked out by hand (a
+read-only and a write-only window, a medium read, saturated sums, a clipped weight and the dead
+counter), so that a slip in the model cannot pass as agreement with the design.
 
 Unit testbench
 ~~~~~~~~~~~~~~
