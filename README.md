@@ -89,10 +89,12 @@ Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) inst
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
+| Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `top_bandwidth_hits` |
+| Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `top_bandwidth_misses` |
 | Self-checking tests from random initial state | every test passes | 43 of 45 pass; the other two are listed below | `make test` |
 | Mutants of the built units | every row killed, at most two waived | 20 rows: 18 killed, 2 waived with their reasons | `make mutants` |
 
-The energy, bandwidth and power-down targets have not been measured yet (see the known issues).
+The two bandwidth figures come from running their `dv/tests.txt` lines from an `-O0` build of the same testbench, because `make test` could not finish on the shared machine. Simulated cycles do not depend on the build flags. The energy and power-down targets have not been measured yet (see the known issues).
 
 ## Known issues
 
