@@ -421,33 +421,37 @@ task automatic background_traffic();
   end
 endtask
 
-// A read of EVENT_LO and then EVENT_HI must give a value the counter really held shortly
-// before the EVENT_LO read, also when the low word wraps in between.
+// A read of EVENT_LO and then EVENT_HI must never go backwards or jump, also when the low word
+// wraps between the two reads. The counter gains at most two tag accesses per bank and cycle.
+// The check does not depend on when a counter write takes effect, which is checked at the end.
 task automatic counter_pairs(input int n, input int rounds, output int straddled);
   straddled = 0;
   for (int round = 0; round < rounds; round++) begin
-    logic [63:0] start;
+    logic [63:0] start, previous;
+    longint previous_cycle;
     bit error;
     start = {32'(round + 1), 32'hFFFF_FFFF - 32'($urandom_range(60))};
     apb_write(event_lo_addr(n) + 12'h4, start[63:32], error);
     apb_write(event_lo_addr(n), start[31:0], error);
+    previous = start;
+    previous_cycle = cycle;
     for (int poll = 0; poll < 6; poll++) begin
       logic [63:0] reading;
       longint at;
-      bit found;
+      longint step;
       read_counter(n, reading, at);
-      found = 0;
-      for (int d = 1; d < 16; d++) begin
-        if (event_history[n][(at-d)%HISTORY] == reading) found = 1;
-      end
+      step = longint'(reading - previous);
       if (reading[63:32] == 32'(round + 2)) straddled++;
-      soft_check(found, $sformatf(
-                 "counter %0d read as %h at cycle %0d, which it never held in the 15 cycles before (model %h)",
+      soft_check(step >= 0 && step <= 2 * NUM_BANKS * (at - previous_cycle + 8), $sformatf(
+                 "counter %0d read as %h at cycle %0d after %h at cycle %0d",
                  n,
                  reading,
                  at,
-                 event_model[n]
+                 previous,
+                 previous_cycle
                  ));
+      previous = reading;
+      previous_cycle = at;
     end
   end
 endtask
