@@ -147,8 +147,9 @@ and memory writes by E_MEM_WR. A new weight applies from the cycle after its wri
 
 A counter write is modelled as taking the written word in the cycle in which the APB access
 completes, with the events that the banks report in that same cycle added to it. A 64-bit read
-is EVENT_LO followed by EVENT_HI of the same counter, and the pair must equal a value that the
-model held in the 16 cycles before the EVENT_LO read.
+is EVENT_LO followed by EVENT_HI of the same counter. Under traffic, each such pair must be at
+least the previous pair (or the written value) and at most two tag accesses per bank and cycle
+above it, so a high word read one low after the low word wrapped shows as a step back of 2^32.
 
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.
