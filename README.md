@@ -91,10 +91,12 @@ Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) inst
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `top_bandwidth_hits` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `top_bandwidth_misses` |
+| Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `top_bandwidth_hits_data` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 76.0% to 79.3% data beats per core, 0.050 MRAM line writes per bank and cycle | `top_bandwidth_rmw` |
 | Self-checking tests from random initial state | every test passes | 43 of 45 pass; the other two are listed below | `make test` |
 | Mutants of the built units | every row killed, at most two waived | 20 rows: 18 killed, 2 waived with their reasons | `make mutants` |
 
-The two bandwidth figures come from running their `dv/tests.txt` lines from an `-O0` build of the same testbench, because `make test` could not finish on the shared machine. Simulated cycles do not depend on the build flags. The energy and power-down targets have not been measured yet (see the known issues).
+The bandwidth figures come from running their `dv/tests.txt` lines from an `-O0` build of the same testbench, because `make test` could not finish on the shared machine. Simulated cycles do not depend on the build flags. The energy and power-down targets have not been measured yet (see the known issues).
 
 ## Known issues
 
