@@ -107,8 +107,10 @@ coverage formal pnr:
 # SYNTHESIS
 # The flow runs on copies of the sources in build/synth, so nothing lands in the tree.
 FLOW_HOME ?= /opt/orfs/flow
+SYNTH_TOP ?= bt_l2
 SYNTH_DIR := $(abspath $(BUILD)/synth)
-SYNTH_FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_DIR)/config.mk SYNTH_DIR=$(SYNTH_DIR)
+SYNTH_FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_DIR)/config.mk SYNTH_DIR=$(SYNTH_DIR) \
+  SYNTH_TOP=$(SYNTH_TOP)
 
 synth:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "synth: no flow scripts in $(FLOW_HOME)"; exit 1; }
@@ -131,13 +133,14 @@ synth:
 	  for check in setup hold; do \
 	    libs="$$wc_libs"; [[ $$check == setup ]] || libs="$$bc_libs"; \
 	    echo "synth: $$check timing, log in $(SYNTH_DIR)/sta/$$check.log"; \
-	    NETLIST=$(SYNTH_DIR)/flow/results/asap7/bt_l2/base/1_2_yosys.v REPORT_DIR=$(SYNTH_DIR)/sta \
+	    TOP=$(SYNTH_TOP) NETLIST=$(SYNTH_DIR)/flow/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v REPORT_DIR=$(SYNTH_DIR)/sta \
 	    SDC_FILE=$(SYNTH_DIR)/constraints.sdc LIBS="$$libs" CHECK=$$check \
 	    /usr/bin/time -v -o $(SYNTH_DIR)/sta/$$check.time sta -no_splash -exit $(SYNTH_DIR)/sta.tcl \
 	    > $(SYNTH_DIR)/sta/$$check.log 2>&1 \
 	    || { tail -n 30 $(SYNTH_DIR)/sta/$$check.log; echo "synth: $$check timing failed"; exit 1; }; \
 	  done
-	@python3 scripts/synth_report.py --stat $(SYNTH_DIR)/flow/reports/asap7/bt_l2/base/synth_stat.txt \
+	@python3 scripts/synth_report.py --top $(SYNTH_TOP) \
+	  --stat $(SYNTH_DIR)/flow/reports/asap7/$(SYNTH_TOP)/base/synth_stat.txt \
 	  --sta $(SYNTH_DIR)/sta --time $(SYNTH_DIR)/flow/time.txt | tee $(SYNTH_DIR)/report.txt
 
 clean:

@@ -34,7 +34,7 @@ def read(path):
         return handle.read()
 
 
-def parse_stat(path):
+def parse_stat(path, top):
     text = read(path)
     cells = None
     area = None
@@ -45,13 +45,14 @@ def parse_stat(path):
         match = re.match(r"^\s*Number of cells:\s+(\d+)\s*$", line)
         if match and cells is None:
             cells = int(match.group(1))
-        match = re.match(r"^\s*Chip area for (?:top )?module '\\?bt_l2':\s+(" + NUMBER + r")", line)
+        match = re.match(r"^\s*Chip area for (?:top )?module '\\?" + re.escape(top) + r"':\s+(" + NUMBER + r")",
+                         line)
         if match:
             area = float(match.group(1))
     if cells is None:
         fail(f"no cell count in {path}")
     if area is None:
-        fail(f"no chip area for bt_l2 in {path}")
+        fail(f"no chip area for {top} in {path}")
     return cells, area
 
 
@@ -68,7 +69,7 @@ def unit_of(name):
     # generate scopes and the final register name drop out.
     parts = [part for part in re.split(r"\.", name) if part.startswith("u_")]
     if not parts:
-        return "bt_l2"
+        return "top"
     return "/".join(re.sub(r"\[\d+\]$", "", part) for part in parts[:2])
 
 
@@ -146,12 +147,13 @@ def parse_paths(path):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="bt_l2")
     parser.add_argument("--stat", required=True, help="Yosys synth_stat.txt of the flow")
     parser.add_argument("--sta", required=True, help="folder with the OpenSTA reports")
     parser.add_argument("--time", help="/usr/bin/time -v output of the flow run")
     args = parser.parse_args()
 
-    cells, area = parse_stat(args.stat)
+    cells, area = parse_stat(args.stat, args.top)
     setup_wns = parse_value(os.path.join(args.sta, "setup_wns.txt"), r"worst slack max")
     setup_tns = parse_value(os.path.join(args.sta, "setup_tns.txt"), r"tns max")
     hold_wns = parse_value(os.path.join(args.sta, "hold_wns.txt"), r"worst slack min")
@@ -159,7 +161,7 @@ def main():
     paths = parse_paths(os.path.join(args.sta, "setup_paths.txt"))
     parse_paths(os.path.join(args.sta, "hold_paths.txt"))
 
-    print("bt_l2 synthesis, ASAP7, clock 2083 ps, setup at WC, hold at BC, no wires")
+    print(f"{args.top} synthesis, ASAP7, clock 2083 ps, setup at WC, hold at BC, no wires")
     print(f"cells                  {cells}")
     print(f"area (um2)             {area:.1f}")
     print(f"setup WNS (ps)         {setup_wns:.1f}")

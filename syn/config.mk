@@ -1,12 +1,16 @@
 # bt_l2 at full size (1,024 sets per bank) on ASAP7, synthesis only.
 # SYNTH_DIR is the run folder that make synth fills with the sources and this file list.
-export DESIGN_NAME = bt_l2
-export DESIGN_NICKNAME = bt_l2
+# SYNTH_TOP picks another top with flat ports, such as bt_axi_read, for a quick run.
+SYNTH_TOP ?= bt_l2
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(shell cat $(SYNTH_DIR)/files.txt)
 export SDC_FILE = $(SYNTH_DIR)/constraints.sdc
+ifeq ($(SYNTH_TOP),bt_l2)
 export VERILOG_TOP_PARAMS = SETS_PER_BANK 1024
+endif
 
 # FRONTEND
 export SYNTH_HDL_FRONTEND = slang

@@ -1,6 +1,6 @@
 # Timing of the synthesized netlist with OpenSTA, before placement and without wires.
 # make synth runs it once per corner: setup with the slow libraries, hold with the fast ones.
-# NETLIST, LIBS, SDC_FILE, CHECK (setup or hold) and REPORT_DIR come from make synth.
+# TOP, NETLIST, LIBS, SDC_FILE, CHECK (setup or hold) and REPORT_DIR come from make synth.
 set check $::env(CHECK)
 set report_dir $::env(REPORT_DIR)
 
@@ -9,7 +9,7 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design bt_l2
+link_design $::env(TOP)
 read_sdc $::env(SDC_FILE)
 
 # REPORTS
