@@ -9,7 +9,7 @@ import re
 import sys
 from collections import OrderedDict
 
-NUMBER = r"-?\d+(?:\.\d+)?"
+NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 CLOCK_LINES = (
     "clock network delay (ideal)",
     "clock network delay (propagated)",
