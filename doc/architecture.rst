@@ -272,7 +272,7 @@ We tile a wrapper onto the ASAP7 macros by these rules:
 
 The fakeram macros return the old row on a write, so in the synthesis view a write into the row
 of the last read changes ``rdata_o``. Read data is therefore only defined in the cycle after its
-read, which is how every user takes it. The register files are not specified for a read and a
+read, which is how the bank arrays and the AXI store take it. The register files are not specified for a read and a
 write of one row in the same cycle, so read-first holds only in the model.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
