@@ -164,6 +164,43 @@ held only because the predictor event FIFO lacks room raises ``place_stall`` (PE
 The bank's copy of the decision bits (1,024 x 3 bits) is below the 4,096-bit limit and stays a
 1R1W array.
 
+Power and maintenance passes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The power sequencer and the maintenance port reach the bank through ``bt_pwr_if`` and
+``bt_maint_if``. Their set/way steps and tag-row reads and writes are passes of their own, taken
+at the priority of power and maintenance steps, and every other hook is a status output.
+
+* A step carries its set and way. P3 finds the way's line and, while an MSHR, eviction entry,
+  awaiting-write-response entry, back-invalidation or replay entry holds that line, commits
+  nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
+  given when the step commits in P4, and one step is in the pipeline at a time. Clean writes a
+  dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
+  invalidates it, and invalidate drops it. The snoop filter is not touched.
+* ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
+  Writes complete in order, so that one stands for all earlier ones. ``op_done`` pulses in the
+  cycle after a maintenance step commits without a write-back, or when its write-back has its
+  response. By-address maintenance operations are refused (``op_ready`` stays low).
+* A tag-row read or write is accepted in P0. A read returns the set's 12 MRAM ways on
+  ``tag_rsp_*`` in the cycle after its P3. A write rewrites the 12 MRAM tags, and each valid way
+  becomes E with the given dirty, poison and retired bits, signature index 0, frequency 0 and
+  reused 0. The SRAM ways and the ages are not touched.
+* ``bank_ready`` rises in the first cycle after the initialization walk in which
+  ``restore_busy`` is low, and stays high until reset. Passes of the power port run from the end
+  of the walk, so the sequencer restores tags while the core ports are still closed.
+* ``quiesce_req`` stops P0 from taking core requests, which stay in the input queues.
+  ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P4 and no MSHR,
+  eviction, awaiting-write-response, back-invalidation, replay, refetch or step is pending and
+  the MRAM read and write queues are empty.
+* ``bank_idle`` additionally needs empty input queues, egress streams and predictor event FIFO.
+  An idle bank is woken by a core request, a snoop response, a decision update and any request
+  of the power or maintenance port, so those inputs need a running clock.
+* ``pair_off_req[p]`` takes SRAM ways ``2p`` and ``2p+1`` out of allocation at once, and
+  ``pair_busy[p]`` is high while an MSHR, or the one being allocated in P4, holds or reserves one
+  of them.
+* ``sf_empty`` is high when no filter entry is valid with a holder. A flag per filter set is
+  rewritten with the row in every P4, so the flags never drift from the rows.
+
 Hazards and replay
 ~~~~~~~~~~~~~~~~~~
 
@@ -204,7 +241,8 @@ increments on a hit, and a region's counts halve when one saturates. The victim 
 recently used of the region's ways with the lowest count. Victim choice skips retired, gated and
 masked ways, every way whose line is held by an MSHR, eviction, back-invalidation or migration,
 and every way reserved for a pending fill. Fallback to the other region and bypass are decided
-from the usable ways (in the requester's mask, not gated, not retired). A pass waits only when a
+from the usable ways (in the requester's mask, not gated, not retired). A pair counts as gated
+from the cycle its ``pair_off_req`` rises. A pass waits only when a
 usable way exists but is held, because that wait is always ended by a release.
 
 Misses, evictions and memory

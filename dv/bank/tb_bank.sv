@@ -56,28 +56,33 @@ module tb_bank #(
   assign place_if.update_index = '0;
   assign place_if.update_decision = '0;
   assign pwr_if.wake = 1'b1;
-  assign pwr_if.pair_off_req = '0;
-  assign pwr_if.quiesce_req = 1'b0;
-  assign pwr_if.restore_busy = 1'b0;
-  assign pwr_if.step_valid = 1'b0;
-  assign pwr_if.step_op = MAINT_CLEAN_SET_WAY;
-  assign pwr_if.step_set = '0;
-  assign pwr_if.step_way = '0;
-  assign pwr_if.tag_rd_valid = 1'b0;
-  assign pwr_if.tag_rd_set = '0;
-  assign pwr_if.tag_wr_valid = 1'b0;
-  assign pwr_if.tag_wr_set = '0;
-  assign pwr_if.tag_wr_tag = '0;
-  assign pwr_if.tag_wr_line_valid = '0;
-  assign pwr_if.tag_wr_dirty = '0;
-  assign pwr_if.tag_wr_poison = '0;
-  assign pwr_if.tag_wr_retired = '0;
-  assign maint_if.op_valid = 1'b0;
-  assign maint_if.op = MAINT_CLEAN_SET_WAY;
-  assign maint_if.set = '0;
-  assign maint_if.way = '0;
-  assign maint_if.line = '0;
   assign port_if.wake = 1'b1;
+
+  // POWER AND MAINTENANCE PORTS
+  // Driven by the power tests, and quiet before the first clock edge otherwise.
+  initial begin
+    pwr_if.pair_off_req = '0;
+    pwr_if.quiesce_req = 1'b0;
+    pwr_if.restore_busy = 1'b0;
+    pwr_if.step_valid = 1'b0;
+    pwr_if.step_op = MAINT_CLEAN_SET_WAY;
+    pwr_if.step_set = '0;
+    pwr_if.step_way = '0;
+    pwr_if.tag_rd_valid = 1'b0;
+    pwr_if.tag_rd_set = '0;
+    pwr_if.tag_wr_valid = 1'b0;
+    pwr_if.tag_wr_set = '0;
+    pwr_if.tag_wr_tag = '0;
+    pwr_if.tag_wr_line_valid = '0;
+    pwr_if.tag_wr_dirty = '0;
+    pwr_if.tag_wr_poison = '0;
+    pwr_if.tag_wr_retired = '0;
+    maint_if.op_valid = 1'b0;
+    maint_if.op = MAINT_CLEAN_SET_WAY;
+    maint_if.set = '0;
+    maint_if.way = '0;
+    maint_if.line = '0;
+  end
 
   // ADDRESSES
   function automatic line_t make_line(input int unsigned set, input int unsigned tag);
@@ -900,6 +905,7 @@ module tb_bank #(
 
   // DIRECTED TESTS
   `include "tb_bank_tests.svh"
+  `include "tb_bank_power.svh"
 
   // MAIN
   string test_name;

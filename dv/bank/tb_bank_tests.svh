@@ -886,6 +886,13 @@
       "prefetch": test_prefetch();
       "stalls": test_stalls();
       "write_hits": test_write_hits();
+      "pwr_idle": test_pwr_idle();
+      "pwr_pairs": test_pwr_pairs();
+      "pwr_quiesce": test_pwr_quiesce();
+      "pwr_sf_empty": test_pwr_sf_empty();
+      "pwr_steps": test_pwr_steps();
+      "pwr_tags": test_pwr_tags();
+      "maint_ops": test_maint_ops();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

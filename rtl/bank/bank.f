@@ -13,10 +13,12 @@ rtl/bank/bt_bank_select.sv
 rtl/bank/bt_bank_stages.sv
 rtl/bank/bt_bank_match.sv
 rtl/bank/bt_bank_victim.sv
+rtl/bank/bt_bank_step.sv
 rtl/bank/bt_bank_complete.sv
 rtl/bank/bt_bank_request.sv
 rtl/bank/bt_bank_decide.sv
 rtl/bank/bt_bank_decision.sv
+rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_bind.sv

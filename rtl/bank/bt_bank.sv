@@ -25,6 +25,7 @@ module bt_bank
   localparam int WALK = (SETS > PLACE_ENTRIES) ? SETS : PLACE_ENTRIES;
   localparam int WALK_W = $clog2(WALK + 1);
   localparam int EVENT_SPACE_W = $clog2(EVENT_FIFO_DEPTH) + 1;
+  localparam int MRAM_SPACE_W = $clog2(MRAM_WQ_ENTRIES + 1);
 
   if (SETS < 16 || (1 << SET_W) != SETS) begin : g_sets_error
     $error("bt_bank: SETS must be a power of two and at least 16");
@@ -42,21 +43,23 @@ module bt_bank
   /* verilator lint_on UNUSEDSIGNAL */
 
   // INITIALIZATION WALK
-  // Every tag, way-state, replacement, filter and decision entry is written before ready rises.
+  // Every tag, way-state, replacement, filter and decision entry is written before the pipeline
+  // runs. The ports become ready afterwards, once no tag restore is running.
   logic [WALK_W-1:0] walk_index;
   logic walking;
+  logic walk_done;
   logic bank_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_index <= '0;
       walking <= 1'b1;
-      bank_ready <= 1'b0;
+      walk_done <= 1'b0;
     end else if (walking) begin
       walk_index <= walk_index + WALK_W'(1);
       if (walk_index == WALK_W'(WALK - 1)) begin
         walking <= 1'b0;
-        bank_ready <= 1'b1;
+        walk_done <= 1'b1;
       end
     end
   end
@@ -176,6 +179,22 @@ module bt_bank
   egress_alloc_t [NUM_CORES-1:0] p4_egress_second;
   evict_alloc_t p4_evict_alloc;
 
+  // STEPS AND TAG ROWS
+  // A tag-row write carries the row in the pass data, tags first.
+  logic step_busy;
+  logic [LINE_W-1:0] tag_wr_row;
+
+  always_comb begin
+    step_busy = (p1.pass.valid && p1.pass.source == SOURCE_STEP)
+        || (p2.pass.valid && p2.pass.source == SOURCE_STEP)
+        || (p3.pass.valid && p3.pass.source == SOURCE_STEP)
+        || (p4.pass.valid && p4.pass.source == SOURCE_STEP);
+    tag_wr_row = '0;
+    for (int w = 0; w < MRAM_WAYS; w++) tag_wr_row[w*TAG_W+:TAG_W] = pwr_if.tag_wr_tag[w];
+    tag_wr_row[MRAM_WAYS*TAG_W+:4*MRAM_WAYS] = {pwr_if.tag_wr_retired, pwr_if.tag_wr_poison,
+                                                 pwr_if.tag_wr_dirty, pwr_if.tag_wr_line_valid};
+  end
+
   // P0 SOURCE SELECTION
   // A pass waits in P0 while any pass in P1-P4 has its snoop-filter set, and while P4 writes
   // a single-port RAM that its P1 read needs.
@@ -221,7 +240,24 @@ module bt_bank
       .head_valid       (head_valid),
       .head             (head),
       .head_pop         (head_pop),
-      .bank_ready       (bank_ready),
+      .quiesce_req      (pwr_if.quiesce_req),
+      .step_busy        (step_busy),
+      .step_valid       (pwr_if.step_valid),
+      .step_op          (pwr_if.step_op),
+      .step_set         (pwr_if.step_set),
+      .step_way         (pwr_if.step_way),
+      .maint_valid      (maint_if.op_valid),
+      .maint_op         (maint_if.op),
+      .maint_set        (maint_if.set),
+      .maint_way        (maint_if.way),
+      .tag_rd_valid     (pwr_if.tag_rd_valid),
+      .tag_rd_set       (pwr_if.tag_rd_set),
+      .tag_rd_take      (pwr_if.tag_rd_ready),
+      .tag_wr_valid     (pwr_if.tag_wr_valid),
+      .tag_wr_set       (pwr_if.tag_wr_set),
+      .tag_wr_row       (tag_wr_row),
+      .tag_wr_take      (pwr_if.tag_wr_ready),
+      .bank_ready       (walk_done),
       .tag_port_busy    (p4_tag_write),
       .egress_free      (egress_free),
       .p4_egress_first  (p4_egress_first),
@@ -462,6 +498,7 @@ module bt_bank
       .pass               (p3.pass),
       .cfg                (cfg),
       .over_threshold     (mram_if.over_threshold),
+      .pair_off           (pwr_if.pair_off_req),
       .amo_old            (p3_amo_old),
       .tag                (row_tag),
       .sig                (row_sig),
@@ -485,6 +522,12 @@ module bt_bank
       .match              (p3_match),
       .replay_older       (replay_older),
       .mshr               (mshr),
+      .evict_valid        (evict_valid),
+      .evict_line         (evict_line),
+      .await_valid        (await_valid),
+      .await_line         (await_line),
+      .replay_valid       (replay_valid),
+      .replay_line        (replay_line),
       .backinv            (backinv),
       .egress_spare       (egress_spare),
       .egress_next_slot   (egress_next_slot),
@@ -526,7 +569,13 @@ module bt_bank
       .q_bypass_tick      (q_bypass_tick),
       .q_events           (q_events),
       .q_refetch_ok       (q_refetch_ok),
-      .q_reply_slot       (q_reply_slot)
+      .q_reply_slot       (q_reply_slot),
+      .q_tag_rsp_valid    (pwr_if.tag_rsp_valid),
+      .q_tag_rsp_tag      (pwr_if.tag_rsp_tag),
+      .q_tag_rsp_line_valid(pwr_if.tag_rsp_line_valid),
+      .q_tag_rsp_dirty    (pwr_if.tag_rsp_dirty),
+      .q_tag_rsp_poison   (pwr_if.tag_rsp_poison),
+      .q_tag_rsp_retired  (pwr_if.tag_rsp_retired)
   );
 
   // MRAM read issue in P3
@@ -567,6 +616,7 @@ module bt_bank
 
   // DATA SIDE
   logic refetch_read;
+  logic refetch_busy;
 
   bt_bank_data u_data (
       .clk               (clk),
@@ -594,6 +644,7 @@ module bt_bank
       .refetch_line      (refetch_line),
       .refetch_take      (refetch_take),
       .refetch_read      (refetch_read),
+      .refetch_busy      (refetch_busy),
       .mshr              (mshr),
       .mshr_buffer       (mshr_buffer),
       .evict_valid       (evict_valid),
@@ -666,13 +717,10 @@ module bt_bank
   logic unused;
   `pragma diagnostic pop
 
+  // By-address maintenance operations are refused, so the line of maint_if is not read.
   assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
                     mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake,
-                    pwr_if.pair_off_req, pwr_if.quiesce_req, pwr_if.restore_busy,
-                    pwr_if.step_valid, pwr_if.step_op, pwr_if.step_set, pwr_if.step_way,
-                    pwr_if.tag_rd_valid, pwr_if.tag_rd_set, pwr_if.tag_wr_valid,
-                    pwr_if.tag_wr_set, pwr_if.tag_wr_tag, pwr_if.tag_wr_line_valid,
-                    pwr_if.tag_wr_dirty, pwr_if.tag_wr_poison, pwr_if.tag_wr_retired};
+                    maint_if.line};
 
   always_ff @(posedge clk) begin
     p4_row_corrected <= p3.pass.valid && (row_state_corrected || sf_corrected);
@@ -691,32 +739,66 @@ module bt_bank
   end
 
   // POWER AND MAINTENANCE
-  // Way-pair gating, quiesce and maintenance operations are not taken yet.
-  logic idle;
+  // The clock must run for a request, a snoop response, a decision update and every input of
+  // the power and maintenance ports, because an idle bank has nothing else to wake it.
+  logic pipe_busy;
+  logic tables_busy;
+  logic queues_busy;
+  logic step_commit;
 
   always_comb begin
-    idle = !p1.pass.valid && !p2.pass.valid && !p3.pass.valid && !p4.pass.valid
-        && head_valid == '0 && !srsp_head_valid && replay_valid == '0
-        && evict_valid == '0 && await_valid == '0 && mram_if.occupancy == '0
-        && !refetch_drop && !refetch_read;
-    for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) idle = 1'b0;
+    pipe_busy = p1.pass.valid || p2.pass.valid || p3.pass.valid || p4.pass.valid;
+    tables_busy = evict_valid != '0 || await_valid != '0 || replay_valid != '0 || refetch_busy
+        || refetch_drop || refetch_read || mram_if.occupancy != '0
+        || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES);
+    for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) tables_busy = 1'b1;
+    for (int b = 0; b < BACKINV_ENTRIES; b++) if (backinv[b].valid) tables_busy = 1'b1;
+    queues_busy = head_valid != '0 || srsp_head_valid
+        || event_free != EVENT_SPACE_W'(EVENT_FIFO_DEPTH);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (egress_free[c] != (EGRESS_SLOT_W + 1)'(EGRESS_DEPTH)) queues_busy = 1'b1;
+    end
   end
 
-  assign pwr_if.bank_idle          = idle && bank_ready;
-  assign pwr_if.pair_busy          = '0;
-  assign pwr_if.quiesced           = 1'b0;
-  assign pwr_if.sf_empty           = 1'b0;
-  assign pwr_if.step_ready         = 1'b0;
-  assign pwr_if.steps_idle         = 1'b1;
-  assign pwr_if.tag_rd_ready       = 1'b0;
-  assign pwr_if.tag_rsp_valid      = 1'b0;
-  assign pwr_if.tag_rsp_tag        = '0;
-  assign pwr_if.tag_rsp_line_valid = '0;
-  assign pwr_if.tag_rsp_dirty      = '0;
-  assign pwr_if.tag_rsp_poison     = '0;
-  assign pwr_if.tag_rsp_retired    = '0;
-  assign pwr_if.tag_wr_ready       = 1'b0;
-  assign maint_if.op_ready         = 1'b0;
-  assign maint_if.op_done          = 1'b0;
+  // A filter entry lists a line when it is valid with a holder.
+  logic [SF_WAYS-1:0] sf_listed;
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) sf_listed[w] = q_sf_valid[w] && q_sf_presence[w] != '0;
+  end
+
+  assign step_commit = p4.pass.valid && p4.pass.source == SOURCE_STEP && q_commit;
+  assign pwr_if.step_ready = step_commit && !p4.pass.step_maint;
+  assign maint_if.op_ready = step_commit && p4.pass.step_maint;
+
+  bt_bank_power #(
+      .SETS(SETS)
+  ) u_power (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .walked          (walk_done),
+      .restore_busy    (pwr_if.restore_busy),
+      .bank_ready      (bank_ready),
+      .pipe_busy       (pipe_busy),
+      .tables_busy     (tables_busy),
+      .queues_busy     (queues_busy),
+      .quiesce_req     (pwr_if.quiesce_req),
+      .bank_idle       (pwr_if.bank_idle),
+      .quiesced        (pwr_if.quiesced),
+      .mshr            (mshr),
+      .p4_mshr_cmd     (q_mshr_cmd),
+      .pair_busy       (pwr_if.pair_busy),
+      .sf_write        (p4.pass.valid),
+      .sf_write_set    (sf_set_of(p4.pass.line)),
+      .sf_write_valid  (sf_listed),
+      .sf_empty        (pwr_if.sf_empty),
+      .step_commit     (step_commit),
+      .step_maint      (p4.pass.step_maint),
+      .step_write      (p4_evict_alloc.valid),
+      .next_write_seq  (next_write_seq),
+      .write_done_count(write_done_count),
+      .steps_idle      (pwr_if.steps_idle),
+      .op_done         (maint_if.op_done)
+  );
 
 endmodule

@@ -39,6 +39,7 @@ module bt_bank_data
     output logic [LINE_ADDR_W-1:0] refetch_line,
     input  logic                   refetch_take,
     output logic                   refetch_read,
+    output logic                   refetch_busy,
 
     // tables
     output mshr_t [        MSHRS-1:0]                    mshr,
@@ -117,7 +118,8 @@ module bt_bank_data
       .late_core_select  (late_core_select),
       .late_slot         (late_slot),
       .late_data         (late_data),
-      .late_poison       (late_poison)
+      .late_poison       (late_poison),
+      .busy              (refetch_busy)
   );
 
   // MSHRS AND EVICTIONS

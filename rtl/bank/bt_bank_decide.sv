@@ -12,11 +12,12 @@ module bt_bank_decide
 ) (
     // Records arrive whole, and each flow reads only its own fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input pass_t                  pass,
-    input bank_cfg_t              cfg,
+    input pass_t                      pass,
+    input bank_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                   over_threshold,
-    input logic      [WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
+    input logic                       over_threshold,
+    input logic      [    WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
+    input logic      [SRAM_PAIRS-1:0] pair_off,        // pairs out of allocation
 
     // L2 row
     input logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
@@ -53,6 +54,12 @@ module bt_bank_decide
 
     // tables and resources
     input mshr_t [MSHRS-1:0] mshr,
+    input logic [EVICT_ENTRIES-1:0] evict_valid,
+    input logic [EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line,
+    input logic [AWR_ENTRIES-1:0] await_valid,
+    input logic [AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line,
+    input logic [REPLAY_ENTRIES-1:0] replay_valid,
+    input logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
     input logic [MSHRS-1:0] mshr_free,
     input backinv_t [BACKINV_ENTRIES-1:0] backinv,
     input logic [BACKINV_ENTRIES-1:0] backinv_free,
@@ -104,7 +111,15 @@ module bt_bank_decide
     output place_event_t [1:0] event_data,
     output logic               bypass_tick,
     output bank_events_t       events,
-    output logic               refetch_ok    // the reply reads a clean hit, so it can be refetched
+    output logic               refetch_ok,   // the reply reads a clean hit, so it can be refetched
+
+    // tag-row response
+    output logic                            tag_rsp_valid,
+    output logic [MRAM_WAYS-1:0][TAG_W-1:0] tag_rsp_tag,
+    output logic [MRAM_WAYS-1:0]            tag_rsp_line_valid,
+    output logic [MRAM_WAYS-1:0]            tag_rsp_dirty,
+    output logic [MRAM_WAYS-1:0]            tag_rsp_poison,
+    output logic [MRAM_WAYS-1:0]            tag_rsp_retired
 );
 
   // ADDRESS
@@ -181,6 +196,7 @@ module bt_bank_decide
       .force_sram     (move_to_sram),
       .cfg            (cfg),
       .over_threshold (over_threshold),
+      .pair_off       (pair_off),
       .decision       (decision),
       .bypass_count   (bypass_count),
       .tag            (tag),
@@ -437,6 +453,61 @@ module bt_bank_decide
       .drop                 (r_drop)
   );
 
+  // POWER AND MAINTENANCE PASSES
+  logic s_ok;
+  way_state_t [NUM_WAYS-1:0] s_state;
+  logic [NUM_WAYS-1:0] s_tag_write;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] s_tag;
+  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] s_sig;
+  evict_alloc_t s_evict_alloc;
+  logic s_sram_valid;
+  logic [1:0] s_sram_way;
+  logic s_mram_read;
+  logic [MRAM_WAY_W-1:0] s_mram_way;
+  logic [MRAM_TAG_W-1:0] s_mram_tag;
+  logic s_event_push;
+  place_event_t s_event_data;
+
+  bt_bank_step #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_step (
+      .pass            (pass),
+      .tag             (tag),
+      .sig             (sig),
+      .state           (row_state),
+      .way_valid       (way_valid),
+      .way_held        (way_held),
+      .mshr            (mshr),
+      .evict_valid     (evict_valid),
+      .evict_line      (evict_line),
+      .await_valid     (await_valid),
+      .await_line      (await_line),
+      .backinv         (backinv),
+      .replay_valid    (replay_valid),
+      .replay_line     (replay_line),
+      .evict_next_index(evict_next_index),
+      .ok              (s_ok),
+      .new_state       (s_state),
+      .tag_write       (s_tag_write),
+      .new_tag         (s_tag),
+      .new_sig         (s_sig),
+      .evict_alloc     (s_evict_alloc),
+      .sram_valid      (s_sram_valid),
+      .sram_way        (s_sram_way),
+      .mram_read       (s_mram_read),
+      .mram_way        (s_mram_way),
+      .mram_tag        (s_mram_tag),
+      .event_push      (s_event_push),
+      .event_data      (s_event_data),
+      .rsp_valid       (tag_rsp_valid),
+      .rsp_tag         (tag_rsp_tag),
+      .rsp_line_valid  (tag_rsp_line_valid),
+      .rsp_dirty       (tag_rsp_dirty),
+      .rsp_poison      (tag_rsp_poison),
+      .rsp_retired     (tag_rsp_retired)
+  );
+
   // DECISION
   logic ok;
   logic drop;
@@ -552,6 +623,26 @@ module bt_bank_decide
             new_state[hit_way] = '0;
             new_state[hit_way].retired = hit_state.retired;
           end
+        end
+
+        SOURCE_STEP, SOURCE_TAG: begin
+          ok = s_ok;
+          new_state = s_state;
+          tag_write = s_tag_write | tag_write;
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            if (s_tag_write[w]) begin
+              new_tag[w] = s_tag[w];
+              new_sig[w] = s_sig[w];
+            end
+          end
+          evict_alloc = s_evict_alloc;
+          sram_valid = s_sram_valid;
+          sram_way = s_sram_way;
+          mram_read = s_mram_read;
+          mram_way = s_mram_way;
+          mram_tag = s_mram_tag;
+          event_push[1] = s_event_push;
+          event_data[1] = s_event_data;
         end
 
         SOURCE_REPLAY, SOURCE_CORE: begin

@@ -17,6 +17,7 @@ module bt_bank_decision
     input pass_t                                                    pass,
     input bank_cfg_t                                                cfg,
     input logic                                                     over_threshold,
+    input logic            [    SRAM_PAIRS-1:0]                     pair_off,
     input logic            [        WORD_W-1:0]                     amo_old,
     input logic            [      NUM_WAYS-1:0][         TAG_W-1:0] tag,
     input logic            [      NUM_WAYS-1:0][   SIG_INDEX_W-1:0] sig,
@@ -42,6 +43,12 @@ module bt_bank_decision
 
     // tables and resources
     input mshr_t    [          MSHRS-1:0]                    mshr,
+    input logic     [  EVICT_ENTRIES-1:0]                    evict_valid,
+    input logic     [  EVICT_ENTRIES-1:0][  LINE_ADDR_W-1:0] evict_line,
+    input logic     [    AWR_ENTRIES-1:0]                    await_valid,
+    input logic     [    AWR_ENTRIES-1:0][  LINE_ADDR_W-1:0] await_line,
+    input logic     [ REPLAY_ENTRIES-1:0]                    replay_valid,
+    input logic     [ REPLAY_ENTRIES-1:0][  LINE_ADDR_W-1:0] replay_line,
     input backinv_t [BACKINV_ENTRIES-1:0]                    backinv,
     input logic     [      NUM_CORES-1:0]                    egress_spare,
     input logic     [      NUM_CORES-1:0][EGRESS_SLOT_W-1:0] egress_next_slot,
@@ -87,7 +94,15 @@ module bt_bank_decision
     output logic                                               q_bypass_tick,
     output bank_events_t                                       q_events,
     output logic                                               q_refetch_ok,
-    output logic          [EGRESS_SLOT_W-1:0]                  q_reply_slot
+    output logic          [EGRESS_SLOT_W-1:0]                  q_reply_slot,
+
+    // P4 tag-row response
+    output logic                            q_tag_rsp_valid,
+    output logic [MRAM_WAYS-1:0][TAG_W-1:0] q_tag_rsp_tag,
+    output logic [MRAM_WAYS-1:0]            q_tag_rsp_line_valid,
+    output logic [MRAM_WAYS-1:0]            q_tag_rsp_dirty,
+    output logic [MRAM_WAYS-1:0]            q_tag_rsp_poison,
+    output logic [MRAM_WAYS-1:0]            q_tag_rsp_retired
 );
 
   // P3 DECISION
@@ -123,6 +138,12 @@ module bt_bank_decision
   logic [MSHRS-1:0] mshr_free;
   logic [BACKINV_ENTRIES-1:0] backinv_free;
   logic d_refetch_ok;
+  logic d_tag_rsp_valid;
+  logic [MRAM_WAYS-1:0][TAG_W-1:0] d_tag_rsp_tag;
+  logic [MRAM_WAYS-1:0] d_tag_rsp_line_valid;
+  logic [MRAM_WAYS-1:0] d_tag_rsp_dirty;
+  logic [MRAM_WAYS-1:0] d_tag_rsp_poison;
+  logic [MRAM_WAYS-1:0] d_tag_rsp_retired;
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) mshr_free[m] = !mshr[m].valid;
@@ -138,6 +159,7 @@ module bt_bank_decision
       .pass                 (pass),
       .cfg                  (cfg),
       .over_threshold       (over_threshold),
+      .pair_off             (pair_off),
       .amo_old              (amo_old),
       .tag                  (tag),
       .sig                  (sig),
@@ -165,6 +187,12 @@ module bt_bank_decision
       .replay_match         (match.replay),
       .replay_older         (replay_older),
       .mshr                 (mshr),
+      .evict_valid          (evict_valid),
+      .evict_line           (evict_line),
+      .await_valid          (await_valid),
+      .await_line           (await_line),
+      .replay_valid         (replay_valid),
+      .replay_line          (replay_line),
       .mshr_free            (mshr_free),
       .backinv              (backinv),
       .backinv_free         (backinv_free),
@@ -206,7 +234,13 @@ module bt_bank_decision
       .event_data           (d_event_data),
       .bypass_tick          (d_bypass_tick),
       .events               (d_events),
-      .refetch_ok           (d_refetch_ok)
+      .refetch_ok           (d_refetch_ok),
+      .tag_rsp_valid        (d_tag_rsp_valid),
+      .tag_rsp_tag          (d_tag_rsp_tag),
+      .tag_rsp_line_valid   (d_tag_rsp_line_valid),
+      .tag_rsp_dirty        (d_tag_rsp_dirty),
+      .tag_rsp_poison       (d_tag_rsp_poison),
+      .tag_rsp_retired      (d_tag_rsp_retired)
   );
 
   // P4 REGISTERS
@@ -226,6 +260,7 @@ module bt_bank_decision
       q_bypass_tick <= 1'b0;
       q_events <= '0;
       q_refetch_ok <= 1'b0;
+      q_tag_rsp_valid <= 1'b0;
     end else begin
       q_commit <= d_commit;
       q_wait <= d_wait;
@@ -241,6 +276,7 @@ module bt_bank_decision
       q_bypass_tick <= d_bypass_tick;
       q_events <= d_events;
       q_refetch_ok <= d_refetch_ok;
+      q_tag_rsp_valid <= d_tag_rsp_valid;
     end
   end
 
@@ -261,6 +297,11 @@ module bt_bank_decision
     q_mram_way <= mram_read_way;
     q_event_data <= d_event_data;
     q_reply_slot <= egress_next_slot[pass.core];
+    q_tag_rsp_tag <= d_tag_rsp_tag;
+    q_tag_rsp_line_valid <= d_tag_rsp_line_valid;
+    q_tag_rsp_dirty <= d_tag_rsp_dirty;
+    q_tag_rsp_poison <= d_tag_rsp_poison;
+    q_tag_rsp_retired <= d_tag_rsp_retired;
   end
 
 endmodule

@@ -21,7 +21,9 @@ package bt_bank_pkg;
     SOURCE_REPLAY    = 3'd2,
     SOURCE_CORE      = 3'd3,
     SOURCE_RETIRE    = 3'd4,  // index is the way
-    SOURCE_REFETCH   = 3'd5   // drops a clean line whose data was uncorrectable
+    SOURCE_REFETCH   = 3'd5,  // drops a clean line whose data was uncorrectable
+    SOURCE_STEP      = 3'd6,  // set/way step, index is the way
+    SOURCE_TAG       = 3'd7   // MRAM tag row, index 1 for a write with the row in the data
   } source_e;
 
   typedef struct packed {
@@ -40,6 +42,8 @@ package bt_bank_pkg;
     logic                   prefetch;
     snp_rsp_e               snoop_rsp;
     logic                   poison;
+    maint_op_e              step_op;
+    logic                   step_maint;  // from the maintenance port, else from the sequencer
     logic [LINE_W-1:0]      data;
   } pass_t;
 

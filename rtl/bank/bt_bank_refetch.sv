@@ -40,7 +40,8 @@ module bt_bank_refetch
     output logic [    NUM_CORES-1:0] late_core_select,
     output logic [EGRESS_SLOT_W-1:0] late_slot,
     output logic [       LINE_W-1:0] late_data,
-    output logic                     late_poison
+    output logic                     late_poison,
+    output logic                     busy               // a refetch is not finished
 );
 
   // MRAM REPLIES IN FLIGHT
@@ -61,7 +62,6 @@ module bt_bank_refetch
   end
 
   // ENTRY
-  logic busy;
   logic waiting;
   logic need_drop;
   logic need_read;

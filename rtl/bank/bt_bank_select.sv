@@ -40,6 +40,25 @@ module bt_bank_select
     input  bank_req_t [      NUM_CORES-1:0]             head,
     output logic      [      NUM_CORES-1:0]             head_pop,
 
+    // power and maintenance
+    input  logic                   quiesce_req,
+    input  logic                   step_busy,     // a step pass is in P1-P4
+    input  logic                   step_valid,
+    input  maint_op_e              step_op,
+    input  logic      [ SET_W-1:0] step_set,
+    input  logic      [ WAY_W-1:0] step_way,
+    input  logic                   maint_valid,
+    input  maint_op_e              maint_op,
+    input  logic      [ SET_W-1:0] maint_set,
+    input  logic      [ WAY_W-1:0] maint_way,
+    input  logic                   tag_rd_valid,
+    input  logic      [ SET_W-1:0] tag_rd_set,
+    output logic                   tag_rd_take,
+    input  logic                   tag_wr_valid,
+    input  logic      [ SET_W-1:0] tag_wr_set,
+    input  logic      [LINE_W-1:0] tag_wr_row,
+    output logic                   tag_wr_take,
+
     // resources
     input logic bank_ready,
     input logic tag_port_busy,  // P4 writes the tag array
@@ -169,6 +188,10 @@ module bt_bank_select
   logic [CORE_W-1:0] core_pick;
   logic [CORE_W-1:0] round_robin;
   logic [LINE_ADDR_W-1:0] retire_line;
+  logic [LINE_ADDR_W-1:0] step_line;
+  logic [LINE_ADDR_W-1:0] maint_line;
+  logic [LINE_ADDR_W-1:0] tag_rd_line;
+  logic [LINE_ADDR_W-1:0] tag_wr_line;
 
   always_comb begin
     if (srsp_head.slot >= 4'(BACKINV_SLOT_BASE)) begin
@@ -209,24 +232,41 @@ module bt_bank_select
     core_held = core_held && replay_room;
     core_waiting = core_waiting && replay_room;
 
-    // A retirement pass carries only its set, and its tag bits stay zero.
+    // Retirement, step and tag-row passes carry only their set, and their tag bits stay zero.
     retire_line = '0;
     retire_line[2+:SET_W] = retire_set;
+    step_line = '0;
+    step_line[2+:SET_W] = step_set;
+    maint_line = '0;
+    maint_line[2+:SET_W] = maint_set;
+    tag_rd_line = '0;
+    tag_rd_line[2+:SET_W] = tag_rd_set;
+    tag_wr_line = '0;
+    tag_wr_line[2+:SET_W] = tag_wr_set;
   end
 
   // SELECTION
-  // Snoop responses, MSHR completions, retirements, refetch drops, replay, then cores in turn.
+  // Snoop responses, MSHR completions, retirements, refetch drops, tag rows, steps, replay, then
+  // cores in turn.
   // A source whose array read would meet a P4 write waits, and a lower one may go instead.
   logic srsp_ok;
   logic mshr_ok;
   logic retire_ok;
   logic refetch_ok;
   logic replay_ok;
+  logic tag_wr_ok;
+  logic tag_rd_ok;
+  logic step_ok;
+  logic maint_ok;
   logic srsp_clash;
   logic mshr_clash;
   logic retire_clash;
   logic refetch_clash;
   logic replay_clash;
+  logic tag_wr_clash;
+  logic tag_rd_clash;
+  logic step_clash;
+  logic maint_clash;
 
   always_comb begin
     srsp_ok = srsp_head_valid && !set_busy(srsp_line, p1, p2, p3, p4) &&
@@ -238,6 +278,18 @@ module bt_bank_select
     replay_ok = replay_pick_valid
         && (egress_room[replay_pick_req.core] || replay_pick_req.prefetch)
         && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
+    // One step at a time, and by-address maintenance operations are not taken.
+    tag_wr_ok = tag_wr_valid && !set_busy(tag_wr_line, p1, p2, p3, p4);
+    tag_rd_ok = tag_rd_valid && !set_busy(tag_rd_line, p1, p2, p3, p4);
+    step_ok = step_valid && !step_busy && evict_room && !set_busy(step_line, p1, p2, p3, p4);
+    maint_ok = maint_valid && !step_busy && evict_room
+        && (maint_op == MAINT_CLEAN_SET_WAY || maint_op == MAINT_CLEAN_INV_SET_WAY
+            || maint_op == MAINT_INVALIDATE_SET_WAY)
+        && !set_busy(maint_line, p1, p2, p3, p4);
+    tag_wr_clash = port_clash(tag_wr_line, p4, tag_port_busy);
+    tag_rd_clash = port_clash(tag_rd_line, p4, tag_port_busy);
+    step_clash = port_clash(step_line, p4, tag_port_busy);
+    maint_clash = port_clash(maint_line, p4, tag_port_busy);
     srsp_clash = port_clash(srsp_line, p4, tag_port_busy);
     mshr_clash = port_clash(mshr[mshr_pick].line, p4, tag_port_busy);
     retire_clash = port_clash(retire_line, p4, tag_port_busy);
@@ -252,6 +304,8 @@ module bt_bank_select
     replay_take = 1'b0;
     retire_take = 1'b0;
     refetch_take = 1'b0;
+    tag_rd_take = 1'b0;
+    tag_wr_take = 1'b0;
 
     if (resources_ok) begin
       if (srsp_ok && !srsp_clash) begin
@@ -291,11 +345,38 @@ module bt_bank_select
         p0.pass.source = SOURCE_REFETCH;
         p0.pass.line   = refetch_line;
         refetch_take   = 1'b1;
+      end else if (tag_wr_ok && !tag_wr_clash) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_TAG;
+        p0.pass.index = 4'd1;
+        p0.pass.line = tag_wr_line;
+        p0.pass.data = tag_wr_row;
+        tag_wr_take = 1'b1;
+      end else if (tag_rd_ok && !tag_rd_clash) begin
+        p0.pass.valid  = 1'b1;
+        p0.pass.source = SOURCE_TAG;
+        p0.pass.line   = tag_rd_line;
+        tag_rd_take    = 1'b1;
+      end else if (step_ok && !step_clash) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_STEP;
+        p0.pass.index = 4'(step_way);
+        p0.pass.line = step_line;
+        p0.pass.step_op = step_op;
+        p0.evict = 1'b1;
+      end else if (maint_ok && !maint_clash) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_STEP;
+        p0.pass.index = 4'(maint_way);
+        p0.pass.line = maint_line;
+        p0.pass.step_op = maint_op;
+        p0.pass.step_maint = 1'b1;
+        p0.evict = 1'b1;
       end else if (replay_ok && !replay_clash) begin
         p0.pass = pass_of_request(replay_pick_req, SOURCE_REPLAY, 4'(replay_pick_index));
         p0.egress = replay_pick_req.prefetch ? '0 : NUM_CORES'(1) << replay_pick_req.core;
         replay_take = 1'b1;
-      end else if (core_found && replay_room) begin
+      end else if (core_found && replay_room && !quiesce_req) begin
         p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
         p0.egress = head[core_pick].prefetch ? '0 : NUM_CORES'(1) << core_pick;
         head_pop[core_pick] = 1'b1;
@@ -311,8 +392,11 @@ module bt_bank_select
     logic waiting;
     port_held = (srsp_ok && srsp_clash) || (mshr_ok && mshr_clash)
         || (retire_ok && retire_clash) || (refetch_ok && refetch_clash)
-        || (replay_ok && replay_clash) || core_held;
-    waiting = srsp_ok || mshr_ok || retire_ok || refetch_ok || replay_ok || core_waiting;
+        || (tag_wr_ok && tag_wr_clash) || (tag_rd_ok && tag_rd_clash)
+        || (step_ok && step_clash) || (maint_ok && maint_clash)
+        || (replay_ok && replay_clash) || (core_held && !quiesce_req);
+    waiting = srsp_ok || mshr_ok || retire_ok || refetch_ok || tag_wr_ok || tag_rd_ok || step_ok
+        || maint_ok || replay_ok || (core_waiting && !quiesce_req);
     array_stall = resources_ok && !p0.pass.valid && port_held;
     place_stall = queues_ok && !event_room && waiting;
   end

@@ -8,17 +8,18 @@ module bt_bank_victim
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W
 ) (
     // request
-    input logic            [ SET_W-1:0] set,
-    input logic            [CORE_W-1:0] core,
-    input logic                         static_mram,     // the static rule places the line in MRAM
-    input logic                         force_sram,      // moves an MRAM line into SRAM
+    input logic [SET_W-1:0] set,
+    input logic [CORE_W-1:0] core,
+    input logic static_mram,  // the static rule places the line in MRAM
+    input logic force_sram,  // moves an MRAM line into SRAM
     // Only the fields for the placement and the way masks are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input bank_cfg_t                    cfg,
+    input bank_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         over_threshold,
-    input place_decision_t              decision,
-    input logic            [       3:0] bypass_count,
+    input logic over_threshold,
+    input logic [SRAM_PAIRS-1:0] pair_off,  // pairs out of allocation
+    input place_decision_t decision,
+    input logic [3:0] bypass_count,
 
     // row
     input logic       [NUM_WAYS-1:0][TAG_W-1:0] tag,
@@ -68,7 +69,7 @@ module bt_bank_victim
     if (force_sram) preferred = REGION_SRAM;
 
     for (int w = 0; w < SRAM_WAYS; w++) begin
-      sram_usable[w] = cfg.sram_way_mask[core][w] && !state[w].retired;
+      sram_usable[w] = cfg.sram_way_mask[core][w] && !state[w].retired && !pair_off[w/2];
     end
     for (int w = 0; w < MRAM_WAYS; w++) begin
       mram_usable[w] = cfg.mram_way_mask[core][w] && !state[SRAM_WAYS+w].retired;

@@ -1,0 +1,441 @@
+// Tests of the power and maintenance hooks of tb_bank, included inside the module.
+
+  localparam int TAG_BITS = LINE_ADDR_W - BANK_W - SET_W;
+
+  // HOOK DRIVERS
+  // Inputs change just after a rising edge, and a handshake completes on the edge that sees
+  // ready with valid.
+  task automatic run_step(input maint_op_e op, input int unsigned set, input int unsigned way,
+                          output longint unsigned accepted);
+    longint unsigned start = cycle;
+    pwr_if.step_op = op;
+    pwr_if.step_set = SET_W'(set);
+    pwr_if.step_way = WAY_W'(way);
+    pwr_if.step_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 20000) fail($sformatf("step %s of set %0d way %0d was never accepted",
+                                                op.name(), set, way));
+    end while (!pwr_if.step_ready);
+    accepted = cycle;
+    #1;
+    pwr_if.step_valid = 1'b0;
+  endtask
+
+  task automatic steps_on_set(input maint_op_e op, input int unsigned set);
+    longint unsigned accepted;
+    for (int way = 0; way < NUM_WAYS; way++) run_step(op, set, way, accepted);
+  endtask
+
+  task automatic wait_steps_idle();
+    longint unsigned start = cycle;
+    tick();
+    while (!pwr_if.steps_idle) begin
+      if (cycle - start > 20000) fail("steps_idle never rose");
+      tick();
+    end
+  endtask
+
+  typedef struct {
+    logic [MRAM_WAYS-1:0][TAG_BITS-1:0] tag;
+    logic [MRAM_WAYS-1:0] line_valid;
+    logic [MRAM_WAYS-1:0] dirty;
+    logic [MRAM_WAYS-1:0] poison;
+    logic [MRAM_WAYS-1:0] retired;
+  } tag_row_t;
+
+  task automatic read_tag_row(input int unsigned set, output tag_row_t row);
+    longint unsigned start = cycle;
+    pwr_if.tag_rd_set = SET_W'(set);
+    pwr_if.tag_rd_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail($sformatf("tag read of set %0d was never accepted", set));
+    end while (!pwr_if.tag_rd_ready);
+    #1;
+    pwr_if.tag_rd_valid = 1'b0;
+    start = cycle;
+    while (!pwr_if.tag_rsp_valid) begin
+      if (cycle - start > 100) fail($sformatf("tag read of set %0d got no response", set));
+      @(posedge clk);
+    end
+    row.tag = pwr_if.tag_rsp_tag;
+    row.line_valid = pwr_if.tag_rsp_line_valid;
+    row.dirty = pwr_if.tag_rsp_dirty;
+    row.poison = pwr_if.tag_rsp_poison;
+    row.retired = pwr_if.tag_rsp_retired;
+    #1;
+  endtask
+
+  task automatic write_tag_row(input int unsigned set, input tag_row_t row);
+    longint unsigned start = cycle;
+    pwr_if.tag_wr_set = SET_W'(set);
+    pwr_if.tag_wr_tag = row.tag;
+    pwr_if.tag_wr_line_valid = row.line_valid;
+    pwr_if.tag_wr_dirty = row.dirty;
+    pwr_if.tag_wr_poison = row.poison;
+    pwr_if.tag_wr_retired = row.retired;
+    pwr_if.tag_wr_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 2000) fail($sformatf("tag write of set %0d was never accepted", set));
+    end while (!pwr_if.tag_wr_ready);
+    #1;
+    pwr_if.tag_wr_valid = 1'b0;
+  endtask
+
+  // The tag of a line as the bank keeps it, above the set.
+  function automatic logic [TAG_BITS-1:0] tag_of(input line_t line);
+    return line[LINE_ADDR_W-1-:TAG_BITS];
+  endfunction
+
+  // IDLE
+  // bank_idle stays low while a response waits at the port or an MRAM write is queued.
+  task automatic test_pwr_idle();
+    line_t x = make_line(3, 1701);
+    longint unsigned start;
+    send_percent = 100;
+    tick(20);
+    expect_that(pwr_if.bank_idle, "pwr_idle: bank not idle after reset");
+    msg_ready_percent = 0;
+    push_kind(0, OP_LOAD, x);
+    start = cycle;
+    while (port_if.msg_valid[0] == 1'b0) begin
+      if (cycle - start > 2000) fail("pwr_idle: no response reached the port");
+      tick();
+    end
+    for (int i = 0; i < 50; i++) begin
+      expect_that(!pwr_if.bank_idle, "pwr_idle: idle while a response waits at the port");
+      tick();
+    end
+    msg_ready_percent = 100;
+    wait_all();
+    start = cycle;
+    while (!pwr_if.bank_idle) begin
+      if (cycle - start > 2000) fail("pwr_idle: bank never idle after the traffic");
+      tick();
+    end
+    $display("pwr_idle: idle %0d cycles after the last response", cycle - start);
+    do_op(0, OP_EVICT, x);
+    tick(100);
+    expect_that(pwr_if.bank_idle, "pwr_idle: bank not idle after the Evict");
+  endtask
+
+  // Every cycle of every test: an idle bank has nothing queued, in flight or waiting.
+  always @(posedge clk) begin
+    if (rst_n && pwr_if.bank_idle) begin
+      if (port_if.msg_valid != '0 || dut.mram_if.occupancy != '0
+          || dut.mram_if.rd_space != MRAM_RQ_ENTRIES || dut.p1.pass.valid || dut.p2.pass.valid
+          || dut.p3.pass.valid || dut.p4.pass.valid || dut.evict_valid != '0
+          || dut.await_valid != '0 || dut.replay_valid != '0)
+        fail("bank_idle high with work in the bank");
+    end
+  end
+
+  // WAY PAIRS
+  // Pair 0 leaves allocation, a core whose SRAM mask names only that pair falls back to MRAM,
+  // and pair_busy follows the MSHRs that name a way of the pair.
+  int unsigned pair_allocations[SRAM_PAIRS];
+  int unsigned pair_busy_cycles[SRAM_PAIRS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic logic [SRAM_PAIRS-1:0] expected = '0;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (dut.mshr[m].valid && dut.mshr[m].hold_way && dut.mshr[m].way < SRAM_WAYS)
+          expected[dut.mshr[m].way/2] = 1'b1;
+      end
+      if (dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_ALLOC && dut.q_mshr_cmd.entry.hold_way
+          && dut.q_mshr_cmd.entry.way < SRAM_WAYS)
+        expected[dut.q_mshr_cmd.entry.way/2] = 1'b1;
+      if (pwr_if.pair_busy != expected)
+        fail($sformatf("pair_busy %b, the MSHRs name pairs %b", pwr_if.pair_busy, expected));
+      for (int p = 0; p < SRAM_PAIRS; p++) if (pwr_if.pair_busy[p]) pair_busy_cycles[p]++;
+      if (dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_ALLOC && dut.q_mshr_cmd.entry.allocate
+          && dut.q_mshr_cmd.entry.way < SRAM_WAYS) begin
+        pair_allocations[dut.q_mshr_cmd.entry.way/2]++;
+        if (pwr_if.pair_off_req[dut.q_mshr_cmd.entry.way/2])
+          fail($sformatf("way %0d allocated while its pair is off", dut.q_mshr_cmd.entry.way));
+      end
+    end
+  end
+
+  task automatic test_pwr_pairs();
+    line_t footprint[$];
+    line_t x = make_line(6, 1801);
+    send_percent = 85;
+    footprint_of('{2, 6}, 12, footprint);
+    random_traffic(400, footprint, 60);
+    wait_all();
+    expect_that(pair_busy_cycles[0] != 0 && pair_busy_cycles[1] != 0,
+                "pwr_pairs: a pair was never named by an MSHR before gating");
+
+    pwr_if.pair_off_req = 2'b01;
+    foreach (pair_allocations[p]) pair_allocations[p] = 0;
+    random_traffic(800, footprint, 60);
+    wait_all();
+    $display("pwr_pairs: allocations with pair 0 off: pair 0 %0d, pair 1 %0d",
+             pair_allocations[0], pair_allocations[1]);
+    expect_that(pair_allocations[1] != 0, "pwr_pairs: no SRAM allocation in the pair left on");
+
+    // a store of core 0, whose SRAM ways are only the gated pair, falls back to MRAM
+    cfg.sram_way_mask[0] = 4'b0011;
+    tick(2);
+    do_op(0, OP_STORE, x);
+    do_op(0, OP_EVICT, x);
+    cfg.sram_way_mask[0] = '1;
+    pwr_if.pair_off_req = '0;
+    tick(2);
+    evict_all();
+    read_back(footprint);
+    read_back('{x});
+  endtask
+
+  // QUIESCE
+  // No core request enters P0 while quiesce_req is high, and quiesced rises once the rest has
+  // finished.
+  bit quiesce_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && quiesce_watch && dut.p0.pass.valid
+        && dut.p0.pass.source == bt_bank_pkg::SOURCE_CORE)
+      fail("core request taken while quiesce_req is high");
+  end
+
+  task automatic test_pwr_quiesce();
+    line_t footprint[$];
+    longint unsigned start;
+    int unsigned queued;
+    send_percent = 100;
+    footprint_of('{1, 5, 9}, 10, footprint);
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 24; i++) push(i % NUM_CORES, random_op(i % NUM_CORES, footprint));
+      tick(10 + 7 * round);
+      pwr_if.quiesce_req = 1'b1;
+      #1;
+      quiesce_watch = 1;
+      start = cycle;
+      while (!pwr_if.quiesced) begin
+        if (cycle - start > 5000) fail("pwr_quiesce: quiesced never rose");
+        tick();
+      end
+      queued = 0;
+      for (int core = 0; core < NUM_CORES; core++) queued += dut.u_inq.count[core];
+      $display("pwr_quiesce: round %0d quiesced after %0d cycles with %0d requests held in the input queues",
+               round, cycle - start, queued);
+      for (int i = 0; i < 100; i++) begin
+        if (!pwr_if.quiesced)
+          $display("pwr_quiesce: p1-p4 %b%b%b%b p0 %b source %0d, evict %b await %b replay %b refetch %b%b%b, MRAM occupancy %0d read space %0d",
+                   dut.p1.pass.valid, dut.p2.pass.valid, dut.p3.pass.valid, dut.p4.pass.valid,
+                   dut.p0.pass.valid, dut.p0.pass.source, dut.evict_valid, dut.await_valid,
+                   dut.replay_valid, dut.refetch_busy, dut.refetch_drop, dut.refetch_read,
+                   dut.mram_if.occupancy, dut.mram_if.rd_space);
+        expect_that(pwr_if.quiesced, "pwr_quiesce: quiesced fell while quiesce_req was high");
+        tick();
+      end
+      quiesce_watch = 0;
+      pwr_if.quiesce_req = 1'b0;
+      tick();
+      expect_that(!pwr_if.quiesced, "pwr_quiesce: quiesced stayed high without quiesce_req");
+      wait_all();
+    end
+    evict_all();
+    read_back(footprint);
+  endtask
+
+  // SNOOP FILTER EMPTY
+  task automatic test_pwr_sf_empty();
+    line_t x = make_line(2, 1901);
+    line_t y = make_line(7, 1902);
+    send_percent = 100;
+    tick(5);
+    expect_that(pwr_if.sf_empty, "pwr_sf_empty: filter not empty after reset");
+    do_op(0, OP_LOAD, x);
+    tick(2);
+    expect_that(!pwr_if.sf_empty, "pwr_sf_empty: empty while core 0 holds a line");
+    do_op(1, OP_LOAD, x);
+    do_op(2, OP_STORE, y);
+    do_op(0, OP_EVICT, x);
+    tick(2);
+    expect_that(!pwr_if.sf_empty, "pwr_sf_empty: empty while cores 1 and 2 hold lines");
+    do_op(1, OP_EVICT, x);
+    do_op(2, OP_EVICT, y);
+    tick(2);
+    expect_that(pwr_if.sf_empty, "pwr_sf_empty: filter not empty after every line was dropped");
+    begin
+      line_t footprint[$];
+      footprint_of('{1, 3, 5, 7}, 12, footprint);
+      random_traffic(600, footprint, 60);
+      wait_all();
+      expect_that(!pwr_if.sf_empty || held_count[0] + held_count[1] + held_count[2]
+                  + held_count[3] == 0, "pwr_sf_empty: empty while cores hold lines");
+      evict_all();
+      tick(2);
+      expect_that(pwr_if.sf_empty, "pwr_sf_empty: filter not empty after evicting everything");
+    end
+  endtask
+
+  // SET/WAY STEPS AND THE MAINTENANCE PORT
+  task automatic dirty_in_l2(input int core, input line_t line);
+    do_op(core, OP_STORE, line);
+    do_op(core, OP_EVICT, line);
+  endtask
+
+  task automatic test_pwr_steps();
+    int unsigned set = 5;
+    line_t x = make_line(set, 2001);
+    line_t y = make_line(set, 2002);
+    int unsigned reads_before;
+    longint unsigned accepted;
+    longint unsigned released;
+    send_percent = 100;
+
+    // clean: memory gets the data and the line stays
+    dirty_in_l2(0, x);
+    steps_on_set(MAINT_CLEAN_SET_WAY, set);
+    wait_steps_idle();
+    expect_that(memory_line(x) == golden_line(x), "pwr_steps: clean left memory stale");
+    reads_before = memory_reads(x);
+    do_op(1, OP_LOAD, x);
+    expect_that(memory_reads(x) == reads_before, "pwr_steps: clean dropped the line");
+    do_op(1, OP_EVICT, x);
+
+    // clean-invalidate: memory gets the data and the line leaves
+    dirty_in_l2(2, x);
+    steps_on_set(MAINT_CLEAN_INV_SET_WAY, set);
+    wait_steps_idle();
+    expect_that(memory_line(x) == golden_line(x), "pwr_steps: clean-invalidate left memory stale");
+    reads_before = memory_reads(x);
+    do_op(3, OP_LOAD, x);
+    expect_that(memory_reads(x) == reads_before + 1, "pwr_steps: clean-invalidate kept the line");
+    do_op(3, OP_EVICT, x);
+
+    // invalidate: the dirty data is dropped and memory's copy is read again
+    dirty_in_l2(0, x);
+    steps_on_set(MAINT_INVALIDATE_SET_WAY, set);
+    golden[x] = memory_line(x);
+    bump(x);
+    reads_before = memory_reads(x);
+    do_op(1, OP_LOAD, x);
+    expect_that(memory_reads(x) == reads_before + 1, "pwr_steps: invalidate kept the line");
+    do_op(1, OP_EVICT, x);
+
+    // a step on a line an MSHR holds waits for it
+    do_op(0, OP_LOAD, y);
+    do_op(0, OP_STORE, y);
+    answer_hold[0] = 1;
+    push_kind(1, OP_LOAD, y);
+    while (answer_queue[0].size() == 0) tick();
+    tick(20);
+    fork
+      begin
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          run_step(MAINT_CLEAN_INV_SET_WAY, set, way, accepted);
+        end
+      end
+      begin
+        tick(200);
+        released = cycle;
+        answer_hold[0] = 0;
+      end
+    join
+    expect_that(accepted > released, "pwr_steps: the steps finished while an MSHR held a line of the set");
+    wait_all();
+    wait_steps_idle();
+    evict_all();
+    read_back('{x, y});
+  endtask
+
+  task automatic test_maint_ops();
+    int unsigned set = 9;
+    line_t x = make_line(set, 2101);
+    longint unsigned start;
+    int unsigned done_count;
+    send_percent = 100;
+    dirty_in_l2(0, x);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      maint_if.op = MAINT_CLEAN_SET_WAY;
+      maint_if.set = SET_W'(set);
+      maint_if.way = WAY_W'(way);
+      maint_if.op_valid = 1'b1;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        if (cycle - start > 2000) fail("maint_ops: operation never accepted");
+      end while (!maint_if.op_ready);
+      #1;
+      maint_if.op_valid = 1'b0;
+      done_count = 0;
+      start = cycle;
+      while (done_count == 0) begin
+        if (maint_if.op_done) done_count++;
+        if (cycle - start > 5000) fail("maint_ops: no op_done");
+        tick();
+      end
+    end
+    expect_that(memory_line(x) == golden_line(x), "maint_ops: clean left memory stale at op_done");
+
+    // by-address operations are refused
+    maint_if.op = MAINT_CLEAN_ADDR;
+    maint_if.op_valid = 1'b1;
+    for (int i = 0; i < 50; i++) begin
+      expect_that(!maint_if.op_ready, "maint_ops: a by-address operation was accepted");
+      tick();
+    end
+    maint_if.op_valid = 1'b0;
+    evict_all();
+    read_back('{x});
+  endtask
+
+  // TAG ROWS AND RESTORE
+  // A set's MRAM tag row is read, the bank is reset with restore_busy high, and the row is
+  // written back before ready: the lines then hit in MRAM with their data.
+  task automatic test_pwr_tags();
+    int unsigned set = 10;
+    line_t lines[$];
+    tag_row_t row;
+    tag_row_t again;
+    int unsigned reads_before;
+    longint unsigned writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
+    send_percent = 100;
+    for (int i = 0; i < 5; i++) lines.push_back(make_line(set, 2201 + i));
+    foreach (lines[i]) do_op(i % NUM_CORES, OP_LOAD, lines[i]);
+    do_op(0, OP_STORE, lines[0]);
+    evict_all();
+    while (bt_mram_inject_pkg::writes_done[mram_macro(set)] < writes_before + 5) tick();
+    while (!pwr_if.bank_idle) tick();
+
+    read_tag_row(set, row);
+    foreach (lines[i]) begin
+      bit found = 0;
+      for (int w = 0; w < MRAM_WAYS; w++)
+        if (row.line_valid[w] && row.tag[w] == tag_of(lines[i])) found = 1;
+      expect_that(found, $sformatf("pwr_tags: line %h missing from the tag row", lines[i]));
+    end
+    expect_that(row.dirty != '0, "pwr_tags: the written-back line is not dirty in the tag row");
+    expect_that(pwr_if.sf_empty, "pwr_tags: filter not empty after evicting everything");
+
+    // reset with a restore
+    rst_n = 0;
+    clear_models();
+    pwr_if.restore_busy = 1'b1;
+    tick(5);
+    rst_n = 1;
+    tick(3 * 1024);
+    expect_that(!port_if.bank_ready, "pwr_tags: bank_ready rose during the restore");
+    write_tag_row(set, row);
+    read_tag_row(set, again);
+    expect_that(again.tag == row.tag && again.line_valid == row.line_valid
+                && again.dirty == row.dirty && again.poison == row.poison
+                && again.retired == row.retired, "pwr_tags: tag row read back differs");
+    pwr_if.restore_busy = 1'b0;
+    while (!ready_seen) tick();
+    tick();
+
+    reads_before = 0;
+    foreach (lines[i]) reads_before += memory_reads(lines[i]);
+    foreach (lines[i]) do_op(i % NUM_CORES, OP_LOAD, lines[i]);
+    foreach (lines[i]) reads_before -= memory_reads(lines[i]);
+    expect_that(reads_before == 0, "pwr_tags: restored lines were read from memory");
+    evict_all();
+  endtask

@@ -1,0 +1,125 @@
+// Status side of the power and maintenance hooks: readiness, idle, quiesce, pair use and step write-backs.
+module bt_bank_power
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+#(
+    parameter  int SETS     = 1024,
+    localparam int SF_SETS  = SETS / SF_SETS_DIVISOR,
+    localparam int SF_SET_W = $clog2(SF_SETS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // readiness
+    input  logic walked,        // initialization walk finished
+    input  logic restore_busy,
+    output logic bank_ready,
+
+    // activity
+    input  logic pipe_busy,    // a pass in P1-P4
+    input  logic tables_busy,  // MSHR, eviction, write response, back-invalidation, replay,
+                               // refetch, step or MRAM queue entry
+    input  logic queues_busy,  // input queues, egress streams or predictor event FIFO
+    input  logic quiesce_req,
+    output logic bank_idle,
+    output logic quiesced,
+
+    // way pairs
+    // Records arrive whole, and only the way fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_t     [     MSHRS-1:0] mshr,
+    input  mshr_cmd_t                  p4_mshr_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [SRAM_PAIRS-1:0] pair_busy,
+
+    // filter rows written in P4
+    input  logic                sf_write,
+    input  logic [SF_SET_W-1:0] sf_write_set,
+    input  logic [ SF_WAYS-1:0] sf_write_valid,  // entries that list a line
+    output logic                sf_empty,
+
+    // steps committed in P4
+    input  logic                   step_commit,
+    input  logic                   step_maint,        // from the maintenance port
+    input  logic                   step_write,        // the step queued a write-back
+    input  logic [WRITE_SEQ_W-1:0] next_write_seq,
+    input  logic [WRITE_SEQ_W-1:0] write_done_count,
+    output logic                   steps_idle,
+    output logic                   op_done
+);
+
+  // READINESS
+  // Ready rises once the walk has finished and no restore is running, and stays up.
+  always_ff @(posedge clk) begin
+    if (!rst_n) bank_ready <= 1'b0;
+    else if (walked && !restore_busy) bank_ready <= 1'b1;
+  end
+
+  // IDLE AND QUIESCE
+  assign bank_idle = bank_ready && !pipe_busy && !tables_busy && !queues_busy;
+  assign quiesced  = quiesce_req && !pipe_busy && !tables_busy;
+
+  // WAY PAIRS
+  // A pair is in use while an MSHR, or the one P4 is allocating, names one of its ways.
+  always_comb begin
+    pair_busy = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr[m].valid && mshr[m].hold_way && mshr[m].way < WAY_W'(SRAM_WAYS)) begin
+        pair_busy[mshr[m].way[1]] = 1'b1;
+      end
+    end
+    if (p4_mshr_cmd.cmd == MSHR_CMD_ALLOC && p4_mshr_cmd.entry.hold_way
+        && p4_mshr_cmd.entry.way < WAY_W'(SRAM_WAYS)) begin
+      pair_busy[p4_mshr_cmd.entry.way[1]] = 1'b1;
+    end
+  end
+
+  // FILTER OCCUPANCY
+  // One bit per filter set, rewritten with every row, so the count can never drift.
+  logic [SF_SETS-1:0] row_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) row_used <= '0;
+    else if (sf_write) row_used[sf_write_set] <= sf_write_valid != '0;
+  end
+
+  assign sf_empty = row_used == '0;
+
+  // STEP WRITE-BACKS
+  // Writes complete in order, so the latest one of each port stands for all before it. Its
+  // sequence number is the one the eviction entry takes in this cycle.
+  logic [WRITE_SEQ_W-1:0] step_seq;
+  logic power_pending;
+  logic [WRITE_SEQ_W-1:0] power_seq;
+  logic maint_pending;
+  logic [WRITE_SEQ_W-1:0] maint_seq;
+
+  assign step_seq = next_write_seq - WRITE_SEQ_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      power_pending <= 1'b0;
+      maint_pending <= 1'b0;
+      op_done <= 1'b0;
+    end else begin
+      op_done <= 1'b0;
+      if (step_commit && step_write && !step_maint) begin
+        power_pending <= 1'b1;
+        power_seq <= step_seq;
+      end else if (power_pending && write_done(power_seq, write_done_count)) begin
+        power_pending <= 1'b0;
+      end
+      if (step_commit && step_maint) begin
+        maint_pending <= step_write;
+        maint_seq <= step_seq;
+        op_done <= !step_write;
+      end else if (maint_pending && write_done(maint_seq, write_done_count)) begin
+        maint_pending <= 1'b0;
+        op_done <= 1'b1;
+      end
+    end
+  end
+
+  assign steps_idle = !power_pending;
+
+endmodule
