@@ -164,6 +164,11 @@ held only because the predictor event FIFO lacks room raises ``place_stall`` (PE
 The bank's copy of the decision bits (1,024 x 3 bits) is below the 4,096-bit limit and stays a
 1R1W array.
 
+In ``bank_random1024`` (``make test``) P0 was held for an array port in 1,021 cycles against
+6,196 passes, 14.1% of the cycles in which a pass entered or was held. The four sets of that
+test all have ``set[1:0]`` = 3, so every pass shares its RAMs with the pass in P4 and the figure
+is close to the worst case. The 16-set random tests (``bank_random16_*``) print 0.5% to 0.8%.
+
 Power and maintenance passes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -276,7 +281,8 @@ entry's current data with the tag the bank holds at that moment.
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
 pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
 an SRAM write hit, because its data is written there, and every other taken WriteBack that hits
-counts in the region it hits.
+counts in the region it hits. A dropped WriteBack and snoop data written into the L2 copy count
+no write hit.
 
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
