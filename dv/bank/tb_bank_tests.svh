@@ -820,6 +820,7 @@
   task automatic test_write_hits();
     line_t x = make_line(6, 1601);
     line_t y = make_line(7, 1602);
+    int unsigned crossings = 0;
     send_percent = 100;
 
     do_op(0, OP_STORE, x);
@@ -840,6 +841,33 @@
                           y, events_since(EV_WRITE_HIT_SRAM), events_since(EV_WRITE_HIT_MRAM)));
     read_back('{x, y});
     evict_all();
+
+    // A WriteBack that crosses a SnpShared is dropped and counts no write hit, and neither does
+    // the snoop data written into the L2 copy.
+    for (int offset = 0; offset <= 6; offset++) begin
+      line_t z = make_line(8, 1610 + offset);
+      int unsigned snoops_before;
+      int unsigned hits;
+      bit snooped;
+      do_op(2, OP_LOAD, z);
+      do_op(2, OP_STORE, z);
+      snoops_before = snoops_to.exists(key(2, z)) ? snoops_to[key(2, z)] : 0;
+      mark_events();
+      push_kind(3, OP_LOAD, z);
+      tick(offset);
+      push_kind(2, OP_EVICT, z);
+      wait_all();
+      snooped = (snoops_to.exists(key(2, z)) ? snoops_to[key(2, z)] : 0) != snoops_before;
+      hits = events_since(EV_WRITE_HIT_SRAM) + events_since(EV_WRITE_HIT_MRAM);
+      $display("write_hits: offset %0d, core 2 snooped %0d, %0d write hits", offset, snooped,
+               hits);
+      expect_that(hits == (snooped ? 0 : 1),
+                  $sformatf("write_hits: %0d write hits for line %h, whose WriteBack was %s", hits,
+                            z, snooped ? "dropped" : "taken"));
+      if (snooped) crossings++;
+      evict_all();
+    end
+    expect_that(crossings != 0, "write_hits: no WriteBack was dropped after a snoop");
   endtask
 
   // PREDICTOR EVENT FIFO STALL

@@ -123,13 +123,13 @@ module bt_bank_complete
 
     if (pass.source == SOURCE_SNOOP_RSP) begin
       // SNOOP RESPONSES
-      // Snoop data updates the L2 copy, or goes to memory because it never allocates.
+      // Snoop data updates the L2 copy, or goes to memory because it never allocates. It is
+      // not a write hit, which only a taken WriteBack or an Atomic counts.
       if (dirty_data) begin
         if (l2_hit) begin
           new_state[hit_way].dirty = 1'b1;
           new_state[hit_way].poison = pass.poison;
           access_write = 1'b1;
-          write_hit = 1'b1;
         end else begin
           evict_valid = 1'b1;
         end
