@@ -746,10 +746,11 @@ module bt_bank
   logic queues_busy;
   logic step_commit;
 
+  // The MRAM controller counts a write one cycle after the push, so the push itself counts.
   always_comb begin
     pipe_busy = p1.pass.valid || p2.pass.valid || p3.pass.valid || p4.pass.valid;
     tables_busy = evict_valid != '0 || await_valid != '0 || replay_valid != '0 || refetch_busy
-        || refetch_drop || refetch_read || mram_if.occupancy != '0
+        || refetch_drop || refetch_read || mram_write_pushed || mram_if.occupancy != '0
         || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES);
     for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) tables_busy = 1'b1;
     for (int b = 0; b < BACKINV_ENTRIES; b++) if (backinv[b].valid) tables_busy = 1'b1;
