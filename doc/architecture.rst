@@ -235,19 +235,82 @@ copied into a small 1R1W array in each bank, rewritten whenever an entry's decis
 pass reads its placement in P1 without a shared port. Each bank has an event FIFO and stalls P0
 when it is full, so no training event is lost. The fixed-point rules are in doc/interface.rst.
 
-Migration, power and maintenance
---------------------------------
+Migration and maintenance
+-------------------------
 
 At most one migration per set is in flight. A swap starts only when neither line is in M or held
 by an MSHR, eviction or back-invalidation, and the commit pass swaps the two tag entries as read
 in that pass. Set/way and flush passes wait while a migration in their set is in flight.
 
-A cluster power-down drains the bank and checkpoints each set's 12 MRAM tag entries, with a
-sequence number and a CRC-32, into a 384-bit record, four records to three 512-bit words, 768
-words per bank, written with the line BCH across four shadow sub-arrays in rotation (about 7,700
-cycles). A validity record written last makes the checkpoint usable. It is cleared and verified
-after a deny and after a restore, before any tag or MRAM line changes, so a later reset never
-restores stale tags.
+Power
+-----
+
+``bt_pwr`` sits beside the banks on the ungated clock. It has one clock-gate control, one pair
+sequencer, one step walker and one tag-shadow engine per bank, and a cluster sequencer that runs
+the power-down and answers ``pwr_req``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``bt_pwr``
+     - cluster sequencer: deny rules, quiesce, drain, checkpoint start, accept, abort and clear;
+       status towards the registers
+   * - ``bt_pwr_gate``
+     - idle count and clock enable of one bank
+   * - ``bt_pwr_pair``
+     - off and on sequences of the two SRAM way pairs of one bank
+   * - ``bt_pwr_walk``
+     - set/way steps over a range of sets and ways, one step per cycle
+   * - ``bt_pwr_shadow``
+     - tag-shadow sub-arrays, checkpoint writes with verify and retry, validity records, restore
+       reads and tag-row writes
+   * - ``bt_pwr_crc32``
+     - combinational CRC-32 of a record
+
+The gate enable is combinational from the wake sources, so a bank clock runs in the cycle its
+first input arrives. Reset forces every gate open, because the bank flops reset synchronously.
+The floor of two idle cycles lets a one-cycle output pulse that the bank registered in its last
+busy cycle fall before the clock stops.
+
+The power sequencer expects these rules of the bank side of ``bt_pwr_if``:
+
+* ``bank_idle`` is high only when no bank output will change without a new input.
+* ``tag_rsp_valid`` returns the rows in the order of the accepted ``tag_rd_valid`` requests, and
+  the rows do not change while ``quiesced`` is high except through steps.
+* ``tag_wr_ready`` stays low until the initialization walk has ended.
+
+Each bank's input-queue occupancy is counted in ``bt_pwr`` from the requests the ingress presents
+and the credits the bank returns, because ``quiesced`` does not cover requests that wait in the
+input queues.
+
+Checkpoint. The engine reads the tag rows of one group of sets (four sets at 384-bit records),
+packs the records with their CRC into a group buffer and hands its three words to the four
+sub-array slots in rotation. A slot holds its word with the check bits until the write has
+verified, so a retry needs no second read, and the next group is read while the slots write. The
+sub-arrays write in parallel, so 768 words take about 192 writes of 40 cycles each. A word that
+fails past the retry limit queues a clean step job for its sets in a four-entry FIFO, which stalls
+the writes while it is full. The step walker runs these jobs while the words are written, and the
+validity record is written after the last word, the last job and ``steps_idle``. Before the
+first word a validity record with the new sequence number and valid clear is written, so every
+attempt has its own sequence number. A stale word left over from an aborted attempt therefore
+never carries the sequence number of a later checkpoint.
+
+Restore. Shadow reads are issued only on every other cycle, so the decoded words reach the BCH
+decoder two cycles apart. A word with errors takes four cycles in the decoder and blocks its input
+only in the third cycle after it, which then never meets a new word, so no skid buffer is needed.
+Two group buffers take the decoded words by their decoder tag, because a corrected word comes out
+after clean words that followed it. Each full group is unpacked one record per cycle into tag-row
+writes, which wait for the end of the initialization walk.
+
+We use flip-flops for the group buffers (two of 1,536 bits per bank) and the four slot registers
+(533 bits each), each below the 4,096-bit limit.
+
+If both validity records are unreadable, the sequence number restarts from zero. A stale word
+with a matching sequence number could then pass if a later write of that word failed without
+changing the row, and its sets would be restored from old tags. This needs two independent
+faults and is left open.
 
 Budgets
 -------
@@ -270,7 +333,7 @@ Budgets
    * - MRAM writes
      - 4 sub-arrays per bank at one line per 40 cycles, 0.1 lines per cycle per bank
    * - checkpoint, restore
-     - about 7,700 of 32,000, about 2,600 of 8,000
+     - about 7,700 of 32,000, about 2,600 of 8,000 (measured: see below)
 
 At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner, so tag ECC,
 the 16-way compare and the victim choice each get their own stage.

@@ -925,17 +925,161 @@ the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop t
 Power
 -----
 
-Way pairs. Setting a PAIR_GATE bit takes the pair out of allocation, migration and demotion.
-When no fill, migration or allocating WriteBack still names one of its ways, every line in the
-pair is drained (dirty lines are written back or demoted, clean lines dropped). Then the pair's
-``sram_pair_pwr_en`` bit falls and its PAIR_STATUS bit rises. Clearing the PAIR_GATE bit raises
-the enable again, and the pair's ways start invalid.
+Bank clock gating
+~~~~~~~~~~~~~~~~~
 
-Cluster power-down. ``pwr_req`` is answered with ``pwr_deny`` when any core request is
-outstanding or the snoop filter lists any line. Otherwise the L2 stops accepting requests,
-finishes its misses, writes back dirty SRAM lines, drains the MRAM write queue, and checkpoints
-the MRAM tags of every set into its tag-shadow MRAM. It then asserts ``pwr_accept``. A request
-arriving before accept makes the L2 deny and resume. On the next reset the L2 restores the
-checkpoint if it is intact, and ``l2_restored`` is high with ``l2_ready``. The lines held in MRAM
-ways then hit again with their data. A checkpoint is invalidated by any deny after it was taken
-and by every restore, so a reset that follows normal traffic always initializes.
+With ``CTRL.clock_gate_en`` set, the clock of a bank stops once the bank has reported itself
+idle for ``GATE_IDLE`` consecutive cycles (a value below 2 acts as 2) with no wake source
+present. Idle means that nothing is queued or in flight in the bank, its egress streams and MRAM
+queues are empty, and none of its outputs will change until one of its inputs does. The clock
+runs again in the same cycle as any wake source:
+
+* the ingress decodes a core request for the bank, or presents a request or a snoop response to
+  it;
+* the predictor sends a decision update to the bank;
+* the power sequencer presents a step, a tag-row read or a tag-row write to the bank, holds or
+  changes ``quiesce_req``, ``restore_busy`` or a ``pair_off_req`` bit.
+
+The idle count restarts at every wake source. ``test_mode`` opens every gate, and so do reset
+and a cleared ``CTRL.clock_gate_en``. Because the clock runs from the cycle in which the ingress
+decodes a request, one cycle after the request is taken at the core port, and every later input
+of the bank is itself a wake source, gating adds no cycle to any latency, and no transfer is lost
+or reordered: the bank sees every input in the cycle it would have seen it without gating.
+
+Way pairs
+~~~~~~~~~
+
+SRAM ways 0 and 1 form pair 0 and ways 2 and 3 pair 1. Setting a PAIR_GATE bit turns the pair
+off as follows:
+
+#. The pair leaves allocation, migration and demotion.
+#. When no fill, migration or allocating WriteBack names one of its ways any more, every line in
+   the pair is cleaned and invalidated, one set and way at a time, so dirty lines are written to
+   memory. Set/way operations do not snoop the cores.
+#. Once every write-back of the drain has its write response, the pair's ``sram_pair_pwr_en``
+   bit falls and its PAIR_STATUS bit rises.
+
+Clearing the PAIR_GATE bit raises ``sram_pair_pwr_en`` again, invalidates both ways in every set
+(their tags are unknown after power-up), returns the pair to allocation and then clears its
+PAIR_STATUS bit. A PAIR_GATE change that arrives during a transition takes effect when the
+transition has ended. A bank runs one pair transition at a time, pair 0 first. Pair transitions
+wait while a cluster power-down is in progress. ``STATUS.pwr_busy`` is high while a pair
+transition, a power-down or a restore is in progress.
+
+Cluster power-down
+~~~~~~~~~~~~~~~~~~
+
+``pwr_req`` is answered with ``pwr_deny`` in the cycle after it is first seen high when any of
+these holds at that time:
+
+* a core presents a request (``core_req_valid``) or the ingress presents one to a bank;
+* a bank's input queues hold a request;
+* a bank's snoop filter lists a line;
+* a maintenance operation or a way-pair transition is in progress;
+* a restore is still in progress after reset (the request then waits instead, and is judged
+  when the restore has ended).
+
+Otherwise the L2 runs the power-down:
+
+#. Every bank stops taking core requests from its input queues and finishes everything else,
+   including misses and the MRAM write queue (quiesce).
+#. Each bank's snoop filter must still be empty and its input queues must still be empty.
+#. Every SRAM way of every set is cleaned and invalidated, so dirty SRAM lines go to memory.
+#. Once every write-back has its write response, each bank writes a checkpoint of the MRAM tags
+   of every set into its tag shadow (below) and then its validity record.
+#. ``pwr_accept`` rises when the validity records of all four banks have verified, and is held
+   until ``pwr_req`` falls.
+
+The power-down aborts when ``pwr_req`` falls, a core presents a request or the ingress presents
+one to a bank before ``pwr_accept``, a condition of step 2 fails, or a validity record cannot be
+written. An abort answers ``pwr_deny`` if ``pwr_req`` is still high, and holds it until
+``pwr_req`` falls. If ``pwr_req`` falls after ``pwr_accept`` without a reset, the L2 resumes as
+after an abort. In both cases, when a validity record may already have been written, it is
+cleared and verified before the banks take core requests again, so a later reset does not restore
+tags that traffic has since made stale (review case R4). ``pwr_accept`` and ``pwr_deny`` are never
+high together and are low in every cycle after one in which ``pwr_req`` was low.
+
+The power-down takes, after the last SRAM write-back, at most 32,000 cycles at 1,024 sets per bank
+with no verify failure.
+
+Tag shadow and checkpoint
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has a tag shadow of four MRAM sub-arrays written with the line BCH code. A set's 12
+MRAM way entries are packed into a record with the bank's sequence number and a CRC-32:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``E*i`` to ``E*i + E - 1``, ``i`` = 0 to 11
+     - way ``4 + i``: tag (low bits), valid, dirty, poison, retired (top bit), ``E = TAG_W + 4``
+   * - ``12*E`` to ``12*E + 15``
+     - sequence number
+   * - up to ``R - 33``
+     - zero
+   * - ``R - 32`` to ``R - 1``
+     - CRC-32 of ``{set, bits R - 33 to 0}``, with the set number as 16 bits
+
+CRC-32 is the IEEE 802.3 CRC (reflected polynomial 0xEDB88320, initial value and final XOR
+0xFFFFFFFF) taken over the bits from bit 0 upward. The record is ``R`` = 384 bits when
+``12*E + 48`` fits in 384 bits (``SETS_PER_BANK`` of 256 or more), and 512 bits otherwise.
+Records are laid end to end in 512-bit shadow words, four records in three words (one record per
+word at 512 bits), so a bank at 1,024 sets has 768 words. Word ``w`` sits in sub-array ``w mod 4``
+at row ``w / 4``. A failed write of a word is retried up to RETRY_LIMIT times. A word that still
+fails has the dirty MRAM lines of the sets whose records it holds written back, by clean set/way
+steps, before the validity record is written, so losing that word costs only clean lines
+(review case L3).
+
+Each bank has two validity records, at the row after the last word row (row 192 at 1,024 sets) of
+sub-arrays 0 and 1, each a full shadow word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [31:0]
+     - 0x53484457
+   * - [47:32]
+     - generation, one more than that of the newest record at every write
+   * - [63:48]
+     - sequence number
+   * - [64]
+     - valid: the checkpoint with this sequence number is complete
+   * - [80:65]
+     - ``SETS_PER_BANK``
+   * - [95:81]
+     - zero
+   * - [127:96]
+     - CRC-32 of bits [95:0]
+   * - [511:128]
+     - zero
+
+A validity record is readable when its word decodes, its first field and ``SETS_PER_BANK`` match
+and its CRC holds. The newest readable record is the one with the larger generation, compared
+modulo 2^16. Every write of a validity record goes to the row that does not hold the newest
+readable record, so a reset in the middle of the write leaves the older one readable. If the
+write fails past the retry limit, it is made once more in the other row. A checkpoint first writes
+a record with the next sequence number and valid clear, then the shadow words with that sequence
+number, and last the same sequence number with valid set. A clear writes the sequence number of
+the newest record with valid clear.
+
+Wake and restore
+~~~~~~~~~~~~~~~~
+
+After reset each bank runs its initialization walk, which leaves every tag invalid, while its
+power sequencer reads both validity records. If the newest readable one has valid set, the bank
+reads its shadow words, corrects them with the BCH code, and for every record whose words decode,
+whose sequence number matches and whose CRC holds, writes the set's MRAM way entries back after
+the walk. Restored lines are in state E with their dirty, poison and retired bits, and no core
+holds them. A set whose record fails stays invalid and sets ``INT_STATUS.restore_error``, and its
+MRAM lines are not used. The validity record is then cleared and verified. Only then does
+the bank become ready, so ``l2_ready`` rises after the restore and the clear, and
+``l2_restored`` is high with it when any set of any bank was restored. The snoop filter starts
+empty, because the L1s lose their contents with the cluster. A reset during a checkpoint finds no
+valid record and initializes. A reset during a restore, before the clear has verified, restores
+again from the same checkpoint.
+
+Restore takes at most 8,000 cycles from the end of reset to ``l2_ready`` at 1,024 sets per bank.
