@@ -280,6 +280,9 @@ The power sequencer expects these rules of the bank side of ``bt_pwr_if``:
 * ``tag_rsp_valid`` returns the rows in the order of the accepted ``tag_rd_valid`` requests, and
   the rows do not change while ``quiesced`` is high except through steps.
 * ``tag_wr_ready`` stays low until the initialization walk has ended.
+* ``steps_idle`` is low from the cycle after a step is accepted until the step's pass has
+  finished and its write-back, if any, has its write response.
+* ``quiesced`` covers the passes of steps, so it is low while a step is in flight.
 
 Each bank's input-queue occupancy is counted in ``bt_pwr`` from the requests the ingress presents
 and the credits the bank returns, because ``quiesced`` does not cover requests that wait in the
