@@ -64,7 +64,8 @@ Limits, errors and mode changes
      - high
      - The pair leaves allocation, swap and demotion first. The drain waits until nothing names
        its ways, then walks.
-     - not yet written (way-pair gating is not built)
+     - unit tests ``pwr_pairs`` and ``pwr_gate`` against a bank model, with ``pair_busy`` held
+       for 300 cycles; a top-level test waits for the bank side of the power hooks
    * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
        the other line over it.
      - high
@@ -78,7 +79,9 @@ Limits, errors and mode changes
      - Shadow words carry the line BCH, four sub-arrays are written in rotation, a word that
        fails past the retry limit gets its sets' dirty lines written back, and a validity
        record with a sequence number is written last.
-     - not yet written (power-down is not built)
+     - unit tests ``pwr_flips`` and ``pwr_small_flips`` (one, two and three flips and a change
+       that only the CRC sees) and ``pwr_verify_fail`` and ``pwr_small_verify_fail`` (a word
+       failing past the retry limit) against a bank model
    * - L4. An uncorrectable clean hit needs an MSHR to refetch while all eight wait on snoops
        queued behind that hit's response.
      - medium
@@ -114,7 +117,8 @@ Budgets
    * - B3. The checkpoint had about 32 spare writes per bank and no room for a header.
      - high
      - As L3.
-     - not yet written (power-down is not built)
+     - unit tests ``pwr_roundtrip`` (8,929 cycles) and ``pwr_verify_fail`` (9,044 cycles with a
+       failing word) at 1,024 sets
    * - B4. Eviction entries held their buffers until BRESP, capping dirty miss streams at about
        65% of AXI read.
      - medium
@@ -164,7 +168,9 @@ Second reading
      - high
      - After a deny and after a restore, the validity record is cleared and verified before any
        port accepts a request or any tag or MRAM line changes.
-     - not yet written (power-down is not built)
+     - unit tests ``pwr_deny`` (deny before quiesce, in the drain and in the checkpoint, and a
+       request that falls after accept, each followed by a reset that must not restore) and
+       ``pwr_reset``
    * - R5. A core whose SRAM mask names only a gated pair misses with an SRAM placement and waits
        for ever, because fallback happens only on an empty mask.
      - high

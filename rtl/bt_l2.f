@@ -8,6 +8,7 @@ rtl/if/bt_maint_if.sv
 -f rtl/lib.f
 -f rtl/ecc/ecc.f
 -f rtl/mramc/mramc.f
+-f rtl/pwr/pwr.f
 -f rtl/bank/bank.f
 rtl/top/bt_rr_arbiter.sv
 rtl/top/bt_flop_fifo.sv

@@ -125,6 +125,14 @@ module bt_l2
   bt_maint_if #(.SET_W(SetW)) maint_if[NUM_BANKS] ();
 
   bank_cfg_t                    cfg;
+  logic         [NUM_BANKS-1:0] bank_clk;
+  logic         [NUM_BANKS-1:0] bank_clock_en;
+  logic         [NUM_BANKS-1:0] bank_wake;
+  logic         [NUM_BANKS-1:0] bank_req_valid;
+  logic [NUM_BANKS-1:0][NUM_CORES-1:0] bank_req_credit;
+  logic                         pwr_busy;
+  logic                         restore_error;
+  logic [NUM_BANKS*SRAM_PAIRS-1:0] pair_status;
   place_cfg_t                   place_cfg;
   pwr_cfg_t                     pwr_cfg;
   logic                         prefetch_en;
@@ -174,11 +182,18 @@ module bt_l2
 
   // BANKS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    bt_clock_gate u_clock_gate (
+        .clk_i        (clk),
+        .enable_i     (bank_clock_en[bank]),
+        .test_enable_i(test_mode),
+        .clk_o        (bank_clk[bank])
+    );
+
     bt_bank #(
         .BANK(bank),
         .SETS(SETS_PER_BANK)
     ) u_bank (
-        .clk     (clk),
+        .clk     (bank_clk[bank]),
         .rst_n   (rst_n),
         .port_if (port_if[bank]),
         .mem_if  (mem_if[bank]),
@@ -190,30 +205,18 @@ module bt_l2
     );
 
     assign bank_ready[bank]               = port_if[bank].bank_ready;
+    assign bank_req_valid[bank]           = port_if[bank].req_valid;
+    assign bank_req_credit[bank]          = port_if[bank].req_credit;
+    assign bank_wake[bank]                = port_if[bank].wake || port_if[bank].req_valid ||
+                                            port_if[bank].srsp_valid ||
+                                            place_if[bank].update_valid;
 
-    // Predictor, power sequencer and maintenance sequencer are not present, so their sides
-    // of the bank interfaces are held idle.
+    // Predictor and maintenance sequencer are not present, so their sides of the bank
+    // interfaces are held idle.
     assign place_if[bank].event_ready     = 1'b1;
     assign place_if[bank].update_valid    = 1'b0;
     assign place_if[bank].update_index    = '0;
     assign place_if[bank].update_decision = '0;
-    assign pwr_if[bank].wake              = 1'b1;
-    assign pwr_if[bank].pair_off_req      = '0;
-    assign pwr_if[bank].quiesce_req       = 1'b0;
-    assign pwr_if[bank].restore_busy      = 1'b0;
-    assign pwr_if[bank].step_valid        = 1'b0;
-    assign pwr_if[bank].step_op           = MAINT_CLEAN_SET_WAY;
-    assign pwr_if[bank].step_set          = '0;
-    assign pwr_if[bank].step_way          = '0;
-    assign pwr_if[bank].tag_rd_valid      = 1'b0;
-    assign pwr_if[bank].tag_rd_set        = '0;
-    assign pwr_if[bank].tag_wr_valid      = 1'b0;
-    assign pwr_if[bank].tag_wr_set        = '0;
-    assign pwr_if[bank].tag_wr_tag        = '0;
-    assign pwr_if[bank].tag_wr_line_valid = '0;
-    assign pwr_if[bank].tag_wr_dirty      = '0;
-    assign pwr_if[bank].tag_wr_poison     = '0;
-    assign pwr_if[bank].tag_wr_retired    = '0;
     assign maint_if[bank].op_valid        = 1'b0;
     assign maint_if[bank].op              = MAINT_CLEAN_SET_WAY;
     assign maint_if[bank].set             = '0;
@@ -287,9 +290,9 @@ module bt_l2
       .l2_restored    (l2_restored),
       .maint_busy     (1'b0),
       .maint_done     (1'b0),
-      .pwr_busy       (1'b0),
-      .restore_error  (1'b0),
-      .pair_status    ('0),
+      .pwr_busy       (pwr_busy),
+      .restore_error  (restore_error),
+      .pair_status    (pair_status),
       .axi_write_error(axi_write_error),
       .bank_events    (bank_events),
       .err_valid      (1'b0),
@@ -308,30 +311,38 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The predictor, prefetcher, power and maintenance sequencers that read these are not built.
+  // The predictor, prefetcher and maintenance sequencer that read these are not built.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{place_cfg, pwr_cfg, prefetch_en, maint_cmd};
+  assign unused_controls = ^{place_cfg, prefetch_en, maint_cmd};
 
   // POWER
-  // Until the power sequencer exists every power-down request is denied and every SRAM way
-  // pair stays powered.
-  logic pwr_deny_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pwr_deny_q <= 1'b0;
-    end else begin
-      pwr_deny_q <= pwr_req;
-    end
-  end
-
-  assign pwr_accept       = 1'b0;
-  assign pwr_deny         = pwr_deny_q;
-  assign sram_pair_pwr_en = '1;
-  assign l2_restored      = 1'b0;
+  // The maintenance sequencer is not built, so no operation holds off a power-down.
+  bt_pwr #(
+      .SETS_PER_BANK(SETS_PER_BANK)
+  ) u_pwr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (pwr_cfg),
+      .retry_limit     (cfg.retry_limit),
+      .maint_busy      (1'b0),
+      .pwr_busy        (pwr_busy),
+      .restore_error   (restore_error),
+      .l2_restored     (l2_restored),
+      .pair_status     (pair_status),
+      .pwr_req         (pwr_req),
+      .pwr_accept      (pwr_accept),
+      .pwr_deny        (pwr_deny),
+      .sram_pair_pwr_en(sram_pair_pwr_en),
+      .core_req_valid  (core_req_valid),
+      .bank_req_valid  (bank_req_valid),
+      .bank_req_credit (bank_req_credit),
+      .bank_wake       (bank_wake),
+      .bank_clock_en   (bank_clock_en),
+      .pwr_if          (pwr_if)
+  );
 
 endmodule

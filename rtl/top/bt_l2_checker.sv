@@ -6,7 +6,6 @@ module bt_l2_checker
 (
     input logic                                         clk,
     input logic                                         rst_n,
-    input logic                                         test_mode,
     input logic                                         psel,
     input logic         [          2:0]                 pprot,
     input logic                                         pwr_req,
@@ -21,16 +20,15 @@ module bt_l2_checker
     input logic         [NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_busy
 );
 
-  // No clock gate is instantiated, so scan mode has nothing to open.
-  a_test_mode_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !test_mode);
-
   a_pprot_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel |-> !$isunknown(pprot));
 
-  // Every power-down request is refused until the power sequencer exists.
-  a_power_denied :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(pwr_req) |-> pwr_deny && !pwr_accept);
+  // The L2 may lose power only with every bank quiesced.
+  a_accept_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_accept |-> &quiesced);
+
+  a_answer_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) pwr_accept || pwr_deny |-> $past(pwr_req));
 
   // Bank outputs toward the predictor, power and maintenance sequencers are read by nobody
   // yet, so they are at least checked to be known.
@@ -51,7 +49,6 @@ endmodule
 bind bt_l2 bt_l2_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .test_mode(test_mode),
     .psel(psel),
     .pprot(pprot),
     .pwr_req(pwr_req),
