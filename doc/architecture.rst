@@ -293,8 +293,8 @@ packs the records with their CRC into a group buffer and hands its three words t
 sub-array slots in rotation. A slot holds its word with the check bits until the write has
 verified, so a retry needs no second read, and the next group is read while the slots write. The
 sub-arrays write in parallel, so 768 words take about 192 writes of 40 cycles each. A word that
-fails past the retry limit queues a clean step job for its sets in a four-entry FIFO, which stalls
-the writes while it is full. The step walker runs these jobs while the words are written, and the
+fails past the retry limit queues a clean step job for its sets in a four-entry FIFO, which holds
+the failing slot while it is full. The step walker runs these jobs while the words are written, and the
 validity record is written after the last word, the last job and ``steps_idle``. Before the
 first word a validity record with the new sequence number and valid clear is written, so every
 attempt has its own sequence number. A stale word left over from an aborted attempt therefore
@@ -336,7 +336,9 @@ Budgets
    * - MRAM writes
      - 4 sub-arrays per bank at one line per 40 cycles, 0.1 lines per cycle per bank
    * - checkpoint, restore
-     - about 7,700 of 32,000, about 2,600 of 8,000 (measured: see below)
+     - 8,929 of 32,000 after the last SRAM write-back and 4,214 of 8,000 from reset, at 1,024
+       sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
+       (``pwr_verify_fail``)
 
 At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner, so tag ECC,
 the 16-way compare and the victim choice each get their own stage.

@@ -16,9 +16,9 @@ module tb_pwr
   localparam int ValidityRow = Words / MRAM_SUBARRAYS;
   localparam int ShadowBase = 32;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic test_mode = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   test_mode = 1'b0;
   longint now = 0;
 
   always #1 clk = !clk;
@@ -27,24 +27,24 @@ module tb_pwr
   bt_tb_watchdog #(.MAX_CYCLES(400_000)) u_watchdog (.clk(clk));
 
   // DEVICE
-  pwr_cfg_t                                cfg;
-  logic     [                         2:0] retry_limit;
-  logic                                    maint_busy = 1'b0;
-  logic                                    pwr_busy;
-  logic                                    restore_error;
-  logic                                    l2_restored;
-  logic     [NUM_BANKS*SRAM_PAIRS-1:0]     pair_status;
-  logic                                    pwr_req = 1'b0;
-  logic                                    pwr_accept;
-  logic                                    pwr_deny;
-  logic     [NUM_BANKS*SRAM_PAIRS-1:0]     sram_pair_pwr_en;
-  logic     [NUM_CORES-1:0]                core_req_valid = '0;
-  logic     [NUM_BANKS-1:0]                bank_req_valid = '0;
-  logic     [NUM_BANKS-1:0][NUM_CORES-1:0] bank_req_credit = '0;
-  logic     [NUM_BANKS-1:0]                bank_wake = '0;
-  logic     [NUM_BANKS-1:0]                event_pulse = '0;
-  logic     [NUM_BANKS-1:0]                bank_clock_en;
-  logic     [NUM_BANKS-1:0]                bank_clk;
+  pwr_cfg_t                                           cfg;
+  logic     [                     2:0]                retry_limit;
+  logic                                               maint_busy = 1'b0;
+  logic                                               pwr_busy;
+  logic                                               restore_error;
+  logic                                               l2_restored;
+  logic     [NUM_BANKS*SRAM_PAIRS-1:0]                pair_status;
+  logic                                               pwr_req = 1'b0;
+  logic                                               pwr_accept;
+  logic                                               pwr_deny;
+  logic     [NUM_BANKS*SRAM_PAIRS-1:0]                sram_pair_pwr_en;
+  logic     [           NUM_CORES-1:0]                core_req_valid = '0;
+  logic     [           NUM_BANKS-1:0]                bank_req_valid = '0;
+  logic     [           NUM_BANKS-1:0][NUM_CORES-1:0] bank_req_credit = '0;
+  logic     [           NUM_BANKS-1:0]                bank_wake = '0;
+  logic     [           NUM_BANKS-1:0]                event_pulse = '0;
+  logic     [           NUM_BANKS-1:0]                bank_clock_en;
+  logic     [           NUM_BANKS-1:0]                bank_clk;
 
   bt_pwr_if #(
       .SET_W(SetW),
@@ -121,9 +121,8 @@ module tb_pwr
   endtask
 
   function automatic int unsigned compare_all(input bit none_saved);
-    return g_bank[0].u_bank.compare_rows(lost[0], none_saved) +
-        g_bank[1].u_bank.compare_rows(lost[1], none_saved) +
-        g_bank[2].u_bank.compare_rows(lost[2], none_saved) +
+    return g_bank[0].u_bank.compare_rows(lost[0], none_saved) + g_bank[1].u_bank.compare_rows(
+        lost[1], none_saved) + g_bank[2].u_bank.compare_rows(lost[2], none_saved) +
         g_bank[3].u_bank.compare_rows(lost[3], none_saved);
   endfunction
 
@@ -147,13 +146,15 @@ module tb_pwr
   endfunction
 
   function automatic logic [NUM_BANKS-1:0] restore_busy_all();
-    return {pwr_if[3].restore_busy, pwr_if[2].restore_busy, pwr_if[1].restore_busy,
-            pwr_if[0].restore_busy};
+    return {
+      pwr_if[3].restore_busy, pwr_if[2].restore_busy, pwr_if[1].restore_busy, pwr_if[0].restore_busy
+    };
   endfunction
 
   function automatic logic [NUM_BANKS-1:0] quiesce_all();
-    return {pwr_if[3].quiesce_req, pwr_if[2].quiesce_req, pwr_if[1].quiesce_req,
-            pwr_if[0].quiesce_req};
+    return {
+      pwr_if[3].quiesce_req, pwr_if[2].quiesce_req, pwr_if[1].quiesce_req, pwr_if[0].quiesce_req
+    };
   endfunction
 
   // restore_error pulses, one per lost set
@@ -185,7 +186,7 @@ module tb_pwr
   // The power controller drops its request when it cuts the power.
   // The power controller drops its request when it cuts the power.
   task automatic reset_and_wake(input int hold = 8);
-    rst_n <= 1'b0;
+    rst_n   <= 1'b0;
     pwr_req <= 1'b0;
     pwr_req <= 1'b0;
     tick(hold);
@@ -218,7 +219,7 @@ module tb_pwr
       if (pwr_accept) answer = ANSWER_ACCEPT;
       else if (pwr_deny) answer = ANSWER_DENY;
     end
-    answer_time = now;
+    answer_time   = now;
     answer_cycles = cycles;
   endtask
 
@@ -277,7 +278,7 @@ module tb_pwr
   function automatic bit [MRAM_ROW_W-1:0] flips(input int count);
     bit [MRAM_ROW_W-1:0] mask;
     mask = '0;
-    while ($countones(mask) < count) mask[$urandom_range(MRAM_ROW_W - 1)] = 1'b1;
+    while ($countones(mask) < count) mask[$urandom_range(MRAM_ROW_W-1)] = 1'b1;
     return mask;
   endfunction
 
@@ -349,13 +350,16 @@ module tb_pwr
     check(checkpoint_cycles <= 32_000, "checkpoint with a failing word within 32,000 cycles");
     for (int s = first_set(word); s <= last_set(word); s++) begin
       check(g_bank[3].u_bank.mram_cleaned[s] - cleaned_before[s] == MRAM_WAYS, $sformatf(
-            "set %0d: %0d clean steps on MRAM ways", s,
-            g_bank[3].u_bank.mram_cleaned[s] - cleaned_before[s]));
+            "set %0d: %0d clean steps on MRAM ways",
+            s,
+            g_bank[3].u_bank.mram_cleaned[s] - cleaned_before[s]
+            ));
       check(g_bank[3].u_bank.dirty_mram(s) == 0, $sformatf(
             "set %0d: dirty MRAM lines written back before accept", s));
     end
     check(write_fails[macro_of(3, word)] == 4, $sformatf(
-          "failing word written %0d times, expected RETRY_LIMIT + 1", write_fails[macro_of(3, word)]));
+          "failing word written %0d times, expected RETRY_LIMIT + 1", write_fails[macro_of(3, word)]
+          ));
     stop_row_failures(macro_of(3, word));
     save_all();
     reset_and_wake();
@@ -433,13 +437,13 @@ module tb_pwr
   // first cycle after wake.
   task automatic test_reset();
     answer_e answer;
-    longint checkpoint_cycles;
+    longint  checkpoint_cycles;
 
     fill_all();
     pwr_req <= 1'b1;
     while (g_bank[0].u_bank.tag_writes == 0 && !pwr_if[0].tag_rd_valid) tick();
     tick(SETS * 3);
-    rst_n <= 1'b0;
+    rst_n   <= 1'b0;
     pwr_req <= 1'b0;
     tick(5);
     rst_n <= 1'b1;
@@ -454,7 +458,7 @@ module tb_pwr
     power_down(checkpoint_cycles);
     rst_n <= 1'b0;
     tick(5);
-    rst_n <= 1'b1;
+    rst_n   <= 1'b1;
     pwr_req <= 1'b0;
     while (g_bank[0].u_bank.tag_writes < SETS / 2) tick();
     rst_n <= 1'b0;
@@ -502,8 +506,10 @@ module tb_pwr
     check(!g_bank[1].u_bank.pending(), "write-backs ended before the pair went off");
     check(g_bank[1].u_bank.pair_left(0, 1'b0) == 0, "pair drained");
     check(g_bank[1].u_bank.write_backs - write_backs_before == dirty_before, $sformatf(
-          "%0d write-backs for %0d dirty lines", g_bank[1].u_bank.write_backs - write_backs_before,
-          dirty_before));
+          "%0d write-backs for %0d dirty lines",
+          g_bank[1].u_bank.write_backs - write_backs_before,
+          dirty_before
+          ));
     check(g_bank[1].u_bank.pair_left(1, 1'b0) != 0 && sram_pair_pwr_en == 8'hFB,
           "other pairs untouched");
 
@@ -565,16 +571,17 @@ module tb_pwr
       logic [NUM_BANKS-1:0] pulse;
       pulse = NUM_BANKS'($urandom_range(15)) & NUM_BANKS'($urandom_range(15));
       event_pulse <= pulse;
-      bank_wake <= pulse;
+      bank_wake   <= pulse;
       for (int b = 0; b < NUM_BANKS; b++) sent[b] += pulse[b];
       tick();
     end
     event_pulse <= '0;
-    bank_wake <= '0;
+    bank_wake   <= '0;
     tick(5);
-    check(g_bank[0].u_bank.events_seen == sent[0] && g_bank[1].u_bank.events_seen == sent[1] &&
+    check(
+        g_bank[0].u_bank.events_seen == sent[0] && g_bank[1].u_bank.events_seen == sent[1] &&
           g_bank[2].u_bank.events_seen == sent[2] && g_bank[3].u_bank.events_seen == sent[3],
-          "every event reached its gated bank");
+        "every event reached its gated bank");
 
     // a busy bank keeps its clock, and gating cannot lose a pair drain
     g_bank[3].u_bank.busy_ctl = 50;

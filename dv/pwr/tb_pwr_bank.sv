@@ -7,11 +7,11 @@ module tb_pwr_bank
     parameter int SET_W = 10,
     parameter int TAG_W = 22
 ) (
-    input logic          clk,  // gated bank clock
+    input logic          clk,          // gated bank clock
     input logic          rst_n,
     input longint        now,
     input logic          event_pulse,  // an input the bank must see, sent with a wake
-    bt_pwr_if.bank       pwr_if
+          bt_pwr_if.bank pwr_if
 );
 
   localparam int WalkCycles = SETS > 1024 ? SETS : 1024;
@@ -128,10 +128,11 @@ module tb_pwr_bank
                      poison[s][w] != saved_poison[s][w] || retired[s][w] != saved_retired[s][w] ||
                      (saved_valid[s][w] && tag[s][w] != saved_tag[s][w])) begin
           if (errors < 4) begin
-            $display("bank %0d set %0d way %0d: restored %0d/%0d/%0d/%0d %h, saved %0d/%0d/%0d/%0d %h",
-                     BANK, s, w + SRAM_WAYS, line_valid[s][w], dirty[s][w], poison[s][w],
-                     retired[s][w], tag[s][w], saved_valid[s][w], saved_dirty[s][w],
-                     saved_poison[s][w], saved_retired[s][w], saved_tag[s][w]);
+            $display(
+                "bank %0d set %0d way %0d: restored %0d/%0d/%0d/%0d %h, saved %0d/%0d/%0d/%0d %h",
+                BANK, s, w + SRAM_WAYS, line_valid[s][w], dirty[s][w], poison[s][w], retired[s][w],
+                tag[s][w], saved_valid[s][w], saved_dirty[s][w], saved_poison[s][w],
+                saved_retired[s][w], saved_tag[s][w]);
           end
           errors++;
         end
@@ -274,8 +275,8 @@ module tb_pwr_bank
         end
       end
 
-      rd_ready_q <= $urandom_range(99) < ready_percent;
-      wr_ready_q <= walk_left == 0 && $urandom_range(99) < ready_percent;
+      rd_ready_q   <= $urandom_range(99) < ready_percent;
+      wr_ready_q   <= walk_left == 0 && $urandom_range(99) < ready_percent;
       step_ready_q <= $urandom_range(99) < ready_percent;
     end
     steps_idle_q <= write_back_due.size() == 0 && recent_step == 0;

@@ -10,19 +10,19 @@ module bt_pwr
     input logic rst_n,
 
     // CONFIGURATION AND STATUS
-    input  pwr_cfg_t                                cfg,
-    input  logic     [                         2:0] retry_limit,
-    input  logic                                    maint_busy,
-    output logic                                    pwr_busy,
-    output logic                                    restore_error,
-    output logic                                    l2_restored,
-    output logic     [NUM_BANKS*SRAM_PAIRS-1:0]     pair_status,
+    input  pwr_cfg_t                            cfg,
+    input  logic     [                     2:0] retry_limit,
+    input  logic                                maint_busy,
+    output logic                                pwr_busy,
+    output logic                                restore_error,
+    output logic                                l2_restored,
+    output logic     [NUM_BANKS*SRAM_PAIRS-1:0] pair_status,
 
     // POWER CONTROLLER
-    input  logic                                pwr_req,
-    output logic                                pwr_accept,
-    output logic                                pwr_deny,
-    output logic     [NUM_BANKS*SRAM_PAIRS-1:0] sram_pair_pwr_en,
+    input  logic                            pwr_req,
+    output logic                            pwr_accept,
+    output logic                            pwr_deny,
+    output logic [NUM_BANKS*SRAM_PAIRS-1:0] sram_pair_pwr_en,
 
     // TRAFFIC
     input logic [NUM_CORES-1:0]                core_req_valid,
@@ -32,7 +32,7 @@ module bt_pwr
 
     // BANKS
     output logic         [NUM_BANKS-1:0] bank_clock_en,
-           bt_pwr_if.pwr                 pwr_if        [NUM_BANKS]
+           bt_pwr_if.pwr                 pwr_if       [NUM_BANKS]
 );
 
   localparam int QueueW = $clog2(NUM_CORES * INPUT_QUEUE_DEPTH + 1);
@@ -48,31 +48,31 @@ module bt_pwr
     PWR_ABORT
   } pwr_state_e;
 
-  pwr_state_e                 state_q;
-  logic       [NUM_BANKS-1:0] quiesced;
-  logic       [NUM_BANKS-1:0] sf_empty;
-  logic       [NUM_BANKS-1:0] steps_idle;
-  logic       [NUM_BANKS-1:0] walk_busy;
-  logic       [NUM_BANKS-1:0] shadow_ready;
-  logic       [NUM_BANKS-1:0] shadow_sealed;
-  logic       [NUM_BANKS-1:0] shadow_failed;
-  logic       [NUM_BANKS-1:0] restore_busy;
-  logic       [NUM_BANKS-1:0] restored;
-  logic       [NUM_BANKS-1:0] set_error;
-  logic       [NUM_BANKS-1:0] pair_moving;
-  logic       [NUM_BANKS-1:0] queue_empty;
-  logic                       quiesce_req;
-  logic                       drain_valid;
-  logic                       checkpoint_start;
-  logic                       abort;
-  logic                       intrusion;
-  logic                       deny_now;
-  logic                       wake_done;
+  pwr_state_e                             state_q;
+  logic       [NUM_BANKS-1:0]             quiesced;
+  logic       [NUM_BANKS-1:0]             sf_empty;
+  logic       [NUM_BANKS-1:0]             steps_idle;
+  logic       [NUM_BANKS-1:0]             walk_busy;
+  logic       [NUM_BANKS-1:0]             shadow_ready;
+  logic       [NUM_BANKS-1:0]             shadow_sealed;
+  logic       [NUM_BANKS-1:0]             shadow_failed;
+  logic       [NUM_BANKS-1:0]             restore_busy;
+  logic       [NUM_BANKS-1:0]             restored;
+  logic       [NUM_BANKS-1:0]             set_error;
+  logic       [NUM_BANKS-1:0]             pair_moving;
+  logic       [NUM_BANKS-1:0]             queue_empty;
+  logic                                   quiesce_req;
+  logic                                   drain_valid;
+  logic                                   checkpoint_start;
+  logic                                   abort;
+  logic                                   intrusion;
+  logic                                   deny_now;
+  logic                                   wake_done;
 
   // INPUT-QUEUE OCCUPANCY
   // Requests that wait in a bank's input queues are not covered by quiesced, so they are
   // counted here from the requests presented and the credits returned.
-  logic [NUM_BANKS-1:0][QueueW-1:0] queue_q;
+  logic       [NUM_BANKS-1:0][QueueW-1:0] queue_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,7 +80,7 @@ module bt_pwr
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         queue_q[b] <= queue_q[b] + QueueW'(bank_req_valid[b]) -
-                      QueueW'($countones(bank_req_credit[b]));
+            QueueW'($countones(bank_req_credit[b]));
       end
     end
   end
@@ -92,7 +92,7 @@ module bt_pwr
   // CLUSTER SEQUENCE
   assign wake_done = !(|restore_busy);
   assign intrusion = |core_req_valid || |bank_req_valid;
-  assign deny_now = intrusion || !(&queue_empty) || !(&sf_empty) || maint_busy || |pair_moving;
+  assign deny_now  = intrusion || !(&queue_empty) || !(&sf_empty) || maint_busy || |pair_moving;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,16 +142,16 @@ module bt_pwr
 
   // Every walker is idle here, because pair transitions are excluded, so each takes its drain
   // job in this one cycle.
-  assign drain_valid      = state_q == PWR_DRAIN_START;
+  assign drain_valid = state_q == PWR_DRAIN_START;
   assign checkpoint_start = state_q == PWR_DRAIN && !(|walk_busy) && &steps_idle && &quiesced &&
                             pwr_req && !intrusion;
-  assign abort            = state_q == PWR_ABORT;
-  assign quiesce_req      = state_q != PWR_IDLE && state_q != PWR_DENY;
+  assign abort = state_q == PWR_ABORT;
+  assign quiesce_req = state_q != PWR_IDLE && state_q != PWR_DENY;
 
-  assign pwr_accept       = state_q == PWR_ACCEPT;
-  assign pwr_deny         = state_q == PWR_DENY;
-  assign pwr_busy         = state_q != PWR_IDLE || !wake_done || |pair_moving;
-  assign l2_restored      = |restored;
+  assign pwr_accept = state_q == PWR_ACCEPT;
+  assign pwr_deny = state_q == PWR_DENY;
+  assign pwr_busy = state_q != PWR_IDLE || !wake_done || |pair_moving;
+  assign l2_restored = |restored;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,28 +163,28 @@ module bt_pwr
 
   // BANKS
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic                  pair_job_valid;
-    logic                  pair_job_ready;
-    maint_op_e             pair_job_op;
-    logic      [ SetW-1:0] pair_job_set_first;
-    logic      [ SetW-1:0] pair_job_set_last;
-    logic      [WAY_W-1:0] pair_job_way_first;
-    logic      [WAY_W-1:0] pair_job_way_last;
-    logic                  clean_valid;
-    logic                  clean_ready;
-    logic      [ SetW-1:0] clean_set_first;
-    logic      [ SetW-1:0] clean_set_last;
-    logic                  job_valid;
-    logic                  job_ready;
-    maint_op_e             job_op;
-    logic      [ SetW-1:0] job_set_first;
-    logic      [ SetW-1:0] job_set_last;
-    logic      [WAY_W-1:0] job_way_first;
-    logic      [WAY_W-1:0] job_way_last;
-    logic                  quiesce_q;
-    logic                  restore_busy_q;
+    logic                       pair_job_valid;
+    logic                       pair_job_ready;
+    maint_op_e                  pair_job_op;
+    logic      [      SetW-1:0] pair_job_set_first;
+    logic      [      SetW-1:0] pair_job_set_last;
+    logic      [     WAY_W-1:0] pair_job_way_first;
+    logic      [     WAY_W-1:0] pair_job_way_last;
+    logic                       clean_valid;
+    logic                       clean_ready;
+    logic      [      SetW-1:0] clean_set_first;
+    logic      [      SetW-1:0] clean_set_last;
+    logic                       job_valid;
+    logic                       job_ready;
+    maint_op_e                  job_op;
+    logic      [      SetW-1:0] job_set_first;
+    logic      [      SetW-1:0] job_set_last;
+    logic      [     WAY_W-1:0] job_way_first;
+    logic      [     WAY_W-1:0] job_way_last;
+    logic                       quiesce_q;
+    logic                       restore_busy_q;
     logic      [SRAM_PAIRS-1:0] pair_off_q;
-    logic                  wake;
+    logic                       wake;
 
     assign quiesced[b]   = pwr_if[b].quiesced;
     assign sf_empty[b]   = pwr_if[b].sf_empty;
@@ -276,8 +276,8 @@ module bt_pwr
       end
     end
 
-    assign clean_ready     = job_ready && !drain_valid;
-    assign pair_job_ready  = job_ready && !drain_valid && !clean_valid;
+    assign clean_ready    = job_ready && !drain_valid;
+    assign pair_job_ready = job_ready && !drain_valid && !clean_valid;
 
     bt_pwr_walk #(
         .SET_W(SetW)

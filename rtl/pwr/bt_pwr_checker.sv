@@ -4,18 +4,18 @@
 module bt_pwr_checker
   import bt_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                pwr_req,
-    input logic                                pwr_accept,
-    input logic                                pwr_deny,
-    input logic                                quiesce_req,
-    input logic [NUM_BANKS-1:0]                restore_busy,
-    input logic [NUM_BANKS-1:0]                step_valid,
-    input logic [NUM_BANKS-1:0]                step_ready,
-    input logic [NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_off_req,
-    input logic [NUM_BANKS*SRAM_PAIRS-1:0]     sram_pair_pwr_en,
-    input logic [NUM_BANKS*SRAM_PAIRS-1:0]     pair_status
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            pwr_req,
+    input logic                                            pwr_accept,
+    input logic                                            pwr_deny,
+    input logic                                            quiesce_req,
+    input logic [           NUM_BANKS-1:0]                 restore_busy,
+    input logic [           NUM_BANKS-1:0]                 step_valid,
+    input logic [           NUM_BANKS-1:0]                 step_ready,
+    input logic [           NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_off_req,
+    input logic [NUM_BANKS*SRAM_PAIRS-1:0]                 sram_pair_pwr_en,
+    input logic [NUM_BANKS*SRAM_PAIRS-1:0]                 pair_status
 );
 
   a_accept_or_deny :

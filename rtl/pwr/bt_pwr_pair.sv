@@ -8,24 +8,24 @@ module bt_pwr_pair
     input logic clk,
     input logic rst_n,
 
-    input  logic [SRAM_PAIRS-1:0] pair_gate,  // PAIR_GATE bits of this bank
-    input  logic                  hold,       // a power-down or restore is in progress
+    input  logic [SRAM_PAIRS-1:0] pair_gate,     // PAIR_GATE bits of this bank
+    input  logic                  hold,          // a power-down or restore is in progress
     output logic [SRAM_PAIRS-1:0] pair_off_req,
     input  logic [SRAM_PAIRS-1:0] pair_busy,
     output logic [SRAM_PAIRS-1:0] power_en,
     output logic [SRAM_PAIRS-1:0] pair_status,
-    output logic                  moving,     // a transition is in progress
+    output logic                  moving,        // a transition is in progress
 
     // STEP JOBS
-    output logic                   job_valid,
-    input  logic                   job_ready,
-    output maint_op_e              job_op,
-    output logic       [SET_W-1:0] job_set_first,
-    output logic       [SET_W-1:0] job_set_last,
-    output logic       [WAY_W-1:0] job_way_first,
-    output logic       [WAY_W-1:0] job_way_last,
-    input  logic                   walk_busy,
-    input  logic                   steps_idle
+    output logic                  job_valid,
+    input  logic                  job_ready,
+    output maint_op_e             job_op,
+    output logic      [SET_W-1:0] job_set_first,
+    output logic      [SET_W-1:0] job_set_last,
+    output logic      [WAY_W-1:0] job_way_first,
+    output logic      [WAY_W-1:0] job_way_last,
+    input  logic                  walk_busy,
+    input  logic                  steps_idle
 );
 
   typedef enum logic [2:0] {
@@ -103,17 +103,17 @@ module bt_pwr_pair
   end
 
   assign pair_off_req = off_req_q;
-  assign power_en     = power_en_q;
-  assign pair_status  = status_q;
-  assign moving       = state_q != PAIR_IDLE;
+  assign power_en = power_en_q;
+  assign pair_status = status_q;
+  assign moving = state_q != PAIR_IDLE;
 
   // JOBS
   // Off drains the pair's lines to memory. On invalidates tags left unknown by the power-up.
-  assign job_valid     = state_q == PAIR_OFF_JOB || state_q == PAIR_ON_JOB;
-  assign job_op        = state_q == PAIR_OFF_JOB ? MAINT_CLEAN_INV_SET_WAY : MAINT_INVALIDATE_SET_WAY;
+  assign job_valid = state_q == PAIR_OFF_JOB || state_q == PAIR_ON_JOB;
+  assign job_op = state_q == PAIR_OFF_JOB ? MAINT_CLEAN_INV_SET_WAY : MAINT_INVALIDATE_SET_WAY;
   assign job_set_first = '0;
-  assign job_set_last  = SET_W'(SETS - 1);
+  assign job_set_last = SET_W'(SETS - 1);
   assign job_way_first = WAY_W'({pair_q, 1'b0});
-  assign job_way_last  = WAY_W'({pair_q, 1'b1});
+  assign job_way_last = WAY_W'({pair_q, 1'b1});
 
 endmodule

@@ -30,23 +30,23 @@ module bt_pwr_shadow
     input  logic             steps_idle,
 
     // TAG ROWS
-    output logic                                tag_rd_valid,
-    input  logic                                tag_rd_ready,
-    output logic [    SET_W-1:0]                tag_rd_set,
-    input  logic                                tag_rsp_valid,
-    input  logic [MRAM_WAYS-1:0][    TAG_W-1:0] tag_rsp_tag,
-    input  logic [MRAM_WAYS-1:0]                tag_rsp_line_valid,
-    input  logic [MRAM_WAYS-1:0]                tag_rsp_dirty,
-    input  logic [MRAM_WAYS-1:0]                tag_rsp_poison,
-    input  logic [MRAM_WAYS-1:0]                tag_rsp_retired,
-    output logic                                tag_wr_valid,
-    input  logic                                tag_wr_ready,
-    output logic [    SET_W-1:0]                tag_wr_set,
-    output logic [MRAM_WAYS-1:0][    TAG_W-1:0] tag_wr_tag,
-    output logic [MRAM_WAYS-1:0]                tag_wr_line_valid,
-    output logic [MRAM_WAYS-1:0]                tag_wr_dirty,
-    output logic [MRAM_WAYS-1:0]                tag_wr_poison,
-    output logic [MRAM_WAYS-1:0]                tag_wr_retired
+    output logic                            tag_rd_valid,
+    input  logic                            tag_rd_ready,
+    output logic [    SET_W-1:0]            tag_rd_set,
+    input  logic                            tag_rsp_valid,
+    input  logic [MRAM_WAYS-1:0][TAG_W-1:0] tag_rsp_tag,
+    input  logic [MRAM_WAYS-1:0]            tag_rsp_line_valid,
+    input  logic [MRAM_WAYS-1:0]            tag_rsp_dirty,
+    input  logic [MRAM_WAYS-1:0]            tag_rsp_poison,
+    input  logic [MRAM_WAYS-1:0]            tag_rsp_retired,
+    output logic                            tag_wr_valid,
+    input  logic                            tag_wr_ready,
+    output logic [    SET_W-1:0]            tag_wr_set,
+    output logic [MRAM_WAYS-1:0][TAG_W-1:0] tag_wr_tag,
+    output logic [MRAM_WAYS-1:0]            tag_wr_line_valid,
+    output logic [MRAM_WAYS-1:0]            tag_wr_dirty,
+    output logic [MRAM_WAYS-1:0]            tag_wr_poison,
+    output logic [MRAM_WAYS-1:0]            tag_wr_retired
 );
 
   import bt_pwr_pkg::*;
@@ -94,34 +94,34 @@ module bt_pwr_shadow
     VALIDITY_CLEAR
   } validity_kind_e;
 
-  shadow_state_e                     state_q;
-  logic                              wake_q;
-  logic                              phase_q;  // shadow reads issue on even cycles only
-  logic                              touched_q;  // a valid record may be in the shadow
-  logic           [       SEQ_W-1:0] seq_q;
-  logic           [       SEQ_W-1:0] generation_q;
-  logic                              newest_q;  // sub-array holding the newest record
+  shadow_state_e state_q;
+  logic wake_q;
+  logic phase_q;  // shadow reads issue on even cycles only
+  logic touched_q;  // a valid record may be in the shadow
+  logic [SEQ_W-1:0] seq_q;
+  logic [SEQ_W-1:0] generation_q;
+  logic newest_q;  // sub-array holding the newest record
 
   // SLOTS
-  logic           [MRAM_SUBARRAYS-1:0]                 load_valid;
-  logic           [MRAM_SUBARRAYS-1:0]                 load_ready;
-  logic           [    MRAM_ROW_W-1:0]                 load_data;
-  logic           [          RowW-1:0]                 load_row;
-  logic                                                load_validity;
-  logic           [         SET_W-1:0]                 load_set_first;
-  logic           [         SET_W-1:0]                 load_set_last;
-  logic           [MRAM_SUBARRAYS-1:0]                 done_valid;
-  logic           [MRAM_SUBARRAYS-1:0]                 done_ready;
-  logic           [MRAM_SUBARRAYS-1:0]                 done_fail;
-  logic           [MRAM_SUBARRAYS-1:0]                 done_validity;
-  logic           [MRAM_SUBARRAYS-1:0][     SET_W-1:0] done_set_first;
-  logic           [MRAM_SUBARRAYS-1:0][     SET_W-1:0] done_set_last;
-  logic           [MRAM_SUBARRAYS-1:0]                 read_valid;
-  logic           [MRAM_SUBARRAYS-1:0]                 read_ready;
-  logic           [          RowW-1:0]                 read_row;
-  logic           [MRAM_SUBARRAYS-1:0]                 rd_valid;
-  logic           [MRAM_SUBARRAYS-1:0][MRAM_ROW_W-1:0] rd_data;
-  logic                                                slots_free;
+  logic [MRAM_SUBARRAYS-1:0] load_valid;
+  logic [MRAM_SUBARRAYS-1:0] load_ready;
+  logic [MRAM_ROW_W-1:0] load_data;
+  logic [RowW-1:0] load_row;
+  logic load_validity;
+  logic [SET_W-1:0] load_set_first;
+  logic [SET_W-1:0] load_set_last;
+  logic [MRAM_SUBARRAYS-1:0] done_valid;
+  logic [MRAM_SUBARRAYS-1:0] done_ready;
+  logic [MRAM_SUBARRAYS-1:0] done_fail;
+  logic [MRAM_SUBARRAYS-1:0] done_validity;
+  logic [MRAM_SUBARRAYS-1:0][SET_W-1:0] done_set_first;
+  logic [MRAM_SUBARRAYS-1:0][SET_W-1:0] done_set_last;
+  logic [MRAM_SUBARRAYS-1:0] read_valid;
+  logic [MRAM_SUBARRAYS-1:0] read_ready;
+  logic [RowW-1:0] read_row;
+  logic [MRAM_SUBARRAYS-1:0] rd_valid;
+  logic [MRAM_SUBARRAYS-1:0][MRAM_ROW_W-1:0] rd_data;
+  logic slots_free;
 
   for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_slot
     bt_pwr_slot #(
@@ -190,16 +190,16 @@ module bt_pwr_shadow
   endfunction
 
   // VALIDITY RECORDS
-  validity_kind_e              validity_kind_q;
-  logic                        validity_issued_q;
-  logic                        validity_retry_q;  // second attempt, in the other row
-  logic                        validity_target;
-  logic           [SEQ_W-1:0]  validity_seq;
+  validity_kind_e                       validity_kind_q;
+  logic                                 validity_issued_q;
+  logic                                 validity_retry_q;  // second attempt, in the other row
+  logic                                 validity_target;
+  logic           [          SEQ_W-1:0] validity_seq;
   logic           [VALIDITY_BODY_W-1:0] validity_body;
-  logic           [LINE_W-1:0] validity_word;
-  logic           [CRC_W-1:0] validity_crc;
-  logic                        validity_done;
-  logic                        validity_ok;
+  logic           [         LINE_W-1:0] validity_word;
+  logic           [          CRC_W-1:0] validity_crc;
+  logic                                 validity_done;
+  logic                                 validity_ok;
 
   assign validity_target = validity_retry_q ? newest_q : !newest_q;
   assign validity_seq = validity_kind_q == VALIDITY_BUMP ? seq_q + 1'b1 : seq_q;
@@ -226,7 +226,7 @@ module bt_pwr_shadow
   assign validity_ok   = !(|(done_valid & done_validity & done_fail));
 
   // CHECKPOINT: TAG READS AND RECORDS
-  logic [GroupW-1:0] group_q [2];  // checkpoint uses buffer 0, restore both
+  logic [GroupW-1:0] group_q[2];  // checkpoint uses buffer 0, restore both
   logic [SET_W:0] group_base_q;  // first set of the group being read
   logic [JW:0] read_count_q;
   logic [JW:0] record_count_q;
@@ -369,13 +369,13 @@ module bt_pwr_shadow
   logic fail_pop;
 
   always_comb begin
-    fail_push = 1'b0;
-    fail_sub = '0;
+    fail_push  = 1'b0;
+    fail_sub   = '0;
     done_ready = '0;
     for (int s = MRAM_SUBARRAYS - 1; s >= 0; s--) begin
       if (done_valid[s] && !done_validity[s] && done_fail[s] && state_q != SH_DRAIN) begin
         fail_push = 1'b1;
-        fail_sub = 2'(s);
+        fail_sub  = 2'(s);
       end
     end
     for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
@@ -431,7 +431,7 @@ module bt_pwr_shadow
     if (emit) load_valid[emit_sub] = 1'b1;
   end
 
-  assign load_data = {check, encode_word};
+  assign load_data      = {check, encode_word};
 
   assign load_row       = load_validity_now ? RowW'(ValidityRow) : RowW'(word_q >> 2);
   assign load_validity  = load_validity_now;
@@ -500,7 +500,7 @@ module bt_pwr_shadow
   logic [DecodeTagW-1:0] out_tag;
   logic [LINE_W-1:0] out_data;
   logic [1:0] out_status;
-  logic [1:0] decode_errors;  // the status alone decides
+  logic [1:0] decode_errors;  // checked against the status by the bound checker
   logic decoded_word;
   logic decoded_buffer;
   logic [KW-1:0] decoded_k;
@@ -851,13 +851,6 @@ module bt_pwr_shadow
     end
   end
 
-  // The decoder's ready is checked by the bound checker only.
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused;
-  `pragma diagnostic pop
-
-  assign unused = ^{decode_errors, in_ready};
 
   assign ready        = state_q == SH_READY;
   assign sealed       = state_q == SH_SEALED;

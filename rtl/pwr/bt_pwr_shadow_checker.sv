@@ -8,6 +8,9 @@ module bt_pwr_shadow_checker
     input logic                      rst_n,
     input logic                      in_valid,
     input logic                      in_ready,
+    input logic                      out_valid,
+    input logic [               1:0] out_status,
+    input logic [               1:0] decode_errors,
     input logic [MRAM_SUBARRAYS-1:0] rd_valid,
     input logic [MRAM_SUBARRAYS-1:0] read_valid,
     input logic [MRAM_SUBARRAYS-1:0] load_valid,
@@ -23,6 +26,10 @@ module bt_pwr_shadow_checker
   // Reads issue two cycles apart, so a word never meets the decoder's busy cycle.
   a_decode_ready :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
+
+  a_decode_count :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
+                   (ecc_status_e'(out_status) == ECC_CORRECTED) == (decode_errors != '0));
 
   a_one_read_back :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_valid));

@@ -111,9 +111,9 @@ module bt_pwr_slot
   assign done_set_last  = set_last_q;
 
   // MACRO
-  assign cmd_valid = state_q == SLOT_ISSUE || (state_q == SLOT_FREE && read_valid);
-  assign cmd_write = state_q == SLOT_ISSUE;
-  assign cmd_row   = state_q == SLOT_ISSUE ? row_q : read_row;
+  assign cmd_valid      = state_q == SLOT_ISSUE || (state_q == SLOT_FREE && read_valid);
+  assign cmd_write      = state_q == SLOT_ISSUE;
+  assign cmd_row        = state_q == SLOT_ISSUE ? row_q : read_row;
 
   bt_mram_macro #(
       .ROWS    (ROWS),

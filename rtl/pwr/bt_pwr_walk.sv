@@ -8,32 +8,32 @@ module bt_pwr_walk
     input logic rst_n,
 
     // JOB
-    input  logic                   job_valid,
-    output logic                   job_ready,
-    input  maint_op_e              job_op,
-    input  logic       [SET_W-1:0] job_set_first,
-    input  logic       [SET_W-1:0] job_set_last,
-    input  logic       [WAY_W-1:0] job_way_first,
-    input  logic       [WAY_W-1:0] job_way_last,
-    input  logic                   abort,          // end the job at its next step
-    output logic                   busy,
+    input  logic                  job_valid,
+    output logic                  job_ready,
+    input  maint_op_e             job_op,
+    input  logic      [SET_W-1:0] job_set_first,
+    input  logic      [SET_W-1:0] job_set_last,
+    input  logic      [WAY_W-1:0] job_way_first,
+    input  logic      [WAY_W-1:0] job_way_last,
+    input  logic                  abort,          // end the job at its next step
+    output logic                  busy,
 
     // STEPS
-    output logic                   step_valid,
-    input  logic                   step_ready,
-    output maint_op_e              step_op,
-    output logic       [SET_W-1:0] step_set,
-    output logic       [WAY_W-1:0] step_way
+    output logic                  step_valid,
+    input  logic                  step_ready,
+    output maint_op_e             step_op,
+    output logic      [SET_W-1:0] step_set,
+    output logic      [WAY_W-1:0] step_way
 );
 
-  logic                   active_q;
-  maint_op_e              op_q;
+  logic                  active_q;
+  maint_op_e             op_q;
   logic      [SET_W-1:0] set_q;
   logic      [SET_W-1:0] set_last_q;
   logic      [WAY_W-1:0] way_q;
   logic      [WAY_W-1:0] way_first_q;
   logic      [WAY_W-1:0] way_last_q;
-  logic                   step_taken;
+  logic                  step_taken;
 
   assign job_ready  = !active_q;
   assign busy       = active_q;
