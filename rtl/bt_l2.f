@@ -9,6 +9,7 @@ rtl/if/bt_maint_if.sv
 -f rtl/ecc/ecc.f
 -f rtl/mramc/mramc.f
 -f rtl/maint/maint.f
+-f rtl/pwr/pwr.f
 -f rtl/bank/bank.f
 -f rtl/place/place.f
 rtl/top/bt_rr_arbiter.sv
