@@ -1,0 +1,2 @@
+-f dv/top/tb_small.f
+dv/place_smoke/tb_learned_mode.sv
