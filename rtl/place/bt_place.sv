@@ -47,6 +47,7 @@ module bt_place
   logic [7:0] inc_ro;
   logic [7:0] inc_wo;
   logic [7:0] inc_rw;
+  logic settling;
 
   bt_place_terms u_terms (
       .clk         (clk),
@@ -56,7 +57,8 @@ module bt_place
       .window_last (window_last),
       .inc_ro      (inc_ro),
       .inc_wo      (inc_wo),
-      .inc_rw      (inc_rw)
+      .inc_rw      (inc_rw),
+      .settling    (settling)
   );
 
   // SLICES
@@ -79,6 +81,7 @@ module bt_place
         .inc_wo         (inc_wo),
         .inc_rw         (inc_rw),
         .debug_index    (cfg.debug_index[SLICE_INDEX_W-1:0]),
+        .hold           (settling),
         .update_push    (update_push[core]),
         .update_index   (push_index[core]),
         .update_decision(push_decision[core]),

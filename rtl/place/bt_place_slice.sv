@@ -18,6 +18,7 @@ module bt_place_slice
     input logic          [              7:0] inc_wo,
     input logic          [              7:0] inc_rw,
     input logic          [SLICE_INDEX_W-1:0] debug_index,
+    input logic                              hold,          // training registers settling
 
     // decision updates
     output logic                                update_push,
@@ -153,7 +154,7 @@ module bt_place_slice
   assign issue_go = issue_q.valid && advance && !init_q && !debug_pending_q
       && (issue_hit || !ram_write[issue_q.event_data.index[0]]);
   assign issue_ram_read = issue_go && !issue_hit;
-  assign event_ready = !init_q && (!issue_q.valid || issue_go);
+  assign event_ready = !init_q && !hold && (!issue_q.valid || issue_go);
 
   // ISSUE
   slice_event_t incoming;

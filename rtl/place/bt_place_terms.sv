@@ -13,7 +13,8 @@ module bt_place_terms
     output logic          [COUNT_W-1:0] window_last,   // access count before the last access
     output logic          [        7:0] inc_ro,
     output logic          [        7:0] inc_wo,
-    output logic          [        7:0] inc_rw
+    output logic          [        7:0] inc_rw,
+    output logic                        settling       // terms do not yet follow cfg
 );
 
   localparam int PairW = ENERGY_WEIGHT_W + 1;
@@ -52,6 +53,47 @@ module bt_place_terms
           + ENERGY_TERM_W'(memory_q);
     end
   end
+
+  // SETTLING
+  // Events are held from the cycle a training register changes until the table follows it, so
+  // that every event trains with the values in force when it is taken.
+  localparam int TrainingW = 4 * 8 + 7 * ENERGY_WEIGHT_W;
+
+  logic [TrainingW-1:0] training;
+  logic [TrainingW-1:0] training_q;
+  logic [1:0] settle_q;
+  logic changed;
+
+  assign training = {
+    cfg.window,
+    cfg.inc_ro,
+    cfg.inc_wo,
+    cfg.inc_rw,
+    cfg.e_sram_rd,
+    cfg.e_sram_wr,
+    cfg.e_mram_rd,
+    cfg.e_mram_wr,
+    cfg.e_tag_rd,
+    cfg.e_tag_wr,
+    cfg.e_mem_rd
+  };
+  assign changed = training != training_q;
+
+  always_ff @(posedge clk) begin
+    training_q <= training;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_q <= 2'd2;
+    end else if (changed) begin
+      settle_q <= 2'd2;
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign settling = changed || settle_q != '0;
 
   // WINDOW AND INCREMENTS
   always_ff @(posedge clk) begin
