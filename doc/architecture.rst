@@ -298,6 +298,8 @@ the peak rate is enough for four streaming cores. The smoke test measures the th
 
 The energy terms are registered from the E registers in two stages (one add each), one pair of
 terms per access type and reuse class. A reuse code of 3, which no bank sends, trains as long.
+The slices take no event from the cycle a training register changes until the terms follow it
+(three cycles), so every event trains with the values in force when it is taken.
 The whole pipeline holds while the write stage has a decision change and the slice's update
 queue is full. Every RAM access waits with it, so a read's data stays on the RAM output.
 

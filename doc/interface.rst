@@ -611,10 +611,10 @@ read energy, because a miss reads the line.
   clear.
 * The counts wrap at 256. When ``WINDOW`` is lowered below an entry's access count, the count
   runs on, wraps, and the window ends when the count next equals ``WINDOW``.
-* A write to ``WINDOW``, ``INC`` or an ``E_*`` register applies to the events the predictor takes
-  from the fourth cycle after the write on. Events still queued in the banks at the time of the
-  write may therefore train with the new values. Software changes these registers while no
-  requests are outstanding when it needs results that can be predicted exactly.
+* A write to ``WINDOW``, ``INC`` or an ``E_*`` register applies to every event the predictor
+  takes after the write, so events still queued in the banks train with the new values.
+  Software changes these registers while no requests are outstanding when it needs results that
+  can be predicted exactly.
 
 Decision
 ~~~~~~~~
