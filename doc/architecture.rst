@@ -300,7 +300,7 @@ The energy terms are registered from the E registers in two stages (one add each
 terms per access type and reuse class. A reuse code of 3, which no bank sends, trains as long.
 The slices take no event from the cycle a training register changes until the terms follow it
 (three cycles), so every event trains with the energy terms in force when it is taken. An
-event taken in the two cycles before a write of ``WINDOW`` or ``INC`` can still meet the new
+event taken a few cycles before a write of ``WINDOW`` or ``INC`` can still meet the new
 value in its accumulate or test stage.
 The whole pipeline holds while the write stage has a decision change and the slice's update
 queue is full. Every RAM access waits with it, so a read's data stays on the RAM output.
