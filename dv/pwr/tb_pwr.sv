@@ -383,6 +383,9 @@ module tb_pwr
     release_request();
     g_bank[2].u_bank.sf_empty_ctl = 1'b1;
 
+    // a line listed by the time the banks are quiesced
+    request_late_listing();
+
     // a core request during the checkpoint
     fill_all();
     pwr_req <= 1'b1;
@@ -431,6 +434,24 @@ module tb_pwr
     fill_all();
     reset_and_wake();
     check(compare_all(1'b1) == 0 && !l2_restored, "no restore after an accepted request fell");
+  endtask
+
+  // The snoop filter of bank 1 lists a line after the request was taken, before quiesce ends.
+  task automatic request_late_listing();
+    int cycles;
+    pwr_req <= 1'b1;
+    tick(3);
+    check(quiesce_all() == '1, "quiesce requested");
+    g_bank[1].u_bank.sf_empty_ctl = 1'b0;
+    cycles = 0;
+    while (!pwr_deny && !pwr_accept && cycles < 100_000) begin
+      tick();
+      cycles++;
+    end
+    check(pwr_deny, "deny when a line is listed at quiesce");
+    check(g_bank[0].u_bank.steps_seen[MAINT_CLEAN_INV_SET_WAY] == 0, "no drain after the deny");
+    release_request();
+    g_bank[1].u_bank.sf_empty_ctl = 1'b1;
   endtask
 
   // Reset in the middle of a checkpoint and of a restore, each followed by a request in the
