@@ -108,6 +108,39 @@ credits per core and bank, one per slot of that bank's input queue for the core,
 most one request per bank per cycle, round-robin over the cores. A WriteBack is collected into a
 whole line before it is sent, so a bank always sees complete requests.
 
+Each core port has two request slots in age order. A slot may be sent when no older slot of the
+core names the same bank, so the two slots that may be sent always name different banks and a
+core can send to two banks in one cycle. A request that waits for one bank's credit therefore
+holds back neither the other slot nor later requests to other banks. The port stops accepting
+only when both slots wait. Requests of one core to one bank leave in arrival order, which keeps
+the order of every line, and requests to different banks have no order between them.
+
+Stride prefetcher
+~~~~~~~~~~~~~~~~~
+
+Every core port has its own prefetcher (``bt_ingress_prefetch``) with the four streams of
+doc/interface.rst in flip-flops. A ReadShared accepted in cycle ``t`` goes through three
+registered steps:
+
+* cycle ``t + 1``: the stream's owner and last line are read and the 34-bit line difference is
+  taken, with its range check;
+* cycle ``t + 2``: the stream is written, and the target line and its bank are formed. The target
+  only adds twice the stride to the line within the 4 KB page, an 8-bit add;
+* cycles ``t + 3`` and ``t + 4``: the prefetch is offered from a one-entry issue slot.
+
+The update step writes the owner and the last line on every trigger, so a trigger one cycle
+behind another on the same stream takes both from the update step. Stride and confidence are
+read only in the update step, one cycle after the previous write, and need no forwarding.
+
+Each bank has a second round-robin arbiter for prefetches. It grants only in a cycle in which no
+demand slot of any core asks for the bank, and only to a core that holds at least two credits for
+it. A sent prefetch takes a credit, which the bank returns at P4 like any other. A prefetch that
+is not granted in its two offer cycles, or that a newer prefetch of the core displaces, is dropped.
+``prefetch_issued`` pulses in the cycle after the grant and ``prefetch_dropped`` in the cycle
+after the last offer. While ``prefetch_en`` is 0 the streams, the steps and the slot are cleared
+and no drop is counted. The demand path is unchanged, so the unloaded hit latencies stay as they
+were.
+
 Each bank keeps one ordered stream per core for its responses and snoops. An entry is allocated
 in P4 in decision order and its data may arrive later (two cycles for SRAM, about fifteen for
 MRAM), so the head waits for its data and order is kept. The ingress drains each stream into the
@@ -120,7 +153,8 @@ Bank pipeline
 
 One pass enters the pipeline per cycle. Sources, highest priority first: snoop responses and
 back-invalidation completions, MSHR fills, migration steps, power and maintenance steps, the
-replay buffer, core requests (round-robin over cores), prefetches and scrub.
+replay buffer, core requests (round-robin over cores) and scrub. Prefetches from the ingress
+arrive in the input queue of the core that triggered them and are taken in its turn.
 
 .. list-table::
    :header-rows: 1
@@ -144,12 +178,24 @@ A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter se
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
 
-The tag array (tag and signature index per way) and the SRAM data arrays are single-port and are
-written only on fills, evictions, migrations, retirements and maintenance. A P4 write takes the
-port, so P0 holds a read that would collide with it. Way state (MESI, dirty, poison, reused,
-prefetch, write count, frequency, retired), replacement state, snoop-filter rows and the bank's
-copy of the decision bits change on most passes and live in 1R1W arrays read in P1 and written in
-P4.
+Arrays
+~~~~~~
+
+The PDK has no dual-port macro, so every set-indexed array of the bank is single-port
+(``bt_ram_sp``). The tag array (tag and signature index) has one RAM per way and is written only
+on fills, retirements, tag-row writes and maintenance. Way state (MESI, dirty, poison, reused,
+prefetch, write count, frequency, retired), replacement ages and snoop-filter rows are rewritten
+by every pass, so each of these three arrays is split over four RAMs by ``set[1:0]``. The
+snoop-filter set has the same low bits, so one compare serves all three. The read is issued in P0
+with the data in P1, and the row is written back in P4.
+
+A P0 read must never meet a P4 write in the same RAM. P0 therefore holds every source whose
+``set[1:0]`` equals that of the pass in P4, and every source while P4 writes the tag array, and a
+lower source whose RAMs are free may go instead. A cycle in which no pass enters and a source was
+held only by an array port raises ``array_stall`` (PERF counter 0), and one in which a source was
+held only because the predictor event FIFO lacks room raises ``place_stall`` (PERF counter 1).
+The bank's copy of the decision bits (1,024 x 3 bits) is below the 4,096-bit limit and stays a
+1R1W array.
 
 Hazards and replay
 ~~~~~~~~~~~~~~~~~~
@@ -162,6 +208,13 @@ for one line replay in arrival order. A ReadShared or prefetch merges into an MS
 the line for ReadShared or prefetch, one target per core, and every other conflict waits. A
 request leaves its input queue only when its pass commits or it enters the replay buffer, and the
 input queues hold while the buffer is full.
+
+A prefetch gets no message at all, so P0 reserves no egress entry for it and its credit returns in
+P4 like any other. A prefetch that finds its line in the L2 or listed in the snoop filter commits
+with no effect. One that would wait (an MSHR it cannot merge into, any other hazard, no free MSHR,
+eviction entry or victim) or whose fill would be bypassed is dropped instead, so prefetches never
+hold replay entries. A prefetch miss fills the line with its prefetch bit set, and a prefetch
+target merged into a ReadShared MSHR is skipped when the fill answers the demand targets.
 
 The protocol models settled a few details of this scheme:
 
@@ -205,18 +258,20 @@ order and the awaiting-write-response list is a FIFO. R and B are always ready.
 MRAM path
 ---------
 
-``bt_mramc`` owns four sub-array macros per bank. Reads are tagged and go ahead of writes on each
-sub-array. A read returns the row as it was when the read was accepted, so a later write to the
-same row, such as the fill of the line that replaces the one being read, is never visible to it.
-The write queue keeps one entry per row. A later write merges into the entry, and if the entry's
-array write has already started it restarts with the new data when the current attempt ends.
-Fills write every word. A write into a line already in MRAM reads it first and writes only the
-64-bit words that changed. An entry frees only after its array write has verified. A failing
+``bt_mramc`` owns four sub-array macros per bank. Reads are tagged and usually go ahead of writes
+on each sub-array. A read returns the row as it was when the read was accepted, so a later write
+to the same row, such as the fill of the line that replaces the one being read, is never visible
+to it. The write queue keeps one entry per row. A later write merges into the entry, and if the
+entry's array write has already started it restarts with the new data when the current attempt
+ends. Fills write every word. A write into a line already in MRAM reads it first and writes only
+the 64-bit words that changed. An entry frees only after its array write has verified. A failing
 write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire the way, pairing the
 entry's current data with the tag the bank holds at that moment.
 
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
-pause, and a WriteBack that hits an MRAM line moves it to an SRAM way.
+pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
+an SRAM write hit, because its data is written there, and every other taken WriteBack that hits
+counts in the region it hits.
 
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
@@ -226,14 +281,123 @@ and way from the read until its rewrite, poison or invalidation commits, so a co
 never merge over a newer write. A demand read that finds an error starts such a scrub instead
 of rewriting the line itself.
 
+Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
+next macro command (the compare read or the array write) waits behind reads. At
+``WRITE_WAIT_LIMIT`` (16 cycles) the command is aged, and from then on only the reads already
+queued for that sub-array issue before it. New reads wait until the command has taken the macro.
+A read of the row being written can only be one of the reads let through, because a read that
+arrives while the row has a queue entry is forwarded from the entry. The rule therefore keeps the
+read ordering above. The bounds below assume no verify failure:
+
+* An aged command issues at most 16 + 2 x 16 + 2 = 50 cycles after it became ready, since at most
+  16 reads (the read slots) can be queued ahead of it and the macro takes one read every two
+  cycles.
+* A write accepted while its sub-array has no other queued write finishes, and frees its entry,
+  within 2 x 50 + 58 = 158 cycles. The 58 cycles are accept and start (2), the compare read (13
+  plus 1), the array write (40) and the hand-over (2).
+* Each queued write ahead of it in the same sub-array adds at most 158 cycles.
+
+With a read offered every two cycles to one sub-array, ``tb_mramc`` (``make test``, test "write
+under a continuous read stream") measured 93 cycles for a partial write and 62 for a fill against
+the bound of 158, and 456 cycles for four partial writes against 632. The same test run on the
+controller before this rule timed out with the write still queued after 80,000 cycles. When no
+write command is aged the read path is unchanged, so the unloaded read still takes 15 cycles
+(``tb_mramc``, test "latency").
+
+Write-queue and read-slot data stay in flip-flops, 16 x 533 bits each per bank, which is above
+the 4,096-bit limit for flop arrays. We did not move them into ``bt_ram_sp``, because one port
+per cycle does not fit how they are used:
+
+* The queue can take a line from the bank in every cycle, and the interface has no back-pressure
+  to delay it.
+* Up to four sub-array engines can start in one cycle and each copies its entry's line.
+* A forwarded read copies its entry in the cycle it is accepted, so a merge accepted in the same
+  cycle stays hidden from it. Retirement and parked array returns also read and write the data.
+
+A single-port version needs a holding register for delayed queue writes, with a bypass into
+forwarding and engine start, and an extra start cycle. That reworks the merge and restart races
+that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
+known deviation from the RAM rule.
+
 Placement
 ---------
 
-The predictor is split into four 256-entry slices by core, each with its own training pipeline,
-behind a crossbar from the four banks, so it trains up to four events per cycle. Decision bits are
-copied into a small 1R1W array in each bank, rewritten whenever an entry's decision changes, so a
-pass reads its placement in P1 without a shared port. Each bank has an event FIFO and stalls P0
-when it is full, so no training event is lost. The fixed-point rules are in doc/interface.rst.
+The predictor (``bt_place``) is split into four 256-entry slices by core, each with its own
+training pipeline, behind a crossbar from the four banks. Each bank has an event FIFO and stalls
+P0 when it is full, so no training event is lost. Decision bits are copied into a small 1R1W
+array in each bank, rewritten whenever an entry's decision changes, so a pass reads its
+placement in P1 without a shared port. The fixed-point rules are in doc/interface.rst.
+
+Crossbar and order
+~~~~~~~~~~~~~~~~~~
+
+Every bank offers the head of its event FIFO each cycle. A slice takes the offer of the
+lowest-numbered bank among those offering to it, and at most one per cycle, so four events can
+be taken in one cycle when they go to four slices. The order is fixed, so a bank that keeps
+offering to one slice at the slice's full rate holds back the higher-numbered banks that offer
+to the same slice. Banks send at most two events per pass and the passes of one core are spread
+over four banks, so we accept this.
+
+Slice pipeline
+~~~~~~~~~~~~~~
+
+An entry is 75 bits (two 8-bit weight magnitudes, dead counter, trained bit, two 8-bit counts
+and two 20-bit sums). A slice keeps its entries in two single-port RAMs of 128 entries, one for
+even and one for odd indices, and cleans both with a 128-cycle walk after reset. No event is
+taken during the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - issue
+     - event taken from the crossbar with its two energy terms. It reads its RAM, or reads
+       nothing when an older event to the same entry is still in the pipeline
+   * - read
+     - RAM data, choice of the window forwarding source
+   * - accumulate
+     - counts, both saturating sums, window end and class
+   * - test
+     - class test (``S``, its two shifts and ``M`` in one adder tree) and increment, choice of
+       the weight forwarding source
+   * - weigh
+     - weight raise and normalization, trained bit, dead counter, old and new decision
+   * - write
+     - RAM write, decision update into the slice's queue
+
+The window fields (counts and sums) are final after accumulate, and the weights, dead counter
+and trained bit after weigh. Each group closes its loop in one stage. A back-to-back event to
+the same entry takes the older event's result from the next stage register, and older results
+come from the later stages or from a history of the last four writes. Four covers every write
+that can land between an event's RAM read and its weigh stage. A read is five cycles ahead of
+its write, an odd distance, so a stream that alternates between even and odd entries never has
+a read meet a write of its own RAM. An event that found its entry in
+the pipeline at issue always finds it again in both stages, and the slice checker asserts it.
+
+Writes own the RAM port. A read that meets a write to its RAM waits a cycle. A slice therefore
+takes one event per cycle for a stream to one entry and for streams that alternate between even
+and odd indices, and one every two cycles for distinct entries of one parity. Demand events of
+one core are bounded by its request channel, and data responses take four beats each, so half
+the peak rate is enough for four streaming cores. The smoke test measures the three rates.
+
+The energy terms are registered from the E registers in two stages (one add each), one pair of
+terms per access type and reuse class. A reuse code of 3, which no bank sends, trains as long.
+The whole pipeline holds while the write stage has a decision change and the slice's update
+queue is full. Every RAM access waits with it, so a read's data stays on the RAM output.
+
+Decision updates and the debug copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A change of an entry's decision bits is queued in a 4-entry queue per slice. The four queues
+are merged round robin into one registered update stream, and every bank receives the same
+stream, one update per cycle at most. An update follows the event that caused it by about nine
+cycles when the queues are empty.
+
+Each slice keeps a registered copy of the entry at ``PRED_INDEX`` (low eight bits). After the
+index changes the slice holds its issue stage until the port is free and reads the entry, which
+takes at most about ten cycles, and every later write of that entry also updates the copy.
+``PRED_DATA`` shows the copy of the slice named by the index's core bits, through one register.
 
 Migration, power and maintenance
 --------------------------------
@@ -248,6 +412,132 @@ words per bank, written with the line BCH across four shadow sub-arrays in rotat
 cycles). A validity record written last makes the checkpoint usable. It is cleared and verified
 after a deny and after a restore, before any tag or MRAM line changes, so a later reset never
 restores stale tags.
+
+Memories and macros
+-------------------
+
+Simulation reads the behavioral macro models in ``dv/models``. Under ``SYNTHESIS`` the wrappers in
+``rtl/lib`` select their synthesis views instead, from ``rtl/lib/synth.f``, and elab reads the
+macros themselves as port views (``syn/macro_blackboxes.sv``, generated by
+``syn/macro_views.py`` from the Liberty files).
+
+We tile a wrapper onto the ASAP7 macros by these rules:
+
+- An array of 4,096 bits or less stays in flip-flops, written as the behavioral model.
+- A larger ``bt_ram_sp`` uses one of the fifteen single-port fakeram macros and a larger
+  ``bt_ram_1r1w`` one of the three fakeregfile macros. The wrapper takes the macro whose tiles
+  cover the array with the least area, counting each macro's LEF footprint with a 2 um halo on
+  every side, and the fewest tiles on a tie (``bt_macro_pkg``).
+- Rows of macros tile the depth and columns tile the width. The upper address bits enable one
+  row, a register holds the row of the last read, and a multiplexer picks that row's output.
+  Unused top bits of the last column are written as zero.
+- The macros have no write mask, so a masked write is built from separate narrower RAMs, one per
+  write-enable group. No wrapper does a read-modify-write.
+
+The fakeram macros return the old row on a write, so in the synthesis view a write into the row
+of the last read changes ``rdata_o``. Read data is therefore only defined in the cycle after its
+read, which is how every user takes it. The register files are not specified for a read and a
+write of one row in the same cycle, so read-first holds only in the model.
+
+The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
+model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
+raises ``wr_done_o`` at its end. The row of a read travels down the latency and reads the RAM one
+cycle before its data is due. The write is held in a register and written in its last cycle, so
+a late read never meets a write commit. There are nine RAMs per sub-array, one per write-enable
+group (eight 64-bit words and the 21 check bits). ``wr_fail_o`` is tied low and nothing is
+injected.
+
+At 1,024 sets per bank the wrappers map as follows (``bt_macro_pkg`` rule, counted from the
+elaborated design).
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - instances
+     - size
+     - view
+   * - SRAM data, one per SRAM way (``bt_bank_arrays``)
+     - 16
+     - 1,024 x 576
+     - 4 x 9 fakeram_256x64
+   * - tags, one per way (``bt_bank_arrays``)
+     - 64
+     - 1,024 x 39
+     - 2 x 5 fakeram_512x8
+   * - MRAM data words, eight per sub-array (``bt_mram_sram``)
+     - 128
+     - 3,072 x 64
+     - 12 x 1 fakeram_256x64
+   * - MRAM check bits, one per sub-array (``bt_mram_sram``)
+     - 16
+     - 3,072 x 21
+     - 6 x 3 fakeram_512x8
+   * - way states (``bt_bank_arrays``, 1R1W)
+     - 4
+     - 1,024 x 256
+     - 8 x 4 fakeregfile_128x64
+   * - ages (``bt_bank_arrays``, 1R1W)
+     - 4
+     - 1,024 x 64
+     - 8 x 1 fakeregfile_128x64
+   * - snoop-filter rows (``bt_snoopf``, 1R1W)
+     - 4
+     - 256 x 296
+     - 2 x 5 fakeregfile_128x64
+   * - placement decision copy (``bt_bank_place``, 1R1W)
+     - 4
+     - 1,024 x 3
+     - flip-flops
+   * - AXI read first beats (``bt_axi_read``)
+     - 1
+     - 64 x 257
+     - 1 x 12 fakeram_64x22
+
+The way states, ages and snoop-filter rows are about 1.2 Mbit of register file over the four
+banks. They are the arrays that move to single-port RAMs, after which only small 1R1W arrays
+remain.
+
+Flip-flop arrays
+~~~~~~~~~~~~~~~~
+
+These registers hold more than 4,096 bits and stay in flip-flops. Sizes are per instance and
+there is one instance per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - size
+     - why flip-flops
+   * - input queues (``bt_bank_inq``, ``queue``)
+     - 4 cores x 4 x 583 = 9,328
+     - each core's queue is its own FIFO of 2,332 bits, and all four heads are read in every
+       cycle for the round-robin request choice
+   * - egress streams (``bt_bank_egress``, ``entry``)
+     - 4 cores x 4 x 565 = 9,040
+     - each core's stream is 2,260 bits, all four heads are read in every cycle, and MRAM data
+       fills the data field of a slot after the entry was written
+   * - MRAM write queue data (``bt_mramc``, ``wq_data_q``)
+     - 16 x 533 = 8,528
+     - read in one cycle for the issue head, a read hit and a retirement, and merged by later
+       writes. Whether it moves to a single-port RAM is decided with the MRAM controller.
+   * - MRAM read slots (``bt_mramc``, ``slot_data_q``)
+     - 16 x 533 = 8,528
+     - written from the write queue or the array and read for the decoder and for forwarding in
+       the same cycle
+   * - replay buffer (``bt_bank_replay``, ``request``)
+     - 8 x 583 = 4,664
+     - the picked entry is read combinationally in the cycle of its pick. The line data part
+       alone is 4,096 bits.
+
+The MSHR line buffers (``bt_bank``, 8 x 512), the eviction buffers (``bt_mshr``, 8 x 512) and
+the AXI write line buffers (``bt_axi_write``, 4 banks x 2 x 512) hold exactly 4,096 bits each
+and stay in flip-flops. The list comes from ``syn/arrays.py`` on slang's elaborated design of
+``bt_l2`` with ``SYNTHESIS`` defined, checked against the RTL for wires (the ingress crossbar view
+``msg`` is one). The flip-flop FIFOs typed by a parameter (``bt_flop_fifo``) hold at most two
+entries of about 600 bits and were sized by hand. Units that were not in the design at the time
+(predictor, power sequencer) are not included.
 
 Budgets
 -------

@@ -609,6 +609,12 @@ read energy, because a miss reads the line.
   touch the window.
 * Entries start with zero weights, counts and sums, a dead counter of 0 and the trained bit
   clear.
+* The counts wrap at 256. When ``WINDOW`` is lowered below an entry's access count, the count
+  runs on, wraps, and the window ends when the count next equals ``WINDOW``.
+* A write to ``WINDOW``, ``INC`` or an ``E_*`` register applies to the events the predictor takes
+  from the fourth cycle after the write on. Events still queued in the banks at the time of the
+  write may therefore train with the new values. Software changes these registers while no
+  requests are outstanding when it needs results that can be predicted exactly.
 
 Decision
 ~~~~~~~~
@@ -632,6 +638,71 @@ its pass reads it.
 ``PRED_INDEX`` selects an entry, and ``PRED_DATA0`` to ``PRED_DATA2`` show it. The shown value
 follows the entry within 16 cycles of a change or of a write to ``PRED_INDEX``, so software reads
 it after training has stopped.
+
+Prefetch
+--------
+
+Each core has a stride prefetcher that brings lines into the L2 ahead of the core's load misses.
+It runs while ``CTRL.prefetch_en`` is 1 and is off after reset. A prefetch fills the L2 only. The
+core receives no response for it, gets no snoop-filter entry, and its L1 state does not change.
+The line is placed as a prefetch by the placement rules, in the triggering core's signature, and
+its prefetch bit is set. A prefetch for a line that is in the L2, is listed in the snoop filter or
+has a miss in flight completes without any effect.
+
+Training
+~~~~~~~~
+
+A core's prefetcher trains on the ReadShared requests that its request channel accepts while
+``prefetch_en`` is 1. No other opcode trains it. It holds four streams, and a request with line
+address ``L`` (``addr[39:6]``) and PC ``p`` uses stream ``p[1:0] ^ p[3:2] ^ p[5:4] ^ p[7:6] ^
+p[9:8] ^ p[11:10]``. A stream holds a valid bit, the PC that owns it, the last line address, a
+stride in lines from -63 to 63, and a confidence from 0 to 3. With ``D = L - last`` as a signed
+difference, the request updates its stream as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - update
+   * - stream invalid, or owned by another PC
+     - valid, owner ``p``, last ``L``, stride 0, confidence 0
+   * - ``D`` = 0
+     - none
+   * - ``D`` equals the stride
+     - last ``L``, confidence + 1, saturating at 3
+   * - any other ``D`` from -63 to 63
+     - last ``L``, stride ``D``, confidence 1
+   * - ``D`` below -63 or above 63
+     - last ``L``, stride 0, confidence 0
+
+When the confidence after the update is 2 or more, the request asks for a prefetch of line
+``T = L + 2 * stride``, as long as ``T`` is in the same 4 KB page as ``L`` (``T[33:6]`` equals
+``L[33:6]``). The prefetcher does not cross a page because the L2 sees physical addresses, and
+the next page may belong to another mapping. A stream that has seen the line addresses ``A``,
+``A + s`` and ``A + 2s`` therefore asks for ``A + 4s``, and every further step of the stream asks
+for the line two strides ahead.
+
+Every stream is invalid after reset and in every cycle in which ``prefetch_en`` is 0. Software
+changes ``prefetch_en`` while the cores have no request in flight, because a ReadShared accepted
+within four cycles of the change may or may not train.
+
+Issue and counting
+~~~~~~~~~~~~~~~~~~
+
+A prefetch goes to the line's bank as a ReadShared with the core's number and the trigger's PC.
+It never delays a demand request and never takes an input-queue slot that a demand request
+needs.
+
+* A prefetch is sent to a bank only in a cycle in which no demand request goes to that bank, and
+  only while the core holds at least two credits for it, so a demand request of that core always
+  finds a slot.
+* A prefetch that is not sent within two cycles, or that is displaced by the core's next
+  prefetch, is dropped. Prefetches are never queued.
+* While ``prefetch_en`` is 0 no prefetch is sent, and one not yet sent is discarded without
+  being counted.
+
+``PERF[2]`` counts the prefetches sent to a bank and ``PERF[3]`` those dropped, over all cores.
+Every prefetch asked for while ``prefetch_en`` stays 1 is counted in exactly one of the two.
 
 Register map
 ------------
@@ -831,17 +902,17 @@ read back as written. W1C bits clear when written with one.
      - PERF[n]
      - RW
      - 0x0
-     - [31:0] statistics counter n (0-3, table below); wraps, a write sets it
+     - [31:0] statistics counter n (0-3, table below). It wraps, and a write sets it
    * - 0x100 + 8n
      - EVENT_LO[n]
      - RW
      - 0x0
-     - counter n bits [31:0]; a write sets it
+     - counter n bits [31:0]. A read latches bits [63:32] for EVENT_HI[n]
    * - 0x104 + 8n
      - EVENT_HI[n]
      - RW
      - 0x0
-     - counter n bits [63:32]
+     - counter n bits [63:32], or the latched word (see Event counters)
 
 Note 1: the CONFIG value is ``SETS_PER_BANK | 4 << 16 | 16 << 20``. Note 2: STATUS follows the
 ports.
@@ -851,6 +922,25 @@ Event counters
 
 The 16 counters are 64 bits wide and count every event of all four banks. A counter wraps to
 zero and sets ``INT_STATUS.counter_overflow``.
+
+Software reads a counter as EVENT_LO[n] and then EVENT_HI[n], and gets one consistent 64-bit
+value:
+
+* An APB read samples its register at the clock edge that ends its setup phase. A read of
+  EVENT_LO[n] also latches bits [63:32] of counter n at that edge.
+* The latch serves exactly one access. If the next access to an EVENT_LO or EVENT_HI register is a
+  read of EVENT_HI[n], it returns the latched word. Any other access to these registers, read or
+  write, drops the latch. Accesses to other registers leave it in place, and an access that
+  fails with ``pslverr`` does not count.
+* A read of EVENT_HI[n] without a latched word returns bits [63:32] as they are at its setup edge.
+  Both halves of a counter change at the same edge, so this read never sees a carry half done.
+
+A write to EVENT_LO[n] or EVENT_HI[n] takes effect at the edge that ends its access phase. It
+replaces the bytes selected by ``pstrb`` in that half of the counter, and the events that reach the
+counter at the same edge are added to the result, carry into bits [63:32] included. No event is
+lost or counted twice. Inside the L2 an event reaches counters 0 to 14 two cycles after the bank
+reports it, and counter 15 six cycles after. PERF[n] follows the same write rule and counts two
+cycles after the event.
 
 .. list-table::
    :header-rows: 1
@@ -892,7 +982,34 @@ zero and sets ``INT_STATUS.counter_overflow``.
        happens
 
 Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4. Counter 9 counts
-every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two.
+every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two. Counter 14
+counts tag reads and tag writes, two in a cycle where a bank does both.
+
+Counter 15 adds, for every bank and cycle, the weight of each event it reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - weight
+     - event
+   * - E_SRAM_RD
+     - read hit in SRAM (counter 0)
+   * - E_SRAM_WR
+     - write hit in SRAM (counter 2)
+   * - E_MRAM_RD
+     - read hit in MRAM (counter 1)
+   * - E_MRAM_WR
+     - each MRAM line write that finishes (counter 9), so a bank finishing three adds three times
+       the weight
+   * - E_TAG_RD, E_TAG_WR
+     - tag read, tag write
+   * - E_MEM_RD
+     - demand miss (counter 4)
+   * - E_MEM_WR
+     - memory write (counter 6)
+
+A weight write applies to events the banks report from the cycle after the write's access
+phase.
 
 The four PERF counters are 32 bits wide, count over all banks or cores, and raise no interrupt.
 

@@ -8,7 +8,9 @@ rtl/if/bt_maint_if.sv
 -f rtl/lib.f
 -f rtl/ecc/ecc.f
 -f rtl/mramc/mramc.f
+-f rtl/maint/maint.f
 -f rtl/bank/bank.f
+-f rtl/place/place.f
 rtl/top/bt_rr_arbiter.sv
 rtl/top/bt_flop_fifo.sv
 rtl/top/bt_flop_fifo_checker.sv
@@ -18,6 +20,8 @@ rtl/ingress/bt_ingress_srsp_port.sv
 rtl/ingress/bt_ingress_srsp_port_checker.sv
 rtl/ingress/bt_ingress_egress.sv
 rtl/ingress/bt_ingress_egress_checker.sv
+rtl/ingress/bt_ingress_prefetch.sv
+rtl/ingress/bt_ingress_prefetch_checker.sv
 rtl/ingress/bt_ingress.sv
 rtl/ingress/bt_ingress_checker.sv
 rtl/axi/bt_axi_read.sv

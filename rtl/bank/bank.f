@@ -3,12 +3,14 @@ rtl/bank/bt_bank_inq.sv
 rtl/bank/bt_bank_replay.sv
 rtl/bank/bt_bank_egress.sv
 rtl/bank/bt_bank_place.sv
+rtl/bank/bt_bank_rows.sv
 rtl/bank/bt_bank_arrays.sv
 rtl/bank/bt_snoopf.sv
 rtl/bank/bt_mshr.sv
-rtl/bank/bt_bank_atomic.sv
 rtl/bank/bt_bank_refetch.sv
+rtl/bank/bt_bank_data.sv
 rtl/bank/bt_bank_select.sv
+rtl/bank/bt_bank_stages.sv
 rtl/bank/bt_bank_match.sv
 rtl/bank/bt_bank_victim.sv
 rtl/bank/bt_bank_complete.sv
