@@ -60,8 +60,17 @@ endfunction
 
 longint last_event_cycle = 0;
 
-// A counter write takes the written word, and the events of the write's own cycle are added
-// to it.
+// Events reach counters 0 to 14 two cycles after a bank reports them and counter 15 six cycles
+// after, and a write keeps the events that reach the counter at its own edge. So the written
+// value gains every event reported from that many cycles before the write on.
+localparam int MAX_REACH = 8;
+
+logic [63:0] recent[EVENT_COUNTERS][MAX_REACH];  // each counter's gain at the last edges
+
+function automatic int reach_of(input int n);
+  return (n == 15) ? 6 : 2;
+endfunction
+
 function automatic void model_counter_write(input logic [11:0] addr, input logic [31:0] data,
                                             input logic [3:0] strobe);
   int n;
@@ -71,24 +80,28 @@ function automatic void model_counter_write(input logic [11:0] addr, input logic
   for (int i = 0; i < 4; i++) if (strobe[i]) word[8*i+:8] = data[8*i+:8];
   if (addr[2]) event_model[n][63:32] = word;
   else event_model[n][31:0] = word;
+  for (int d = 1; d <= reach_of(n); d++) event_model[n] += recent[n][(cycle-d)%MAX_REACH];
 endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
     foreach (event_model[n]) event_model[n] = '0;
+    foreach (recent[n, d]) recent[n][d] = '0;
     energy_weight = '{180, 180, 80, 690, 10, 10, 2000, 2000};
   end else if (l2_ready) begin
     if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h100 &&
           paddr < 12'h180 && paddr[1:0] == 0) begin
       model_counter_write(paddr, pwdata, pstrb);
     end
+    foreach (recent[n]) recent[n][cycle%MAX_REACH] = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (bank_events[b] != '0) last_event_cycle = cycle;
       for (int n = 0; n < EVENT_COUNTERS - 1; n++) begin
-        event_model[n] += 64'(events_in(bank_events[b], n));
+        recent[n][cycle%MAX_REACH] += 64'(events_in(bank_events[b], n));
       end
-      event_model[15] += 64'(energy_of(bank_events[b]));
+      recent[15][cycle%MAX_REACH] += 64'(energy_of(bank_events[b]));
     end
+    foreach (event_model[n]) event_model[n] += recent[n][cycle%MAX_REACH];
 
     // a new weight applies from the cycle after its write
     if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h030 &&
