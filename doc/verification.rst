@@ -140,13 +140,11 @@ at ``l2_ready``. It follows the tests' own counter and weight writes on the APB 
 are compared with it only at a quiet point, after the cores are idle and no bank has reported
 an event for 400 cycles, so the compare does not depend on the counters' internal pipeline.
 
-Our reading of the energy estimate is that each bank event is weighted as follows: tag reads
-and writes by E_TAG_RD and E_TAG_WR, SRAM read and write hits by E_SRAM_RD and E_SRAM_WR, MRAM
-read hits by E_MRAM_RD, every finished MRAM line write by E_MRAM_WR, demand misses by E_MEM_RD
-and memory writes by E_MEM_WR. A new weight applies from the cycle after its write.
-
-A counter write is modelled as taking the written word in the cycle in which the APB access
-completes, with the events that the banks report in that same cycle added to it. A 64-bit read
+The model weights the bank events for counter 15 as the counter table of doc/interface.rst
+states, and a new weight applies from the cycle after its write. A counter write takes the
+written word at the edge that ends its access phase and keeps every event that the banks
+reported from two cycles before that edge on (six for counter 15), which is when those events
+reach the counter. A 64-bit read
 is EVENT_LO followed by EVENT_HI of the same counter. Under traffic, each such pair must be at
 least the previous pair (or the written value) and at most two tag accesses per bank and cycle
 above it, so a high word read one low after the low word wrapped shows as a step back of 2^32.
