@@ -431,6 +431,8 @@ task automatic counter_pairs(input int n, input int rounds, output int straddled
     longint previous_cycle;
     bit error;
     start = {32'(round + 1), 32'hFFFF_FFFF - 32'($urandom_range(60))};
+    // clear the low word first, so that it cannot carry into the new high word
+    apb_write(event_lo_addr(n), 32'h0, error);
     apb_write(event_lo_addr(n) + 12'h4, start[63:32], error);
     apb_write(event_lo_addr(n), start[31:0], error);
     previous = start;
