@@ -92,7 +92,7 @@ Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) inst
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `top_bandwidth_hits` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `top_bandwidth_misses` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 76.0% to 79.3% data beats per core, 0.050 MRAM line writes per bank and cycle | `top_bandwidth_rmw` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.7% to 78.6% data beats per core, 0.056 MRAM line writes per bank and cycle | `top_bandwidth_rmw` |
 | Self-checking tests from random initial state | every test passes | 43 of 45 pass; the other two are listed below | `make test` |
 | Mutants of the built units | every row killed, at most two waived | 20 rows: 18 killed, 2 waived with their reasons | `make mutants` |
 
