@@ -1,2 +1,0 @@
--f dv/top/tb_small.f
-dv/place_smoke/tb_learned_mode.sv
