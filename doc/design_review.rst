@@ -46,7 +46,7 @@ Ordinary operation
        which blocks power-down.
      - medium
      - A dropped WriteBack clears the writer's presence bit.
-     - message model, bank test ``bank_o5``, top tests ``top_o5_crossing`` and ``top_o5_power`` (the latter fails until power-down is built)
+     - message model, bank test ``bank_o5``, top tests ``top_o5_crossing`` and ``top_o5_power``
 
 Limits, errors and mode changes
 -------------------------------
@@ -65,7 +65,8 @@ Limits, errors and mode changes
      - The pair leaves allocation, swap and demotion first. The drain waits until nothing names
        its ways, then walks.
      - unit tests ``pwr_pairs`` and ``pwr_gate`` against a bank model, with ``pair_busy`` held
-       for 300 cycles; a top-level test waits for the bank side of the power hooks
+       for 300 cycles, and bank test ``bank_pwr_pairs`` (allocation leaves the pair at once,
+       ``pair_busy`` while a fill names a way); no top-level test of way-pair gating yet
    * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
        the other line over it.
      - high
@@ -107,13 +108,15 @@ Budgets
    * - B1. One training port takes one event per cycle against 1.8 from four streaming cores.
      - high
      - Four per-core slices, each with its own training pipeline, behind a crossbar.
-     - not yet written (the predictor is not built)
+     - predictor unit tests ``place_same_entry`` and ``place_random_*`` (four banks offering every
+       cycle); streaming hits with learned placement at the top are not measured yet
    * - B2. Hits and Evicts wrote the single-port tag array, needing 0.9 to 1.1 port cycles per
        cycle.
      - high
-     - Frequently changed state lives in 1R1W arrays. The tag array is written only on fills,
-       evictions, migrations, retirements and maintenance.
-     - top bandwidth measurement, not yet written
+     - Frequently changed state lives in arrays written in P4 apart from the tag array (now
+       single-port RAMs, see R6). The tag array is written only on fills, evictions, migrations,
+       retirements and maintenance.
+     - ``top_bandwidth_hits`` (streaming hits with the L1s' Evicts)
    * - B3. The checkpoint had about 32 spare writes per bank and no room for a header.
      - high
      - As L3.
@@ -124,12 +127,13 @@ Budgets
      - medium
      - The buffer frees when the AXI master takes the line, and the address waits in the
        awaiting-write-response list.
-     - top bandwidth measurement, not yet written
+     - ``top_bandwidth_misses`` (clean miss streams); miss streams over dirty MRAM lines are not
+       measured yet
    * - B5. Read-modify-write streams over resident MRAM lines need 0.15 MRAM writes per cycle
        per bank against 0.1.
      - medium
      - Above the write-queue threshold a WriteBack that hits MRAM moves the line to SRAM.
-     - not yet written
+     - ``top_bandwidth_rmw`` (reported, no target)
 
 Second reading
 --------------
@@ -176,7 +180,8 @@ Second reading
      - high
      - Fallback and bypass are decided from the usable ways (in the mask, not gated, not
        retired). A pass waits only when a usable way is held.
-     - bank test ``bank_masks`` (masks only, because gating is not built)
+     - bank tests ``bank_masks`` and ``bank_pwr_pairs``, top tests ``top_masks`` and
+       ``top_masks_small``
    * - R6. About one megabit of 1R1W state (way state and snoop-filter rows) has no macro and
        would be flip-flops.
      - medium

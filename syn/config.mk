@@ -16,7 +16,10 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE =
-export SYNTH_MEMORY_MAX_BITS = 4096
+# The five per-bank arrays that doc/architecture.rst keeps in flip-flops (input queue, egress
+# entries, MRAM write-queue and read-slot data, replay requests) are inferred as memories of up
+# to 9,328 bits before they are mapped to flip-flops, so the check allows that size.
+export SYNTH_MEMORY_MAX_BITS = 9328
 
 # MACROS
 MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \

@@ -5,30 +5,35 @@ Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster
 ```
    core 0..3: request, response, snoop, snoop response (128-bit data)        APB4
         |                                                                     |
+   +------------+  credits, bank hash, crossbar,                         +---------+  registers,
+   | bt_ingress |  ordered egress, stride prefetchers                    | bt_regs |  counters, irq
    +------------+                                                        +---------+
-   | bt_ingress |  credits, bank hash, crossbar, ordered egress          | bt_regs |  registers,
-   +------------+                                                        +---------+  counters, irq
-     |    |    |    |
-   +----+----+----+----+   bt_bank x4: P0-P4 tag pipeline, snoop filter (bt_snoopf),
-   | b0 | b1 | b2 | b3 |   MSHRs and eviction (bt_mshr), SRAM ways 0-3 with SECDED,
-   +----+----+----+----+   MRAM ways 4-15 behind bt_mramc (write queue, DEC BCH)
-     |    |    |    |
-   +------------+
+     |    |    |    |           +----------+  training events, decision updates
+   +----+----+----+----+ <----> | bt_place |  four 256-entry slices
+   | b0 | b1 | b2 | b3 |        +----------+
+   +----+----+----+----+ <----> +----------+  clock gates, way pairs,
+     |    |    |    |           |  bt_pwr  |  checkpoint and restore
+   +------------+               +----------+  through the tag-shadow MRAM
    |   bt_axi   |  AXI4 master, 256-bit
    +------------+
 ```
 
-The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case) and `doc/protocol_models.rst` (the Murphi models). The C register header is `include/bt_l2_regs.h`.
+Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, and MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH). The atomic ALU (`bt_maint_atomic`) sits in every bank.
+
+The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case), `doc/protocol_models.rst` (the Murphi models) and `doc/verification.rst` (the verification plan). The C register header is `include/bt_l2_regs.h`.
 
 ## Features
 
 These are built and run in `make test`:
 
-- Four core port sets with valid/ready channels, the bank hash, per-core and per-bank credits and an egress that keeps each bank's per-core order of responses and snoops.
-- Four banks with the P0-P4 pipeline, the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and the static placement rule (reads fill MRAM, writes fill SRAM) with the write-queue threshold override.
+- Four core port sets with valid/ready channels, the bank hash, per-core and per-bank credits, two request slots per core so that a request waiting for one bank's credit does not hold requests to other banks, and an egress that keeps each bank's per-core order of responses and snoops.
+- A stride prefetcher per core (four streams, two strides ahead, within a 4 KB page) that fills the L2 only, never takes a credit a demand request needs and is dropped rather than queued. It is off after reset (`CTRL.prefetch_en`).
+- Four banks with the P0-P4 pipeline, the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and way state, replacement ages and snoop-filter rows in single-port RAMs interleaved by the low set bits, with P0 held on a port collision (counted in PERF[0]).
 - MESI with a snoop filter of 8,192 entries and back-invalidation, every request flow of the specification, merged misses, replay with the release tracking that the review asked for, 8 MSHRs and 8 eviction entries per bank and the awaiting-write-response list.
-- The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
-- The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the event counters and the running energy estimate.
+- Placement by the static rule (reads fill MRAM, writes fill SRAM) or by the learned predictor (`bt_place`): 1,024 signature entries in four per-core slices behind a crossbar, windowed read and write counts, per-region energy sums, log-domain weights and a dead-block counter with bypass, following section 4 of "Energy optimization and evaluation of a hybrid cache based on reinforcement learning". The write-queue threshold and the way masks apply in both modes, and PRED_INDEX and PRED_DATA show any entry.
+- The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, a bound on how long a queued write waits behind reads, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
+- The power sequencer (`bt_pwr`): idle-bank clock gating, SRAM way-pair gating with drain, and cluster power-down that checkpoints the MRAM tags of every set with CRC-32 and the line BCH into a tag-shadow MRAM per bank and restores them after reset. The banks take quiesce, set/way steps and tag-row reads and writes from it.
+- The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate, consistent 64-bit counter reads and four statistics counters.
 
 ## Directory layout
 
@@ -36,17 +41,18 @@ These are built and run in `make test`:
 | --- | --- |
 | `rtl/` | Synthesizable RTL, one module per file, and the `.f` file lists (`rtl/bt_l2.f` is the whole design) |
 | `rtl/pkg/`, `rtl/if/` | Shared package `bt_pkg` and the interfaces between units |
-| `rtl/lib/` | RAM, clock-gate and MRAM macro wrappers with their bound checkers |
-| `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/top/` | The units and the top level `bt_l2` |
+| `rtl/lib/` | RAM, clock-gate and MRAM macro wrappers with their bound checkers, and their synthesis views onto the ASAP7 macros (`rtl/lib/synth.f`) |
+| `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/place/`, `rtl/pwr/`, `rtl/maint/`, `rtl/top/` | The units and the top level `bt_l2` |
 | `include/` | C register header |
 | `dv/models/` | Behavioral models of the SRAM and MRAM macros and the clock-gating cell, with the MRAM fault-injection controls |
-| `dv/ref/`, `dv/top/` | Reference model, bus-functional models and top-level testbench |
-| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/` | Unit testbenches |
-| `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here, and test inputs taken from elsewhere (none yet) |
+| `dv/ref/`, `dv/top/` | Reference models (transactions and predictor), bus-functional models and top-level testbench |
+| `dv/energy/` | Energy testbench: the placement traces in static and learned mode |
+| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/` | Unit testbenches |
+| `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here (BCH vectors, placement traces), and test inputs taken from elsewhere (none) |
 | `dv/tests.txt`, `dv/known_issues.txt`, `dv/mutants.tsv` | Test list, known failing tests, mutant table |
-| `syn/` | Elaboration script, macro port views for elaboration, lint waivers |
+| `syn/` | Elaboration script, generated macro port views, lint waivers, and the synthesis configuration and constraints |
 | `model/` | Murphi models of the protocol and of the bank pipeline |
-| `scripts/` | Helpers called by the Makefile, and the BCH table generator |
+| `scripts/` | Helpers called by the Makefile, the BCH table generator, the trace generator and the synthesis report |
 | `doc/` | Specification, architecture, review table, protocol models, verification plan |
 
 ## Prerequisites
@@ -73,11 +79,12 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `model` | Runs the Murphi models with rumur (about 8 minutes, outside CI) |
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
-| `coverage`, `formal`, `synth`, `pnr` | Not set up yet, so they fail |
+| `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`), times it with OpenSTA at the slow and fast corners and prints cell count, area, slack and the worst paths by unit (`scripts/synth_report.py`). `SYNTH_TOP=<module>` runs a smaller top. Outside CI |
+| `coverage`, `formal`, `pnr` | Not set up yet, so they fail |
 
 The test command is `make ci`. `.ci/run` checks the tools and runs it on all cores. Locally `JOBS` (default 4) sets the parallelism of `make test`, and `TESTS="name ..."` runs a subset.
 
-Elaboration reads the MRAM macro as a port view (`syn/macro_blackboxes.sv`) instead of its behavioral model, because `read_slang` on the model's 3,072-row arrays did not finish within five minutes. The SRAM macro models are read as they are.
+Elaboration and synthesis read the RAM wrappers' synthesis views, which tile each array onto the ASAP7 fakeram and fakeregfile macros (the rule is in `doc/architecture.rst`, "Memories and macros"). The MRAM sub-arrays stand in as SRAM macros of their width. Elaboration reads the macros as port views generated from their Liberty files (`syn/macro_blackboxes.sv`, by `syn/macro_views.py`).
 
 ## Measured results
 
