@@ -169,20 +169,22 @@ reads them as follows, in line with the replacement rules of doc/architecture.rs
 Planned tests
 -------------
 
-These cases are specified but their units are not built, so they have no test yet. Each joins
-the list when its unit lands.
+These cases are specified but have no test yet, because their unit is not built or the test is
+not written.
 
-* Way-pair gating with fills in flight, then a read of every line written (review case L1).
+* Way-pair gating at the top with fills in flight, then a read of every line written (review
+  case L1 at the top; the unit and bank halves run today).
 * Back-invalidation and snoops aimed at both lines of a forced swap (L2), and set/way
-  operations racing a swap in the same set (L5).
-* Bit flips and verify failures injected into the tag shadow, then wake and a check of every
-  line (L3); checkpoint time with verify failures (B3); a deny after a completed checkpoint
-  followed by traffic and a reset, which must initialize and not restore (R4).
+  operations racing a swap in the same set (L5). Migration is not built.
+* Bit flips and verify failures injected into the tag shadow at the top, then wake and a check
+  of every line (L3), and a deny after a completed checkpoint followed by traffic and a reset
+  (R4). Both run today against the bank model in ``dv/pwr``.
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
-* A scrub correction racing a WriteBack of the same line (R2).
-* Bandwidth: four cores streaming read hits with learned placement, Evicts and prefetch on
-  (B1, B2), and miss streams over lines left dirty in MRAM (B4), against the 90% and 80%
-  targets; a read-modify-write stream over resident MRAM lines reported beside them (B5).
+* A scrub correction racing a WriteBack of the same line (R2). Scrub is not built.
+* Streaming hits with learned placement and prefetch on (B1), and miss streams over lines left
+  dirty in MRAM (B4).
+* A top-level run with ``CTRL.prefetch_en`` set and fixed-PC stride loads, checking data, that
+  no message reaches a core for a prefetch, and PERF[2] and PERF[3].
 
 Placement
 ---------
@@ -373,9 +375,10 @@ gone.
 
 The 30 rows are shared out as follows: bank 8, MRAM controller 3, ECC 3, ingress 3, AXI master
 2, registers 2, predictor 3, migration 2, power 2, maintenance 2. The units that are built have
-their rows. One ingress row (a loop bound in a generate loop) did not build and left the table,
-so the ingress has two rows until a later draw adds one. Two rows are waived, each with its
-reason in the table: an out-of-range loop iteration that reads an unknown value, and a fault on
-the early bank wake, which nothing reads until bank clock gating is built. When a row survived
-its first test, a directed test that reaches its line was written and named in the row
-(``bank_refetch`` and ``top_ecc_errors``).
+their rows, 26 in all. One ingress row (a loop bound in a generate loop) did not build and left
+the table, and a later draw added the third ingress row. Migration and the maintenance sequencer
+are not built, so their four rows are not drawn yet. Two rows are waived, each with its reason in
+the table: an out-of-range loop iteration that reads an unknown value, and a fault on the early
+bank wake, which the clock-gate enable makes redundant. When a row survived its first test, a
+directed test that reaches its line was written and named in the row (``bank_refetch`` and
+``top_ecc_errors``).
