@@ -66,7 +66,7 @@ Units
    * - ``bt_ingress``
      - 1
      - core ports, bank hash, per-(core, bank) credits, request crossbar, response and snoop
-       crossbar that keeps each bank's per-core order
+       crossbar that keeps each bank's per-core order, stride prefetchers
    * - ``bt_bank``
      - 4
      - tag pipeline, tag and state arrays, replacement, hazards and replay, SRAM data, egress
@@ -90,10 +90,18 @@ Units
    * - ``bt_regs``
      - 1
      - APB4 registers, event counters, energy estimate, interrupts
-   * - ``bt_place``, ``bt_migrate``, ``bt_pwr``, ``bt_maint``
-     - 1 each
-     - predictor, migration, power sequencing, maintenance and atomics (see the README for what is
-       built)
+   * - ``bt_place``
+     - 1
+     - predictor: four per-core slices of 256 entries, event crossbar, decision updates
+   * - ``bt_pwr``
+     - 1
+     - bank clock gates, way-pair gating, cluster power-down, tag-shadow checkpoint and restore
+   * - ``bt_maint``
+     - atomic ALU in every bank
+     - far atomics; the maintenance sequencer is not built (see the README)
+   * - ``bt_migrate``
+     - not built
+     - migration between the regions
 
 Inside ``bt_l2`` the units connect through interfaces with modports (``rtl/if``). The package
 ``bt_pkg`` holds the shared widths, opcodes and message types. RAMs, clock gates and MRAM macros
