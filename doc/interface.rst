@@ -631,6 +631,11 @@ In learned mode a fill is placed as follows.
 * The write-queue threshold overrides the region: while the MRAM write queue of the bank holds
   ``WQ_THRESHOLD`` or more lines, fills go to SRAM.
 
+Way masks apply in both modes and only to the fills of the requesting core. A fill goes to the
+other region when the chosen region has no usable way for the core (in its ``WAY_MASK`` field,
+not gated and not retired), and it is bypassed, as above, when neither region has one. A WriteBack
+that would allocate is then written to memory. Hits are not affected by the masks.
+
 Each bank holds a copy of every entry's decision (trained with differing weights, MRAM larger,
 dead) that is rewritten a few cycles after the entry changes. A fill uses the copy as it is when
 its pass reads it.
@@ -952,7 +957,8 @@ cycles after the event.
    * - 1
      - read hits in MRAM
    * - 2
-     - write hits in SRAM (WriteBack taken, Atomic)
+     - write hits in SRAM (WriteBack taken, Atomic); snoop data written into the L2 copy is not
+       a write hit
    * - 3
      - write hits in MRAM
    * - 4
