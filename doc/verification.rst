@@ -381,4 +381,5 @@ are not built, so their four rows are not drawn yet. Two rows are waived, each w
 the table: an out-of-range loop iteration that reads an unknown value, and a fault on the early
 bank wake, which the clock-gate enable makes redundant. When a row survived its first test, a
 directed test that reaches its line was written and named in the row (``bank_refetch`` and
-``top_ecc_errors``).
+``top_ecc_errors``), or an existing test that reaches it was named (``place_ties`` for the
+read-only ratio test, which ``place_random_s1`` did not reach).
