@@ -94,42 +94,41 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Unloaded MRAM read hit, accept to first beat | 24 cycles | 23 cycles | `make test`, `top_latency` |
 | Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 19 cycles | 5 and 19 cycles | `make test`, `bank_latency` |
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
+| Queued MRAM write under a continuous read stream to its sub-array | bound of 158 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 632 | `make test`, `tb_mramc` |
+| Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
+| Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
+| Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.7% to 78.6% data beats per core, 0.056 MRAM line writes per bank and cycle | `make test`, `top_bandwidth_rmw` |
+| P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.5% to 0.8% in the 16-set random tests | `make test`, `bank_random1024`, `bank_random16_*` |
+| Checkpoint, last SRAM write-back to accept, 1,024 sets per bank | 32,000 cycles | 8,929 cycles (9,044 with one shadow word failing past the retry limit) | `make test`, `pwr_roundtrip`, `pwr_verify_fail` (bank model) |
+| Restore, end of reset to ready, 1,024 sets per bank | 8,000 cycles | 4,214 cycles | `make test`, `pwr_roundtrip` (bank model) |
+| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | ENERGY_RESULTS | `make test`, `energy_*` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `top_bandwidth_hits` |
-| Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `top_bandwidth_misses` |
-| Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.7% to 78.6% data beats per core, 0.056 MRAM line writes per bank and cycle | `top_bandwidth_rmw` |
-| Self-checking tests from random initial state | every test passes | 43 of 45 pass; the other two are listed below | `make test` |
-| Mutants of the built units | every row killed, at most two waived | 20 rows: 18 killed, 2 waived with their reasons | `make mutants` |
+| Self-checking tests from random initial state | every test passes | TEST_RESULTS | `make test` |
+| Mutants of the built units | every row killed, at most two waived | MUTANT_RESULTS | `make mutants` |
 
-The bandwidth figures come from running their `dv/tests.txt` lines from an `-O0` build of the same testbench, because `make test` could not finish on the shared machine. Simulated cycles do not depend on the build flags. The energy and power-down targets have not been measured yet (see the known issues).
+The bandwidth figures were read from their tests run one at a time from an `-O0` build of the same testbench. Simulated cycles do not depend on the build flags. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- `top_o5_power` fails: the power sequencer (`bt_pwr`) is not built, so `pwr_deny` answers every `pwr_req`, `pwr_accept` stays low, `sram_pair_pwr_en` stays all ones and `l2_restored` stays low.
-- `bank_o2_migrate` fails: migration (`bt_migrate`) is not built, so the swap half of review case O2 never happens.
-- The predictor (`bt_place`) is not built. The banks keep their copy of the decision bits, but nothing updates it, so learned mode behaves as the static rule and the PRED_DATA registers read zero.
-- Power sequencing is not built: no bank clock gating (`test_mode` and GATE_IDLE are unused), no way-pair gating (PAIR_GATE is storage only), no checkpoint or restore.
-- The maintenance sequencer is not built: MAINT_CMD and MAINT_ADDR are storage only and flush all does nothing. Clean and invalidate by address work through the CleanShared and CleanInvalid requests.
-- Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13).
-- The stride prefetcher is not built, so CTRL.prefetch_en has no effect.
-- The energy target (learned placement at least 15% below the static rule) is not measured, because the predictor is not built.
-- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Bandwidth with learned placement and prefetch on, and miss streams over dirty MRAM lines (review cases B1 and B4), are not measured yet.
-- The power-down targets (checkpoint within 32,000 cycles, restore within 8,000) are not measured, because power-down is not built.
-- `make coverage`, `make formal`, `make synth` and `make pnr` are not set up, so there are no coverage, proof, timing or layout results. P3 of the bank holds the 16-way compare, the decision and the victim choice in one stage and has not been timed.
-- Way state and snoop-filter rows (about 1 Mbit over four banks) sit in 1R1W arrays for which the PDK has no macro of that size. The fix (four single-port macros per array, interleaved by the low set bits, with a P0 hold on collisions) is specified in `doc/design_review.rst` but not built. The AXI read first-beat buffer (64 x 257 bits) likewise exceeds the flow's 4,096-bit limit for flop memories.
-- `rtl/bank/bt_bank.sv` has about 715 lines of logic, above the 600-line guideline for one file.
+- `bank_o2_migrate` fails: migration (`bt_migrate`) is not built, so the swap half of review case O2 never happens. There are no MRAM write counters, swaps or demotions, MIGRATE_THRESHOLD is storage only and counter 10 never counts.
+- The maintenance sequencer is not built: MAINT_CMD and MAINT_ADDR are storage only, flush all does nothing and `INT_STATUS.maint_done` never sets. The banks take set/way operations on their maintenance port (bank test `bank_maint_ops`) but refuse by-address ones. Clean and invalidate by address work through the CleanShared and CleanInvalid requests.
+- Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13). The interrupt sources `ecc_fatal`, `maint_done` and `restore_error` have no top-level test.
 - The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
-- A core's request that waits for a credit of one bank holds that core's later requests to other banks.
-- In the MRAM controller reads go ahead of writes, so a read stream of one read every two cycles to one sub-array starves its writes.
-- `top_counters` fails: event counter 2 counts a write hit when a WriteBack that crossed a SnpShared is dropped (taken WriteBacks are counted correctly).
-- `top_counter_rules` failed in its last run on a testbench error: a round wrote the high word while the previous low word could still carry into it. The test now clears the low word first, and it has not been run since.
-- `top_random_small_gated` fails: bank clock gating is not built, so with `CTRL.clock_gate_en` set no bank clock ever stops.
-- The interrupt sources `ecc_fatal`, `maint_done` and `restore_error` have no top-level test, because patrol scrub, maintenance and restore are not built.
-- Event counter 9 (MRAM array writes) counts two writes that finish in the same cycle once. For one cycle after a counter's low word wraps, its high word reads one low, and a counter write loses that cycle's events.
+- The energy target (learned placement at least 15% below the static rule on each trace, miss rate at most one point higher) is listed as a known failure for all four traces in `dv/known_issues.txt` until `make test` shows it met. The traces run at 64 sets per bank with the working set scaled to match (`doc/verification.rst`).
+- Power-down is built and tested in the power sequencer's own testbench against a bank model, and the bank side of its hooks in the bank testbench. At the top level only `top_o5_power` runs it; power-down and wake with traffic, shadow bit flips, way-pair gating and reset in mid-checkpoint have no top-level test yet. The maintenance sequencer's busy input of the power sequencer is tied low. If both validity records of a bank become unreadable, the sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
+- No listed test runs with `CTRL.prefetch_en` set. The prefetcher was run enabled at the top only outside the test list. Its confidence counter only records that a stride repeated once, because any other difference resets it to 1.
+- A core's request port stops accepting when both of its request slots wait for credits.
+- The predictor's crossbar gives a slice to the lowest-numbered bank offering to it, so one busy bank can hold back the others for that slice. Events to different entries of one parity in one slice train at half rate (one event every two cycles). A PRED_INDEX write pauses event issue for a few cycles.
+- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Bandwidth with learned placement and prefetch on, and miss streams over dirty MRAM lines (review cases B1 and B4), are not measured.
+- Timing at 480 MHz is not known for the full design. Full-size synthesis of `bt_l2` with `make synth` did not complete in the runs made so far (Yosys was stopped by the machine running out of memory, and then by the flow's memory-size check, now set for the flip-flop arrays below). Synthesis of single units with `make synth SYNTH_TOP=...` gave a worst setup slack of -1,729 ps in `bt_bank_decision` (the P3 path from the back-invalidation matches to the MSHR command and egress registers, 54 cells) and -1,910 ps in `bt_bank_arrays` on an unbuffered input with 145 loads, before placement. These paths are not fixed, and P3 still holds the 16-way compare, the decision and the victim choice in one stage.
+- Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
+- The synthesis views of the RAM wrappers are not simulated. Read-first behaviour of a same-row read and write in `bt_ram_1r1w` holds only in the simulation model, and the MRAM stand-in of the synthesis view ties its verify-fail output low.
+- `rtl/bank/bt_bank.sv` has about 700 lines of logic, above the 600-line guideline for one file.
+- `make coverage`, `make formal` and `make pnr` are not set up, so there are no coverage, proof or layout results.
 - The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run).
 
 ## Builds and lists
