@@ -130,7 +130,9 @@ def main():
     os.makedirs(args.build, exist_ok=True)
 
     # BUILD
-    build_jobs = max(1, min(4, args.jobs))
+    # Two threads per build and several builds at once, because each top-level build spends
+    # most of its time compiling one large file on one thread.
+    build_jobs = max(1, min(2, args.jobs))
     builds = {test["key"]: test for test in tests}
     built, build_seconds = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // build_jobs)) as pool:
