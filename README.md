@@ -102,10 +102,10 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.5% to 0.8% in the 16-set random tests | `make test`, `bank_random1024`, `bank_random16_*` |
 | Checkpoint, last SRAM write-back to accept, 1,024 sets per bank | 32,000 cycles | 8,929 cycles (9,044 with one shadow word failing past the retry limit) | `make test`, `pwr_roundtrip`, `pwr_verify_fail` (bank model) |
 | Restore, end of reset to ready, 1,024 sets per bank | 8,000 cycles | 4,214 cycles | `make test`, `pwr_roundtrip` (bank model) |
-| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | ENERGY_RESULTS | `make test`, `energy_*` |
+| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 19.9% (read-heavy), 13.9% (write-heavy, missed), 20.6% (mixed), 18.3% (streaming) less energy, with the miss rate 0.4 to 3.5 points lower | `make test`, `energy_*` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Self-checking tests from random initial state | every test passes | TEST_RESULTS | `make test` |
+| Self-checking tests from random initial state | every test passes | 102 of 104 pass; `bank_o2_migrate` and `energy_write_heavy` fail and are listed below | `make test` |
 | Mutants of the built units | every row killed, at most two waived | MUTANT_RESULTS | `make mutants` |
 
 The bandwidth figures were read from their tests run one at a time from an `-O0` build of the same testbench. Simulated cycles do not depend on the build flags. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
@@ -118,7 +118,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The maintenance sequencer is not built: MAINT_CMD and MAINT_ADDR are storage only, flush all does nothing and `INT_STATUS.maint_done` never sets. The banks take set/way operations on their maintenance port (bank test `bank_maint_ops`) but refuse by-address ones. Clean and invalidate by address work through the CleanShared and CleanInvalid requests.
 - Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13). The interrupt sources `ecc_fatal`, `maint_done` and `restore_error` have no top-level test.
 - The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
-- The energy target (learned placement at least 15% below the static rule on each trace, miss rate at most one point higher) is listed as a known failure for all four traces in `dv/known_issues.txt` until `make test` shows it met. The traces run at 64 sets per bank with the working set scaled to match (`doc/verification.rst`).
+- `energy_write_heavy` fails: on the write-heavy trace learned placement spends 13.9% less energy than the static rule, short of the 15% target (the other three traces save 18.3% to 20.6%). The traces run at 64 sets per bank with the working set scaled to match (`doc/verification.rst`), not at the full 4 MB.
 - Power-down is built and tested in the power sequencer's own testbench against a bank model, and the bank side of its hooks in the bank testbench. At the top level only `top_o5_power` runs it; power-down and wake with traffic, shadow bit flips, way-pair gating and reset in mid-checkpoint have no top-level test yet. The maintenance sequencer's busy input of the power sequencer is tied low. If both validity records of a bank become unreadable, the sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - No listed test runs with `CTRL.prefetch_en` set. The prefetcher was run enabled at the top only outside the test list. Its confidence counter only records that a stride repeated once, because any other difference resets it to 1.
 - A core's request port stops accepting when both of its request slots wait for credits.
