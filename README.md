@@ -102,6 +102,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.5% to 0.8% in the 16-set random tests | `make test`, `bank_random1024`, `bank_random16_*` |
 | Checkpoint, last SRAM write-back to accept, 1,024 sets per bank | 32,000 cycles | 8,929 cycles (9,044 with one shadow word failing past the retry limit) | `make test`, `pwr_roundtrip`, `pwr_verify_fail` (bank model) |
 | Restore, end of reset to ready, 1,024 sets per bank | 8,000 cycles | 4,214 cycles | `make test`, `pwr_roundtrip` (bank model) |
+| Cluster power-down of the whole block after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
 | Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 19.9% (read-heavy), 13.9% (write-heavy, missed), 20.6% (mixed), 18.3% (streaming) less energy, with the miss rate 0.4 to 3.5 points lower | `make test`, `energy_*` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
