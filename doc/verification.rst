@@ -41,7 +41,38 @@ Testbenches
      - one ``bt_bank`` at 16, 64 and 1,024 sets
      - four L1 models, a line-value scoreboard, single writer or many readers, snoop-filter
        precision, credit and handshake protocol, memory ordering, the review cases O1, O2, O4
-       and O5, way masks, error responses, reset in mid-traffic, latency of an idle bank
+       and O5, way masks, error responses, reset in mid-traffic, latency of an idle bank,
+       prefetch passes, array-port stalls, write-hit events, and the power and maintenance
+       hooks (idle, pairs, quiesce, snoop-filter empty, steps, tag rows, set/way operations)
+   * - ``dv/mramc/tb_mramc.sv`` (write age)
+     - ``bt_mramc``
+     - a queued write finishing within its bound under a continuous read stream to its
+       sub-array
+   * - ``dv/regs/tb_regs.sv``
+     - ``bt_regs``
+     - every counter and the energy estimate against a model of the events it drives, 64-bit
+       reads across a low-word wrap, counter writes in cycles with events, PERF counters, the
+       overflow interrupt
+   * - ``dv/ingress/tb_prefetch.sv``
+     - ``bt_ingress`` with bank-side models
+     - stride training, targets, the two-credit rule, drop rather than queue, demand priority,
+       enable, counts, and a request to a free bank passing one that waits for a credit
+   * - ``dv/place/tb_place.sv``
+     - ``bt_place``
+     - see Placement below
+   * - ``dv/place_smoke/tb_place_smoke.sv``
+     - ``bt_place``
+     - a behavioural model of the specification kept beside the design, every touched entry and
+       every bank's decision copy
+   * - ``dv/pwr/tb_pwr.sv``
+     - ``bt_pwr`` with a bank model, 1,024 and 16 sets
+     - checkpoint and restore round trip, one to three bit flips and CRC-only changes in shadow
+       words, a shadow word failing past the retry limit, deny in each phase, reset in
+       mid-checkpoint and mid-restore, pair gating with a busy pair, clock-gate enable, and the
+       checkpoint and restore times
+   * - ``dv/energy/tb_energy.sv``
+     - ``bt_l2`` at 64 sets
+     - see Placement below
    * - ``dv/top/tb_top.sv``
      - ``bt_l2`` at 1,024 and 16 sets
      - four MESI L1 models, an AXI memory with latency, backpressure, out-of-order completion and
