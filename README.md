@@ -98,7 +98,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.7% to 78.6% data beats per core, 0.056 MRAM line writes per bank and cycle | `make test`, `top_bandwidth_rmw` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 78.8% data beats per core, 0.050 MRAM line writes per bank and cycle | `make test`, `top_bandwidth_rmw` |
 | P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.5% to 0.8% in the 16-set random tests | `make test`, `bank_random1024`, `bank_random16_*` |
 | Checkpoint, last SRAM write-back to accept, 1,024 sets per bank | 32,000 cycles | 8,929 cycles (9,044 with one shadow word failing past the retry limit) | `make test`, `pwr_roundtrip`, `pwr_verify_fail` (bank model) |
 | Restore, end of reset to ready, 1,024 sets per bank | 8,000 cycles | 4,214 cycles | `make test`, `pwr_roundtrip` (bank model) |
@@ -109,7 +109,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Self-checking tests from random initial state | every test passes | 102 of 104 pass; `bank_o2_migrate` and `energy_write_heavy` fail and are listed below | `make test` |
 | Mutants of the built units | every row killed, at most two waived | MUTANT_RESULTS | `make mutants` |
 
-The bandwidth figures were read from their tests run one at a time from an `-O0` build of the same testbench. Simulated cycles do not depend on the build flags. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
+The figures are from one run of `.ci/run` on a clean clone. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
 
 ## Known issues
 
