@@ -125,7 +125,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - A core's request port stops accepting when both of its request slots wait for credits.
 - The predictor's crossbar gives a slice to the lowest-numbered bank offering to it, so one busy bank can hold back the others for that slice. Events to different entries of one parity in one slice train at half rate (one event every two cycles). A PRED_INDEX write pauses event issue for a few cycles.
 - With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Bandwidth with learned placement and prefetch on, and miss streams over dirty MRAM lines (review cases B1 and B4), are not measured.
-- Timing at 480 MHz is not known for the full design. Full-size synthesis of `bt_l2` with `make synth` did not complete in the runs made so far (Yosys was stopped by the machine running out of memory, and then by the flow's memory-size check, now set for the flip-flop arrays below). Synthesis of single units with `make synth SYNTH_TOP=...` gave a worst setup slack of -1,729 ps in `bt_bank_decision` (the P3 path from the back-invalidation matches to the MSHR command and egress registers, 54 cells) and -1,910 ps in `bt_bank_arrays` on an unbuffered input with 145 loads, before placement. These paths are not fixed, and P3 still holds the 16-way compare, the decision and the victim choice in one stage.
+- Timing at 480 MHz is not known for the full design. Full-size synthesis of `bt_l2` with `make synth` has not completed. Two runs were killed when the shared machine ran out of memory, a third stopped at the flow's memory-size check (now set for the flip-flop arrays below), and a fourth was stopped by hand after 47 minutes in Yosys's optimization passes, at 9.1 GB, to free memory for a test run. Synthesis of single units with `make synth SYNTH_TOP=...` gave a worst setup slack of -1,729 ps in `bt_bank_decision` (the P3 path from the back-invalidation matches to the MSHR command and egress registers, 54 cells) and -1,910 ps in `bt_bank_arrays` on an unbuffered input with 145 loads, before placement. These paths are not fixed, and P3 still holds the 16-way compare, the decision and the victim choice in one stage.
 - Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
 - The synthesis views of the RAM wrappers are not simulated. Read-first behaviour of a same-row read and write in `bt_ram_1r1w` holds only in the simulation model, and the MRAM stand-in of the synthesis view ties its verify-fail output low.
 - `rtl/bank/bt_bank.sv` has about 700 lines of logic, above the 600-line guideline for one file.
