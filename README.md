@@ -107,7 +107,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
 | Self-checking tests from random initial state | every test passes | 102 of 104 pass; `bank_o2_migrate` and `energy_write_heavy` fail and are listed below | `make test` |
-| Mutants of the built units | every row killed, at most two waived | 26 rows. In the clean-clone run M01 to M13 were killed and M14 survived (waived); M24 to M26 were run on their own and killed (M26 against `place_ties`, after `place_random_s1` missed it); M22 and M23 were killed on the power sequencer's branch; M15, M16 (waived), M18 to M21 and M27 had not finished when this table was written | `make mutants` |
+| Mutants of the built units | every row killed, at most two waived | 26 rows. In the clean-clone run M01 to M13, M15, M18 and M19 were killed, and M14 and M16 survived (both waived with their reasons); M24 to M26 were run on their own and killed (M26 against `place_ties`, after `place_random_s1` missed it); M22 and M23 were killed on the power sequencer's branch; M20, M21 and M27 had not finished when this table was written | `make mutants` |
 
 The figures are from one run of `.ci/run` on a clean clone. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
 
