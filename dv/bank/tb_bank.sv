@@ -16,6 +16,7 @@ module tb_bank #(
   logic rst_n;
   bank_cfg_t cfg;
   bank_events_t events;
+  err_report_t err_report;
 
   always #5 clk = ~clk;
 
@@ -39,8 +40,9 @@ module tb_bank #(
       .place_if(place_if.bank),
       .pwr_if  (pwr_if.bank),
       .maint_if(maint_if.bank),
-      .cfg     (cfg),
-      .events  (events)
+      .cfg       (cfg),
+      .events    (events),
+      .err_report(err_report)
   );
 
   tb_bank_memory #(.BANK(BANK)) memory_model (

@@ -14,7 +14,8 @@ module bt_bank
            bt_pwr_if.bank       pwr_if,
            bt_maint_if.bank     maint_if,
     input  bank_cfg_t           cfg,
-    output bank_events_t        events
+    output bank_events_t        events,
+    output err_report_t         err_report
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -801,5 +802,10 @@ module bt_bank
       .steps_idle      (pwr_if.steps_idle),
       .op_done         (maint_if.op_done)
   );
+
+  // ERROR REPORTS
+  // Error reports to the log are not produced yet; the corrected and uncorrectable events above
+  // still reach the counters.
+  assign err_report = '0;
 
 endmodule

@@ -223,6 +223,31 @@ package bt_pkg;
     logic place_stall;  // P0 held because the predictor event FIFO is full
   } bank_events_t;
 
+  // ERROR REPORTS
+  // One report per bank per cycle, in the ERR_INFO encoding of the error log.
+  typedef enum logic [1:0] {
+    ERR_CORRECTED     = 2'd0,
+    ERR_UNCORRECTABLE = 2'd1,
+    ERR_FATAL         = 2'd2
+  } err_type_e;
+
+  typedef enum logic [2:0] {
+    ERR_STORE_TAG         = 3'd0,
+    ERR_STORE_SNOOP       = 3'd1,
+    ERR_STORE_SRAM_DATA   = 3'd2,
+    ERR_STORE_MRAM_DATA   = 3'd3,
+    ERR_STORE_TAG_SHADOW  = 3'd4
+  } err_store_e;
+
+  typedef struct packed {
+    logic                   valid;
+    err_type_e              kind;
+    err_store_e             store;
+    logic [WAY_W-1:0]       way;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [15:0]            syndrome;
+  } err_report_t;
+
   // PLACEMENT
   typedef struct packed {
     logic [SIG_INDEX_W-1:0] sig_index;

@@ -140,6 +140,7 @@ module bt_l2
   logic         [NUM_CORES-1:0] prefetch_dropped;
   maint_cmd_t                   maint_cmd;
   bank_events_t [NUM_BANKS-1:0] bank_events;
+  err_report_t  [NUM_BANKS-1:0] bank_err_report;
   logic         [NUM_BANKS-1:0] bank_ready;
   logic                         axi_write_error;
 
@@ -205,8 +206,9 @@ module bt_l2
         .place_if(place_if[bank]),
         .pwr_if  (pwr_if[bank]),
         .maint_if(maint_if[bank]),
-        .cfg     (cfg),
-        .events  (bank_events[bank])
+        .cfg       (cfg),
+        .events    (bank_events[bank]),
+        .err_report(bank_err_report[bank])
     );
 
     assign bank_ready[bank]               = port_if[bank].bank_ready;
@@ -324,13 +326,13 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The maintenance sequencer that reads this is not built.
+  // The maintenance sequencer and the error log merge that read these are not built.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{maint_cmd};
+  assign unused_controls = ^{maint_cmd, bank_err_report};
 
   // POWER
   // The maintenance sequencer is not built, so no operation holds off a power-down.
