@@ -455,12 +455,180 @@ index changes the slice holds its issue stage until the port is free and reads t
 takes at most about ten cycles, and every later write of that entry also updates the copy.
 ``PRED_DATA`` shows the copy of the slice named by the index's core bits, through one register.
 
-Migration and maintenance
--------------------------
+Migration
+---------
 
-At most one migration per set is in flight. A swap starts only when neither line is in M or held
-by an MSHR, eviction or back-invalidation, and the commit pass swaps the two tag entries as read
-in that pass. Set/way and flush passes wait while a migration in their set is in flight.
+A line that keeps being written in MRAM is moved to SRAM, and a live line pushed out of SRAM is
+moved to MRAM instead of leaving the L2. Each bank has one migration engine (``bt_migrate``) with
+two migration buffers. An engine issues its steps into the bank pipeline as passes at the
+priority of migration steps, so every change a migration makes to its set happens inside one
+pass. ``bt_migrate`` is built and unit-tested (``dv/migrate``). The bank does not instantiate it
+yet, so no line migrates in the design today.
+
+Write counts and requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every MRAM way has a 2-bit ``write_count`` in its way state. A fill sets it to 0, and a write hit
+in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one, saturating at 3. SRAM
+ways keep 0. Two kinds of request go from a pass in P4 to the engine:
+
+* Swap. A write hit in MRAM way ``m`` whose new count is at or above ``MIGRATE_THRESHOLD`` asks
+  to swap its line H with a partner line C in SRAM way ``s``. The partner is the way that victim
+  choice gives for the writing core in the SRAM region, so it is usable, not held, not reserved
+  and not busy, and it may be invalid. The pass asks only when the write queue is below
+  ``WQ_THRESHOLD``, neither line is in M, neither is held by an MSHR, eviction entry or
+  back-invalidation, and the engine can take the request. A refused swap leaves the count where
+  it is, so the next write to H asks again.
+* Demotion. An allocating pass whose victim is a valid SRAM line V with its reused bit set, not
+  in M, with correctable data, hands V to the engine instead of evicting it. This needs the write
+  queue below the threshold, a usable MRAM way for the requesting core, and an engine that can
+  take the request. V takes no eviction entry, and its SRAM way is reserved for the fill as
+  usual. Otherwise V is evicted as before.
+
+The engine takes a request when a buffer is free and no buffer holds the request's set.
+``free_count`` is registered, so P3 must subtract a request made by P4 in the same cycle. A
+demotion is decided in P3, and the engine asserts that it never refuses one.
+
+Steps
+~~~~~
+
+A step is offered on a valid/ready port and stays offered until P0 takes it. The pass answers
+the engine in its P4 with a result: done, retry or cancel. A retried step is offered again 8
+cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - P3 checks
+     - work when the checks pass
+     - results
+   * - read
+     - way ``m`` valid with H's tag and not retired, way ``s`` holding C (or invalid when there
+       is no partner) and usable, neither line in M or held
+     - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
+       tagged with the buffer
+     - done, or cancel with no read issued
+   * - swap commit
+     - as the read step, on the row as read in this pass
+     - SRAM write of H into way ``s`` from the pass data. In P4 both tag entries are rewritten as
+       read in this pass (tag, signature index, MESI state, dirty, poison, reused, prefetch and
+       frequency change ways, ``write_count`` becomes 0 in both, ``retired`` stays with the way),
+       C enters the write queue for row ``m`` as a full write, and H becomes the youngest SRAM
+       way. Without a partner way ``m`` is invalidated and nothing is written to MRAM
+     - done, cancel
+   * - demotion commit
+     - victim choice in the MRAM region for the buffer's core
+     - the MRAM victim W is evicted as in an allocating pass, V's tag, signature and state go
+       into W's way with ``write_count`` 0, and V's data from the pass enters the write queue as
+       a full write
+     - done, retry (a usable way is held, or W is dirty and no eviction entry is free), cancel
+       (no usable MRAM way)
+   * - demotion give-up
+     - none
+     - a dirty V goes to memory through an eviction entry with the pass data, a clean V is
+       dropped, and V sends its eviction training event
+     - done, retry (no eviction entry)
+
+A swap runs read, then commit. The SRAM line C comes back with the read result and the MRAM line
+H later from the controller, so the commit is offered only once both are in the buffer. A read
+step that finds an uncorrectable line, or an MRAM response marked uncorrectable, ends the swap
+without a write once the MRAM response is in, because a buffer is never freed with a response
+still owed to it. The error itself is left to the next demand access of the line. A demotion
+starts with V's data in the buffer and runs its commit directly. A cancelled demotion commit is
+followed by a give-up step, since the buffer then holds the only copy of V. Counter 10
+(``events.migration``) counts a done swap commit or demotion commit, once per migration.
+
+The data of each line at each point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - H (swap)
+     - C (swap)
+     - V (demotion)
+   * - request to read result
+     - way ``m`` (its latest write may be in the write queue)
+     - way ``s``
+     - buffer only
+   * - read result to commit
+     - way ``m`` and, once the MRAM response is in, the buffer
+     - way ``s`` and the buffer
+     - buffer only
+   * - after the commit
+     - way ``s``
+     - way ``m``, through the write queue
+     - MRAM way W, through the write queue
+
+The MRAM read of H is issued after the write that asked for the swap has entered the write queue,
+so the controller forwards that write. No later write of H or C can be accepted before the commit,
+so neither way's data changes while it is in a buffer.
+
+Requests, snoops and maintenance meanwhile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A buffer is busy from the cycle after its request until the cycle its last result is taken.
+While it is busy:
+
+* Its lines are hazards in the P1 lookup. A ReadShared that needs no snoop (no other core holds
+  the line exclusively) is answered from the buffer once the buffer holds the line's data, with
+  the grant and snoop-filter update of a hit. A prefetch commits with no effect. Every other
+  request for either line, and a ReadShared that would need a snoop or finds no data yet, waits
+  in the replay buffer with the buffer as its blocker. The release is the buffer becoming free,
+  and it is compared with passes in P1 to P4 like the other releases.
+* Its ways (``m`` and ``s`` of a swap) are skipped by victim choice, partner choice and the
+  pair drain, and they count in ``pair_busy``.
+* Its lines are skipped by snoop-filter victim choice, so no back-invalidation starts for them.
+  Snoops are only sent by requests, which wait, so no snoop of either line is sent either. A
+  snoop or back-invalidation already outstanding when a swap would start makes its read step
+  cancel.
+* Set/way steps of its set commit nothing and run again, so a flush or a pair drain waits
+  for the migration (review case L5).
+* ``quiesced`` and ``bank_idle`` stay low. Quiesce stops requests, not migration steps, so every
+  migration in flight finishes.
+
+Threshold and backoff
+~~~~~~~~~~~~~~~~~~~~~
+
+The commit of a swap and of a demotion is offered only while the controller's
+``over_threshold`` is low. A step already offered stays offered, so a commit can push one line
+when the queue has just reached the threshold, and P0 still reserves write-queue space for it as
+for any pass. While the queue stays at or above the threshold, a buffer ready to commit waits.
+After 512 cycles of waiting a swap is ended without a write, which costs nothing because both
+lines are still in their ways, and a demotion is given up. A threshold of 0 therefore stops new
+migrations and ends the ones in flight.
+
+Verify failure and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write queue pairs a retirement with the tag the bank holds when the retirement pass runs
+(review case R3), and migration passes are ordinary passes of the set, so the two never overlap.
+
+* A retirement of way ``m`` before the commit writes the entry's data (H's latest write) to
+  memory with H's address and retires the way. The commit then finds H gone and cancels, and
+  the buffer's copy is dropped.
+* After the commit, the entry of row ``m`` holds C's data merged over H's, and way ``m`` holds C's
+  tag, so a retirement writes C to memory with C's address.
+* A demotion's MRAM way is chosen in its commit pass, so a failure of that write is handled
+  like one of a fill.
+
+One way per line
+~~~~~~~~~~~~~~~~
+
+A line occupies at most one way of its set at any time:
+
+* Before a swap's commit H is only in way ``m`` and C only in way ``s``. The tags are not
+  rewritten, no victim or partner choice takes a busy way, and no request for H or C can
+  allocate an MSHR (those requests wait), so no fill of H or C exists.
+* The commit rewrites both entries in one P4 row write, from the row as read in its own P3,
+  so H moves from ``m`` to ``s`` and C from ``s`` to ``m`` in the same cycle.
+* A demoted line is in no way from its request to its commit. A request for it is answered from
+  the buffer or waits, so it can never miss and be filled into another way, and the commit or the
+  give-up places it in exactly one way or none.
+* At most one migration per set is in flight, and a line in a buffer cannot ask for another
+  migration, because a write hit on it waits. Two migrations therefore never name the same way
+  or the same line.
 
 Power
 -----

@@ -644,6 +644,40 @@ its pass reads it.
 follows the entry within 16 cycles of a change or of a write to ``PRED_INDEX``, so software reads
 it after training has stopped.
 
+Migration
+---------
+
+A line can change region after its fill. A line written often in MRAM swaps ways with an SRAM
+line of its set, and a line that was hit in SRAM and is pushed out by a fill can move to MRAM
+instead of leaving the L2 (a demotion). Migration is built as a unit, but the banks do not run it
+yet (see the README).
+
+* A write hit in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one to the line's
+  2-bit write count, which saturates at 3. A fill sets the count to 0 and a migration sets it to
+  0 in both ways it touches. When the new count is at or above ``MIGRATE_THRESHOLD``, the bank
+  swaps the line with the SRAM line that victim choice gives for the writing core. A threshold
+  of 0 makes every write hit in MRAM ask for a swap.
+* Migration only starts while the MRAM write queue holds fewer than ``WQ_THRESHOLD`` lines, and a
+  migration not yet committed waits while the queue is at or above it. A demotion and a swap each
+  write one line into the queue.
+* Way masks apply to migration as to fills, with the masks of the core whose request started it.
+  Gated pairs and retired ways take no migrated line.
+* Counter 10 counts every completed swap and demotion once. A migration sends no training event,
+  because its lines stay in the L2. Its tag, SRAM and MRAM accesses count in the energy estimate
+  (counter 15) like any others.
+
+A core observes nothing of a migration except timing. No message is sent and no grant or
+snoop-filter entry changes. While a line is in migration (a few tens of cycles, longer when the
+write queue is at the threshold):
+
+* a ReadShared that needs no snoop is answered from the migration buffer with the usual grant;
+* a prefetch of the line completes without effect;
+* every other request for the line waits in the bank and is decided after the migration, in its
+  order among the requests for that line;
+* no snoop or back-invalidation of the line starts;
+* set/way maintenance operations on its set, and the drain of a way pair that the migration
+  names, wait until the migration has finished.
+
 Prefetch
 --------
 
