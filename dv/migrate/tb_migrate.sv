@@ -124,6 +124,7 @@ module tb_migrate;
   int unsigned cancels;
   int unsigned retries;
   int unsigned retirements;
+  int unsigned hot_retirements;
   int unsigned forwards_checked;
   int          migration_edge;
   int          offer_buffer;  // -1 while the model sees no offer
@@ -273,6 +274,7 @@ module tb_migrate;
     cancels = 0;
     retries = 0;
     retirements = 0;
+    hot_retirements = 0;
     forwards_checked = 0;
     migration_edge = -1;
     offer_buffer = -1;
@@ -353,8 +355,8 @@ module tb_migrate;
              refused, swaps_done, demotions_done);
     $display("tb_migrate: %0d give-ups, %0d backoff ends, %0d cancels, %0d retries,", give_ups,
              backoff_ends, cancels, retries);
-    $display("tb_migrate: %0d retirements, %0d forwarded reads checked", retirements,
-             forwards_checked);
+    $display("tb_migrate: %0d retirements, %0d of them of a way in a swap, %0d forwarded reads",
+             retirements, hot_retirements, forwards_checked);
   endtask
 
   // PER EDGE
@@ -820,7 +822,7 @@ module tb_migrate;
     if (table_q[s][w].valid && line_busy(table_q[s][w].tag)) return;
     if (w < SRAM_WAYS && reserved[s][w]) return;
     if (step_in_pipe(s)) return;
-    if (retire_percent != 0 && w >= SRAM_WAYS && chance(retire_percent)) begin
+    if (retire_percent != 0 && w >= SRAM_WAYS && chance(retire_percent) && chance(25)) begin
       retire_way(s, w);
     end else if (table_q[s][w].valid && chance(50)) begin
       table_q[s][w].data = random_line();
@@ -868,6 +870,7 @@ module tb_migrate;
           && !step_in_pipe(
               buffer_q[b].set_index
           )) begin
+        if (retired_count[buffer_q[b].set_index] < MaxRetired) hot_retirements++;
         retire_way(buffer_q[b].set_index, buffer_q[b].mram_way);
         return;
       end
