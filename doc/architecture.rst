@@ -485,16 +485,19 @@ ways keep 0. Two kinds of request go from a pass in P4 to the engine:
   take the request. V takes no eviction entry, and its SRAM way is reserved for the fill as
   usual. Otherwise V is evicted as before.
 
-The engine takes a request when a buffer is free and no buffer holds the request's set.
-``free_count`` is registered, so P3 must subtract a request made by P4 in the same cycle. A
-demotion is decided in P3, and the engine asserts that it never refuses one.
+The engine takes a request when a buffer is free and no buffer holds the request's set, and it
+refuses a swap while ``over_threshold`` is high. The answer (``req_ready``) comes in the cycle of
+the request. A new buffer is the lowest free one. ``free_count`` is registered, so P3 must
+subtract a request made by P4 in the same cycle. A demotion is decided in P3, and the engine
+asserts that it never refuses one.
 
 Steps
 ~~~~~
 
-A step is offered on a valid/ready port and stays offered until P0 takes it. The pass answers
-the engine in its P4 with a result: done, retry or cancel. A retried step is offered again 8
-cycles later.
+A step is offered on a valid/ready port and stays offered until P0 takes it. The engine offers
+one step at a time, alternating between the buffers when both want one. The pass answers the
+engine in its P4 with a result: done, retry or cancel. A retried step is offered again no sooner
+than 8 cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -508,7 +511,7 @@ cycles later.
        is no partner) and usable, neither line in M or held
      - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
        tagged with the buffer
-     - done, or cancel with no read issued
+     - done, retry, or cancel with no read issued
    * - swap commit
      - as the read step, on the row as read in this pass
      - SRAM write of H into way ``s`` from the pass data. In P4 both tag entries are rewritten as
@@ -516,7 +519,7 @@ cycles later.
        frequency change ways, ``write_count`` becomes 0 in both, ``retired`` stays with the way),
        C enters the write queue for row ``m`` as a full write, and H becomes the youngest SRAM
        way. Without a partner way ``m`` is invalidated and nothing is written to MRAM
-     - done, cancel
+     - done, retry, cancel
    * - demotion commit
      - victim choice in the MRAM region for the buffer's core
      - the MRAM victim W is evicted as in an allocating pass, V's tag, signature and state go
@@ -568,11 +571,13 @@ so neither way's data changes while it is in a buffer.
 Requests, snoops and maintenance meanwhile
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A buffer is busy from the cycle after its request until the cycle its last result is taken.
-While it is busy:
+A buffer is busy from the cycle after its request until its release, one cycle after its last
+result. ``released`` pulses then, and the replay buffer wakes the requests that wait on it. While
+a buffer is busy:
 
 * Its lines are hazards in the P1 lookup. A ReadShared that needs no snoop (no other core holds
-  the line exclusively) is answered from the buffer once the buffer holds the line's data, with
+  the line exclusively) is answered from the buffer once the buffer holds the line's data
+  (``lookup_data_valid``, never set for a buffer with an uncorrectable line), with
   the grant and snoop-filter update of a hit. A prefetch commits with no effect. Every other
   request for either line, and a ReadShared that would need a snoop or finds no data yet, waits
   in the replay buffer with the buffer as its blocker. The release is the buffer becoming free,
@@ -629,6 +634,70 @@ A line occupies at most one way of its set at any time:
 * At most one migration per set is in flight, and a line in a buffer cannot ask for another
   migration, because a write hit on it waits. Two migrations therefore never name the same way
   or the same line.
+
+Engine ports
+~~~~~~~~~~~~
+
+``bt_migrate_if`` connects the engine to its bank. Lines are named by their key, the line
+address above the two bank bits (``{tag, set}``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - use
+   * - request (P4 to engine)
+     - ``req_valid``, ``req_ready``, ``req_demote``, set, core, the two ways, hot and cold tags,
+       and for a demotion the cold line's signature, state and data; ``free_count``
+     - one request per cycle, answered in the same cycle
+   * - step (engine to P0)
+     - ``step_valid``, ``step_ready``, ``step_kind``, ``step_buffer`` and the buffer's fields,
+       ``step_data``
+     - ``step_data`` is H for a swap commit and the cold line otherwise
+   * - result (P4 to engine)
+     - ``done_valid``, ``done_buffer``, ``done_result``, ``done_data``, ``done_error``
+     - at most one per cycle, for a step in flight. A read result carries C
+   * - MRAM line (bank to engine)
+     - ``rsp_valid``, ``rsp_buffer``, ``rsp_data``, ``rsp_error``
+     - the controller's response to the read of H
+   * - P1 lookup
+     - ``lookup_key`` in, ``lookup_line``, ``lookup_set``, ``lookup_data_valid``, ``lookup_data``
+       out
+     - hazard, set/way wait and forwarding, combinational on the buffers
+   * - P3 busy ways
+     - ``busy_set`` in, ``busy_ways`` out
+     - ways to leave out of victim and partner choice
+   * - status
+     - ``buffer_valid``, ``hot_valid``, ``hot_key``, ``cold_valid``, ``cold_key``,
+       ``cold_data``, ``sram_named``, ``released``, ``idle``, ``migration``
+     - snoop-filter victim choice, ``pair_busy``, replay wake-up, ``quiesced``, counter 10. A
+       swap commit reads ``cold_data`` of its buffer in P4
+   * - control
+     - ``over_threshold``
+     - from the MRAM controller
+
+The checker bound to the engine asserts one migration per set, that a request never lands in a
+busy buffer, that a demotion is never refused, that a step stays offered and unchanged until it
+is taken, that a commit is offered only below the threshold and a swap commit only with both
+lines in its buffer, that results and MRAM lines come only for a step or read in flight, and that
+every buffer is released within 20,000 cycles of its request.
+
+Unit tests
+~~~~~~~~~~
+
+``dv/migrate/tb_migrate.sv`` runs the engine against a model of four sets of a bank. The model
+takes steps with a random ``step_ready``, answers each in its P4 four cycles later with results
+drawn at random (retry, cancel, uncorrectable lines), returns the MRAM line after 8 to 30 cycles,
+changes other lines of the sets between steps and moves ``over_threshold`` through short and
+long phases. Its own model of the buffers predicts every answer, release, offer, lookup and
+migration event. At the end every line must be in at most one way with its latest data, or in
+memory with it. The tests are ``migrate_swaps``, ``migrate_demotions``, ``migrate_mixed``,
+``migrate_backoff`` (long phases above the threshold), ``migrate_retire`` (the hot line's way
+retires while its swap is in flight, review case R3) and ``migrate_faults`` (frequent retries,
+cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and the
+hazard rules above are modelled in the testbench and not tested in RTL until the bank
+instantiates the engine.
 
 Power
 -----
