@@ -511,7 +511,7 @@ than 8 cycles later.
        is no partner) and usable, neither line in M or held
      - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
        tagged with the buffer
-     - done, retry, or cancel with no read issued
+     - done, or retry or cancel with no read issued
    * - swap commit
      - as the read step, on the row as read in this pass
      - SRAM write of H into way ``s`` from the pass data. In P4 both tag entries are rewritten as
