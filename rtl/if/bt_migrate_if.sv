@@ -10,7 +10,7 @@ interface bt_migrate_if #(
   localparam int KEY_W = TAG_W + SET_W;  // line address above the bank bits
 
   // REQUESTS FROM P4
-  // Kind 0 is a swap and 1 a demotion. The cold line goes to MRAM, the hot line to SRAM.
+  // The cold line goes to MRAM and the hot line to SRAM.
   logic req_valid;
   logic req_ready;
   logic req_demote;
