@@ -513,7 +513,9 @@ than 8 cycles later.
        tagged with the buffer
      - done, or retry or cancel with no read issued
    * - swap commit
-     - as the read step, on the row as read in this pass
+     - the ways as for the read step, on the row as read in this pass. A line may have become M
+       through a read answered from the buffer, which is harmless because nothing can write it
+       before the commit, so M and holds are not checked again
      - SRAM write of H into way ``s`` from the pass data. In P4 both tag entries are rewritten as
        read in this pass (tag, signature index, MESI state, dirty, poison, reused, prefetch and
        frequency change ways, ``write_count`` becomes 0 in both, ``retired`` stays with the way),
