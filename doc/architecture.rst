@@ -479,11 +479,14 @@ ways keep 0. Two kinds of request go from a pass in P4 to the engine:
   ``WQ_THRESHOLD``, neither line is in M, neither is held by an MSHR, eviction entry or
   back-invalidation, and the engine can take the request. A refused swap leaves the count where
   it is, so the next write to H asks again.
-* Demotion. An allocating pass whose victim is a valid SRAM line V with its reused bit set, not
-  in M, with correctable data, hands V to the engine instead of evicting it. This needs the write
-  queue below the threshold, a usable MRAM way for the requesting core, and an engine that can
-  take the request. V takes no eviction entry, and its SRAM way is reserved for the fill as
-  usual. Otherwise V is evicted as before.
+* Demotion. An allocating pass whose victim is a valid SRAM line V with its reused bit set and
+  not in M hands V to the engine instead of evicting it. This needs the write queue below the
+  threshold, a usable MRAM way for the requesting core, and an engine that can take the request.
+  V takes no eviction entry, sends no eviction training event, and its SRAM way is reserved for
+  the fill as usual. Otherwise V is evicted as before. P3 decides before V's data is decoded, so
+  in P4 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
+  would have dropped it, and a dirty one is handed over with its poison bit set, as its
+  write-back would have carried poison.
 
 The engine takes a request when a buffer is free and no buffer holds the request's set, and it
 refuses a swap while ``over_threshold`` is high. The answer (``req_ready``) comes in the cycle of
