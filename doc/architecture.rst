@@ -582,11 +582,12 @@ a buffer is busy:
 
 * Its lines are hazards in the P1 lookup. A ReadShared that needs no snoop (no other core holds
   the line exclusively) is answered from the buffer once the buffer holds the line's data
-  (``lookup_data_valid``, never set for a buffer with an uncorrectable line), with
-  the grant and snoop-filter update of a hit. A prefetch commits with no effect. Every other
-  request for either line, and a ReadShared that would need a snoop or finds no data yet, waits
-  in the replay buffer with the buffer as its blocker. The release is the buffer becoming free,
-  and it is compared with passes in P1 to P4 like the other releases.
+  (``lookup_data_valid``, never set for a buffer with an uncorrectable line), with the grant
+  and snoop-filter update of a hit. The data goes into the pass in P1, because a buffer can be
+  released, and taken again, before the pass reaches P4. A prefetch commits with no effect.
+  Every other request for either line, and a ReadShared that would need a snoop or finds no
+  data yet, waits in the replay buffer with the buffer as its blocker. The release is the buffer
+  becoming free, and it is compared with passes in P1 to P4 like the other releases.
 * Its ways (``m`` and ``s`` of a swap) are skipped by victim choice, partner choice and the
   pair drain, and they count in ``pair_busy``.
 * Its lines are skipped by snoop-filter victim choice, so no back-invalidation starts for them.
