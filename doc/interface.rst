@@ -659,7 +659,7 @@ yet (see the README).
   of 0 makes every write hit in MRAM ask for a swap.
 * Migration only starts while the MRAM write queue holds fewer than ``WQ_THRESHOLD`` lines, and a
   migration not yet committed waits while the queue is at or above it. A demotion and a swap each
-  write one line into the queue.
+  write at most one line into the queue.
 * Way masks apply to migration as to fills, with the masks of the core whose request started it.
   Gated pairs and retired ways take no migrated line.
 * Counter 10 counts every completed swap and demotion once. A migration sends no training event,
