@@ -3,7 +3,9 @@
 set -euo pipefail
 
 units="${1:-}"
-if [[ -z "${units}" && -f rtl/top/bt_l2.sv ]]; then
+if [[ -z "${units}" && -f rtl/units.txt ]]; then
+  units=rtl/units.txt
+elif [[ -z "${units}" && -f rtl/top/bt_l2.sv ]]; then
   [[ -f rtl/bt_l2.f ]] || { echo "units: rtl/top/bt_l2.sv exists but rtl/bt_l2.f does not" >&2; exit 1; }
   echo "bt_l2 rtl/bt_l2.f"
   exit 0

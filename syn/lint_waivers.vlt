@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bt_maint_if.sv"
 // The MRAM model's test controls start cleared and are then changed by the model and the
 // testbenches; they are simulation state, not design state.
 lint_off -rule PROCASSINIT -file "*dv/models/bt_mram_inject_pkg.sv"
+
+// Units linted alone through a flat wrapper do not use the MRAM model's injection controls.
+lint_off -rule UNUSEDSIGNAL -file "*dv/models/bt_mram_inject_pkg.sv"
