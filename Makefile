@@ -72,7 +72,7 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	@python3 scripts/run_tests.py --tests dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)"
+	  --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)" --cache $(abspath $(BUILD)/ccache)
 
 # PROTOCOL MODELS
 model:
@@ -98,7 +98,8 @@ format-check:
 # Each row of dv/mutants.tsv is applied to a copy of the tree and run against its test.
 mutants:
 	@mkdir -p $(BUILD)/mutants
-	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2
+	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2 \
+	  --cache $(abspath $(BUILD)/ccache)
 
 coverage formal pnr:
 	@echo "$@: this flow is not set up yet"
@@ -144,4 +145,4 @@ synth:
 	  --sta $(SYNTH_DIR)/sta --time $(SYNTH_DIR)/flow/time.txt | tee $(SYNTH_DIR)/report.txt
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/mutants $(BUILD)/ccache

@@ -14,6 +14,13 @@ for the BCH code), never from the design.
 the list and is named in ``dv/known_issues.txt`` with its reason, and in the README's known
 issues.
 
+Each testbench is built once with Verilator and its C++ is compiled at -O1 through ccache, in a
+cache under ``build/ccache`` that ``make test`` and ``make mutants`` share. A mutant changes one
+module, which changes one or two of the generated C++ files, so its build recompiles only those.
+The top-level testbench runs each test in its own initial block, because one block holding every
+test compiled into a single C++ function that took longer to build than the rest of the
+testbench.
+
 Testbenches
 -----------
 

@@ -162,7 +162,7 @@ def apply(row, root):
     return True
 
 
-def run_one(row, build, build_jobs):
+def run_one(row, build, build_jobs, cache):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -174,7 +174,8 @@ def run_one(row, build, build_jobs):
     with open(log, "w") as handle:
         result = subprocess.run(
             [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known", "/dev/null",
-             "--build", "build", "--jobs", str(build_jobs), "--select", row["test"]],
+             "--build", "build", "--jobs", str(build_jobs), "--select", row["test"],
+             "--cache", cache],
             cwd=work,
             stdout=handle,
             stderr=subprocess.STDOUT,
@@ -193,7 +194,7 @@ def run(args):
     os.makedirs(args.build, exist_ok=True)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_one(row, args.build, args.build_jobs), rows):
+        for row, outcome in pool.map(lambda row: run_one(row, args.build, args.build_jobs, args.cache), rows):
             outcomes.append((row, outcome))
             print(f"{row['id']}  {row['unit']:8} {row['kind']:7} {row['file']}:{row['line']:5} "
                   f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}", flush=True)
@@ -221,6 +222,8 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--cache", default=os.path.abspath("build/ccache"),
+                            help="ccache folder, shared with make test so unchanged files hit")
     run_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":

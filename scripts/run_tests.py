@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -61,10 +62,11 @@ def read_known(path):
     return known
 
 
-def build(key, flist, top, root, jobs):
+def build(key, flist, top, root, jobs, cache):
     directory = os.path.join(root, key)
     os.makedirs(directory, exist_ok=True)
     log = os.path.join(directory, "build.log")
+    obj = os.path.join(directory, "obj")
     start = time.time()
     with open(log, "w") as out:
         files = os.path.join(directory, "files.f")
@@ -72,18 +74,30 @@ def build(key, flist, top, root, jobs):
             status = subprocess.call(["python3", "scripts/flist.py", flist, MODELS],
                                      stdout=flat, stderr=out)
         if status == 0:
-            # -O1 for the C++ halves the build time of the top-level testbench against -O2,
-            # and the tests run for seconds either way.
+            # No -j here: Verilator would then concatenate its output into as many files as
+            # jobs, and the compiler cache could not reuse the files a mutant leaves unchanged.
             command = [
-                "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O3",
-                "--x-assign", "unique", "--x-initial", "unique",
-                "-j", str(jobs), "-CFLAGS", "-O1",
-                "--top-module", top, "--Mdir", os.path.join(directory, "obj"),
-                "-o", "sim", "-f", files,
+                "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+                "-O3", "--x-assign", "unique", "--x-initial", "unique",
+                "--top-module", top, "--Mdir", obj, "-o", "sim", "-f", files,
             ]
             out.write(" ".join(command) + "\n")
             out.flush()
             status = subprocess.call(command, stdout=out, stderr=subprocess.STDOUT)
+        if status == 0:
+            # -O1 for the C++ halves the build time of the top-level testbench against -O2,
+            # and the tests run for seconds either way.
+            command = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", str(jobs),
+                       "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+            env = dict(os.environ)
+            if cache:
+                command.append("OBJCACHE=ccache")
+                env.update(CCACHE_DIR=cache, CCACHE_MAXSIZE="20G",
+                           CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                             "include_file_ctime")
+            out.write(" ".join(command) + "\n")
+            out.flush()
+            status = subprocess.call(command, stdout=out, stderr=subprocess.STDOUT, env=env)
     return key, status == 0, time.time() - start
 
 
@@ -123,9 +137,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--select", default="")
+    parser.add_argument("--cache", default=None,
+                        help="ccache folder shared by builds (default: <build>/../ccache)")
     args = parser.parse_args()
 
     tests = read_tests(args.tests, args.select.split())
+    cache = None
+    if shutil.which("ccache"):
+        cache = os.path.abspath(args.cache or os.path.join(args.build, "..", "ccache"))
+        os.makedirs(cache, exist_ok=True)
+    else:
+        print("run_tests: ccache is not on PATH, so every build compiles from scratch")
     known = read_known(args.known)
     os.makedirs(args.build, exist_ok=True)
 
@@ -134,9 +156,18 @@ def main():
     # most of its time compiling one large file on one thread.
     build_jobs = max(1, min(2, args.jobs))
     builds = {test["key"]: test for test in tests}
+    # Largest testbenches first, so the long compiles overlap the short ones.
+    size = {}
+    for key, test in builds.items():
+        listing = subprocess.run(["python3", "scripts/flist.py", test["flist"], MODELS],
+                                 capture_output=True, text=True)
+        size[key] = sum(os.path.getsize(line) for line in listing.stdout.split()
+                        if not line.startswith("+") and os.path.isfile(line))
+    builds = dict(sorted(builds.items(), key=lambda item: -size[item[0]]))
     built, build_seconds = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // build_jobs)) as pool:
-        futures = [pool.submit(build, key, test["flist"], test["top"], args.build, build_jobs)
+        futures = [pool.submit(build, key, test["flist"], test["top"], args.build, build_jobs,
+                               cache)
                    for key, test in builds.items()]
         for future in concurrent.futures.as_completed(futures):
             key, passed, seconds = future.result()

@@ -54,7 +54,10 @@ package bt_ref_pkg;
   endfunction
 
   // MEMORY CONTENTS AFTER POWER-UP
+  // Both functions stay out of line because the L1 models call them from many places, and the
+  // simulator build would otherwise copy their bodies into every call.
   function automatic logic [63:0] mix64(input logic [63:0] x);
+    /* verilator no_inline_task */
     logic [63:0] z;
     z = x + 64'h9E37_79B9_7F4A_7C15;
     z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
@@ -63,6 +66,7 @@ package bt_ref_pkg;
   endfunction
 
   function automatic line_data_t mem_init(input line_t line);
+    /* verilator no_inline_task */
     line_data_t data;
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
       data[WORD_W*w+:WORD_W] = mix64({27'b0, line, 3'(w)});

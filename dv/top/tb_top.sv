@@ -1448,6 +1448,36 @@ module tb_top;
   endfunction
 
   // TEST SELECTION
+  // Every test runs in its own initial block, released once reset and initialization are over.
+  // Each block becomes one C++ function of the simulator, and one function holding every test
+  // took the compiler longer than the rest of the testbench together.
+  bit test_start = 0;
+  bit test_claimed = 0;
+  int test_ops;
+
+  task automatic test_random();
+    int pool_size;
+    longint gate_from;
+    bit gated;
+    if (!$value$plusargs("POOL=%d", pool_size)) pool_size = SETS_PER_BANK <= 64 ? 192 : 512;
+    gated = $test$plusargs("CLOCK_GATE");
+    if (gated) enable_clock_gating();
+    gate_from = cycle;
+    foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
+    build_pool(SETS_PER_BANK <= 64 || $test$plusargs("NARROW"), pool_size);
+    random_traffic(test_ops);
+    end_check();
+    if (gated) report_clock_gating(gate_from);
+  endtask
+
+  task automatic finish_test();
+    tick(20);
+    $display("%s: %0d reference checks, %0d cycles", test_name, check_count, cycle);
+    bt_tb_pkg::check(check_count > 0, "the reference model made no check");
+    bt_tb_pkg::report(test_name);
+    $finish;
+  endtask
+
   initial begin
     string name;
     int seed;
@@ -1460,52 +1490,48 @@ module tb_top;
     sets_per_bank = SETS_PER_BANK;
     $display("%s: SETS_PER_BANK %0d seed %0d", name, SETS_PER_BANK, seed);
 
+    test_ops = ops;
+
     apply_reset();
     wait_ready();
     $display("%s: l2_ready after %0d cycles", name, cycle - reset_release_cycle);
 
-    case (name)
-      "flows": test_flows();
-      "o3_lock": test_o3_lock();
-      "o4_same_cycle": test_o4_same_cycle();
-      "o5_crossing": test_o5(0);
-      "o5_power": test_o5(1);
-      "random": begin
-        int pool_size;
-        longint gate_from;
-        bit gated;
-        if (!$value$plusargs("POOL=%d", pool_size)) pool_size = SETS_PER_BANK <= 64 ? 192 : 512;
-        gated = $test$plusargs("CLOCK_GATE");
-        if (gated) enable_clock_gating();
-        gate_from = cycle;
-        foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
-        build_pool(SETS_PER_BANK <= 64 || $test$plusargs("NARROW"), pool_size);
-        random_traffic(ops);
-        end_check();
-        if (gated) report_clock_gating(gate_from);
-      end
-      "reset": test_reset();
-      "regs": test_regs();
-      "latency": test_latency();
-      "axi_errors": test_axi_errors();
-      "ecc_errors": test_ecc_errors();
-      "atomics": test_atomics();
-      "masks": test_masks();
-      "counters": test_counters();
-      "energy": test_energy();
-      "counter_rules": test_counter_rules();
-      "interrupts": test_interrupts();
-      "stream_hits": test_stream_hits();
-      "stream_misses": test_stream_misses();
-      "stream_rmw": test_stream_rmw();
-      default: $fatal(1, "unknown test %s", name);
-    endcase
-
-    tick(20);
-    $display("%s: %0d reference checks, %0d cycles", name, check_count, cycle);
-    bt_tb_pkg::check(check_count > 0, "the reference model made no check");
-    bt_tb_pkg::report(name);
-    $finish;
+    test_start = 1;
+    tick(1);
+    if (!test_claimed) $fatal(1, "unknown test %s", name);
   end
+
+`define BT_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_start); \
+    if (test_name == NAME) begin \
+      test_claimed = 1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `BT_TOP_TEST("flows", test_flows())
+  `BT_TOP_TEST("o3_lock", test_o3_lock())
+  `BT_TOP_TEST("o4_same_cycle", test_o4_same_cycle())
+  `BT_TOP_TEST("o5_crossing", test_o5(0))
+  `BT_TOP_TEST("o5_power", test_o5(1))
+  `BT_TOP_TEST("random", test_random())
+  `BT_TOP_TEST("reset", test_reset())
+  `BT_TOP_TEST("regs", test_regs())
+  `BT_TOP_TEST("latency", test_latency())
+  `BT_TOP_TEST("axi_errors", test_axi_errors())
+  `BT_TOP_TEST("ecc_errors", test_ecc_errors())
+  `BT_TOP_TEST("atomics", test_atomics())
+  `BT_TOP_TEST("masks", test_masks())
+  `BT_TOP_TEST("counters", test_counters())
+  `BT_TOP_TEST("energy", test_energy())
+  `BT_TOP_TEST("counter_rules", test_counter_rules())
+  `BT_TOP_TEST("interrupts", test_interrupts())
+  `BT_TOP_TEST("stream_hits", test_stream_hits())
+  `BT_TOP_TEST("stream_misses", test_stream_misses())
+  `BT_TOP_TEST("stream_rmw", test_stream_rmw())
+
+`undef BT_TOP_TEST
 
 endmodule
