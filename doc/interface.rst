@@ -1045,6 +1045,17 @@ write-back the operation caused has its write response; then ``INT_STATUS.maint_
 A clean writes a dirty L2 copy to memory and leaves it clean. A by-address operation also snoops
 the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop the cores.
 
+* A set/way operation goes to the bank in MAINT_ADDR_HI[9:8]. Set bits above the bank's set
+  count are ignored.
+* A by-address operation goes to the bank of its line, by the bank hash.
+* Flush all ignores the operation field and runs in the four banks at once.
+* Operations 5 to 7 are reserved. They reach no bank and end at once with ``maint_done``.
+* A MAINT_CMD write while start reads one is ignored, operation and flush-all fields included.
+* Start reads one from the cycle after the write that started the operation, and
+  ``maint_done`` is set one cycle after start returns to zero.
+* A power-down request is denied in the cycle a start is written, as well as while start reads
+  one. MAINT_CMD must not be written while a power-down runs.
+
 Power
 -----
 

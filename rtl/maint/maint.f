@@ -1,1 +1,3 @@
 rtl/maint/bt_maint_atomic.sv
+rtl/maint/bt_maint.sv
+rtl/maint/bt_maint_checker.sv

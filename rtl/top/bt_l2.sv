@@ -216,15 +216,28 @@ module bt_l2
     assign bank_req_credit[bank]          = port_if[bank].req_credit;
     assign bank_wake[bank]                = port_if[bank].wake || port_if[bank].req_valid ||
                                             port_if[bank].srsp_valid ||
-                                            place_if[bank].update_valid;
-
-    // The maintenance sequencer is not present, so its side of the bank interface is held idle.
-    assign maint_if[bank].op_valid        = 1'b0;
-    assign maint_if[bank].op              = MAINT_CLEAN_SET_WAY;
-    assign maint_if[bank].set             = '0;
-    assign maint_if[bank].way             = '0;
-    assign maint_if[bank].line            = '0;
+                                            place_if[bank].update_valid ||
+                                            maint_if[bank].op_valid;
   end
+
+  // MAINTENANCE
+  logic maint_busy;
+  logic maint_done;
+  logic maint_hold;
+
+  bt_maint #(
+      .SETS_PER_BANK(SETS_PER_BANK)
+  ) u_maint (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cmd     (maint_cmd),
+      .maint_if(maint_if),
+      .busy    (maint_busy),
+      .done    (maint_done)
+  );
+
+  // A start counts as busy in its own cycle, so that a power-down judged in that cycle is denied.
+  assign maint_hold = maint_busy || maint_cmd.start;
 
   // PREDICTOR
   logic [2:0][31:0] pred_data;
@@ -301,8 +314,8 @@ module bt_l2
       .pslverr        (pslverr),
       .l2_ready       (l2_ready),
       .l2_restored    (l2_restored),
-      .maint_busy     (1'b0),
-      .maint_done     (1'b0),
+      .maint_busy     (maint_busy),
+      .maint_done     (maint_done),
       .pwr_busy       (pwr_busy),
       .restore_error  (restore_error),
       .pair_status    (pair_status),
@@ -326,16 +339,15 @@ module bt_l2
       .irq            (irq)
   );
 
-  // The maintenance sequencer and the error log merge that read these are not built.
+  // The error log merge that reads these is not built.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused_controls;
   `pragma diagnostic pop
 
-  assign unused_controls = ^{maint_cmd, bank_err_report};
+  assign unused_controls = ^{bank_err_report};
 
   // POWER
-  // The maintenance sequencer is not built, so no operation holds off a power-down.
   bt_pwr #(
       .SETS_PER_BANK(SETS_PER_BANK)
   ) u_pwr (
@@ -343,7 +355,7 @@ module bt_l2
       .rst_n           (rst_n),
       .cfg             (pwr_cfg),
       .retry_limit     (cfg.retry_limit),
-      .maint_busy      (1'b0),
+      .maint_busy      (maint_hold),
       .pwr_busy        (pwr_busy),
       .restore_error   (restore_error),
       .l2_restored     (l2_restored),

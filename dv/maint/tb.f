@@ -1,0 +1,6 @@
+rtl/pkg/bt_pkg.sv
+rtl/if/bt_maint_if.sv
+rtl/maint/bt_maint.sv
+rtl/maint/bt_maint_checker.sv
+-f dv/lib.f
+dv/maint/tb_maint.sv
