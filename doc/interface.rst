@@ -880,8 +880,8 @@ read back as written. W1C bits clear when written with one.
      - ERR_COUNT
      - RW
      - 0x0
-     - [15:0] errors after the first, [31] overflow. Any write clears the whole log, so this
-       register reads zero afterwards
+     - [15:0] errors after the first, [31] overflow. Any write clears the whole log (see Error
+       log)
    * - 0x0A0
      - PRED_INDEX
      - RW
@@ -1033,6 +1033,19 @@ The four PERF counters are 32 bits wide, count over all banks or cores, and rais
      - prefetch requests sent to a bank
    * - 3
      - prefetch requests dropped for lack of resources
+
+Error log
+~~~~~~~~~
+
+Each bank reports at most one ECC error per cycle. The log keeps the first error after a clear
+in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
+
+* When several banks report in one cycle and the log is empty, the report of the lowest-numbered
+  bank is logged and the others are counted. One cycle can therefore add up to four to the count.
+* The count stops at 0xFFFF. A report that finds it there sets the overflow bit instead.
+* Any write to ERR_COUNT clears ERR_ADDR, ERR_INFO and ERR_COUNT. A report at the edge of that
+  write goes into the cleared log.
+* Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.
 
 Maintenance
 -----------

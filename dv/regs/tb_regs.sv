@@ -1,5 +1,6 @@
-// Unit testbench of the register block: event counters, energy estimate, PERF counters and irq.
-// The monitor keeps its own copy of every counter and updates it in place.
+// Unit testbench of the register block: event counters, energy estimate, PERF counters, error
+// log, interrupts and the maintenance command.
+// The monitor keeps its own copy of every counter and of the error log and updates them in place.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_regs;
@@ -12,6 +13,12 @@ module tb_regs;
   localparam int CountLag = 2;  // bank event to counter, counters 0 to 14 and PERF
   localparam int EnergyLag = 6;  // bank event to counter 15
   localparam int HistoryDepth = 8;
+  localparam int IntEccCorrected = 0;
+  localparam int IntEccUncorrectable = 1;
+  localparam int IntEccFatal = 2;
+  localparam int IntAxiWriteError = 3;
+  localparam int IntRestoreError = 4;
+  localparam int IntMaintDone = 5;
   localparam int IntCounterOverflow = 6;
 
   localparam logic [11:0] AddrIntStatus = 12'h080;
@@ -20,6 +27,14 @@ module tb_regs;
   localparam logic [11:0] AddrWindow = 12'h018;
   localparam logic [11:0] AddrPerf = 12'h0C0;
   localparam logic [11:0] AddrEvent = 12'h100;
+  localparam logic [11:0] AddrStatus = 12'h00C;
+  localparam logic [11:0] AddrMaintCmd = 12'h060;
+  localparam logic [11:0] AddrMaintAddrLo = 12'h064;
+  localparam logic [11:0] AddrMaintAddrHi = 12'h068;
+  localparam logic [11:0] AddrErrAddrLo = 12'h090;
+  localparam logic [11:0] AddrErrAddrHi = 12'h094;
+  localparam logic [11:0] AddrErrInfo = 12'h098;
+  localparam logic [11:0] AddrErrCount = 12'h09C;
 
   typedef logic [63:0] count_t;
 
@@ -48,6 +63,11 @@ module tb_regs;
   pwr_cfg_t                     pwr_cfg;
   logic                         prefetch_en;
   maint_cmd_t                   maint_cmd;
+  err_report_t  [NUM_BANKS-1:0] err_report;
+  logic                         maint_busy;
+  logic                         maint_done;
+  logic                         restore_error;
+  logic                         axi_write_error;
 
   bt_regs u_dut (
       .clk             (clk),
@@ -63,22 +83,16 @@ module tb_regs;
       .pslverr         (pslverr),
       .l2_ready        (l2_ready),
       .l2_restored     (1'b0),
-      .maint_busy      (1'b0),
-      .maint_done      (1'b0),
+      .maint_busy      (maint_busy),
+      .maint_done      (maint_done),
       .pwr_busy        (1'b0),
-      .restore_error   (1'b0),
+      .restore_error   (restore_error),
       .pair_status     ('0),
-      .axi_write_error (1'b0),
+      .axi_write_error (axi_write_error),
       .bank_events     (bank_events),
       .prefetch_issued (prefetch_issued),
       .prefetch_dropped(prefetch_dropped),
-      .err_valid       (1'b0),
-      .err_line        ('0),
-      .err_type        ('0),
-      .err_store       ('0),
-      .err_way         ('0),
-      .err_bank        ('0),
-      .err_syndrome    ('0),
+      .err_report      (err_report),
       .pred_data       ('0),
       .cfg             (cfg),
       .place_cfg       (place_cfg),
@@ -114,6 +128,17 @@ module tb_regs;
   longint write_with_events;  // counter writes whose edge also added events
   longint window_reads;  // LO reads sampled at the edge after their low word wrapped
   bit low_wrapped[Counters];
+  logic [31:0] model_maint_cmd;
+  logic [31:0] model_maint_addr_lo;
+  logic [31:0] model_maint_addr_hi;
+  int starts_seen;
+  bit log_valid;
+  err_report_t log_first;
+  int log_bank;
+  int log_count;  // errors after the first, saturating at 0xFFFF
+  bit log_overflow;
+  longint reports_seen;
+  longint clears_with_reports;  // ERR_COUNT writes whose edge also had a report
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strobe);
@@ -135,6 +160,25 @@ module tb_regs;
     if (addr >= AddrPerf && addr < AddrPerf + 12'h010)
       return model_perf[(int'(addr)-int'(AddrPerf))/4];
     if (addr == AddrIntStatus) return model_status;
+    if (addr == AddrMaintCmd) return model_maint_cmd | {maint_busy, 31'd0};
+    if (addr == AddrMaintAddrLo) return model_maint_addr_lo;
+    if (addr == AddrMaintAddrHi) return model_maint_addr_hi;
+    if (addr == AddrStatus) return {29'd0, maint_busy, 2'b00} | 32'(l2_ready);
+    if (addr == AddrErrAddrLo) return log_valid ? {log_first.line[25:0], 6'd0} : '0;
+    if (addr == AddrErrAddrHi) return log_valid ? 32'(log_first.line[33:26]) : '0;
+    if (addr == AddrErrInfo) begin
+      if (!log_valid) return '0;
+      return {
+        log_first.syndrome,
+        4'd0,
+        2'(log_bank),
+        log_first.way,
+        3'(log_first.store),
+        2'(log_first.kind),
+        1'b1
+      };
+    end
+    if (addr == AddrErrCount) return {log_overflow, 15'd0, 16'(log_count)};
     if (addr == AddrIntEnable) return model_enable;
     if (addr == AddrWindow) return model_window;
     if (addr >= AddrEnergy && addr < AddrEnergy + 12'h020) begin
@@ -146,6 +190,9 @@ module tb_regs;
   initial begin
     cycle = 0;
     wraps_seen = 0;
+    reports_seen = 0;
+    starts_seen = 0;
+    clears_with_reports = 0;
     write_with_events = 0;
     window_reads = 0;
   end
@@ -157,6 +204,14 @@ module tb_regs;
     model_status = '0;
     model_enable = '0;
     model_window = 32'd20;
+    model_maint_cmd = '0;
+    model_maint_addr_lo = '0;
+    model_maint_addr_hi = '0;
+    log_valid = 0;
+    log_first = '0;
+    log_bank = 0;
+    log_count = 0;
+    log_overflow = 0;
     model_irq = 1'b0;
     model_overflow = 0;
     latch_valid = 0;
@@ -252,6 +307,16 @@ module tb_regs;
         set_bits[0] |= e.ecc_corrected;
         set_bits[1] |= e.ecc_uncorrectable;
       end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (err_report[bank].valid) begin
+          set_bits[IntEccCorrected] |= err_report[bank].kind == ERR_CORRECTED;
+          set_bits[IntEccUncorrectable] |= err_report[bank].kind == ERR_UNCORRECTABLE;
+          set_bits[IntEccFatal] |= err_report[bank].kind == ERR_FATAL;
+        end
+      end
+      set_bits[IntAxiWriteError] = axi_write_error;
+      set_bits[IntRestoreError] = restore_error;
+      set_bits[IntMaintDone] = maint_done;
       history_perf[history_pointer][2] = 32'($countones(prefetch_issued));
       history_perf[history_pointer][3] = 32'($countones(prefetch_dropped));
       set_bits[IntCounterOverflow] = model_overflow;
@@ -269,6 +334,62 @@ module tb_regs;
       end
       if (access && pwrite && paddr == AddrWindow) begin
         model_window = merge(model_window, pwdata, pstrb) & 32'hFF;
+      end
+
+      // maintenance command: nothing changes while busy
+      begin
+        bit start;
+        logic [31:0] written;
+        start = access && pwrite && paddr == AddrMaintCmd && !maint_busy && pstrb[3] && pwdata[31];
+        written = merge(model_maint_cmd, pwdata, pstrb) & 32'hF;
+        check(maint_cmd.start == start, $sformatf(
+              "cycle %0d: maint_cmd.start %0d, model %0d", cycle, maint_cmd.start, start));
+        if (start) begin
+          starts_seen++;
+          check(maint_cmd.op == maint_op_e'(written[2:0]) && maint_cmd.flush_all == written[3],
+                $sformatf(
+                "cycle %0d: maint_cmd op %0d flush %0d, model %h",
+                cycle,
+                maint_cmd.op,
+                maint_cmd.flush_all,
+                written
+                ));
+          check(
+              maint_cmd.addr == {model_maint_addr_hi[7:0], model_maint_addr_lo} &&
+                maint_cmd.bank == model_maint_addr_hi[9:8] &&
+                maint_cmd.set == model_maint_addr_lo[9:0] &&
+                maint_cmd.way == model_maint_addr_lo[19:16],
+              $sformatf("cycle %0d: maint_cmd address fields differ from MAINT_ADDR", cycle));
+        end
+        if (access && pwrite && paddr == AddrMaintCmd && !maint_busy) model_maint_cmd = written;
+        if (access && pwrite && paddr == AddrMaintAddrLo) begin
+          model_maint_addr_lo = merge(model_maint_addr_lo, pwdata, pstrb);
+        end
+        if (access && pwrite && paddr == AddrMaintAddrHi) begin
+          model_maint_addr_hi = merge(model_maint_addr_hi, pwdata, pstrb) & 32'h3FF;
+        end
+      end
+
+      // error log: a clear, then the reports of this edge, lowest bank first
+      if (access && pwrite && paddr == AddrErrCount) begin
+        log_valid = 0;
+        log_count = 0;
+        log_overflow = 0;
+        if (err_report != '0) clears_with_reports++;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (err_report[bank].valid) begin
+          reports_seen++;
+          if (!log_valid) begin
+            log_valid = 1;
+            log_first = err_report[bank];
+            log_bank  = bank;
+          end else if (log_count == 16'hFFFF) begin
+            log_overflow = 1;
+          end else begin
+            log_count++;
+          end
+        end
       end
 
       // counters: write, then the increment arriving at this edge
@@ -416,6 +537,54 @@ module tb_regs;
       prefetch_dropped[core] = events_on && chance();
     end
   end
+
+  // ERROR REPORTS AND INTERRUPT SOURCES
+  // Reports come from a bank with report_percent each cycle, with random fields, or from the
+  // forced pattern. The single-bit sources pulse from their own forced bits.
+  int report_percent;
+  bit reports_on;
+  logic [NUM_BANKS-1:0] force_banks;
+  err_type_e force_kind;
+  bit force_axi_write_error;
+  bit force_restore_error;
+  bit force_maint_done;
+
+  function automatic err_report_t random_report();
+    err_report_t report;
+    logic [95:0] bits;
+    bits = {$urandom, $urandom, $urandom};
+    report = err_report_t'(bits[$bits(err_report_t)-1:0]);
+    report.valid = 1'b1;
+    report.kind = err_type_e'($urandom % 3);
+    report.store = err_store_e'($urandom % 5);
+    return report;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      err_report[bank] = '0;
+      if (force_banks[bank]) begin
+        err_report[bank] = random_report();
+        err_report[bank].kind = force_kind;
+      end else if (reports_on && int'($urandom % 100) < report_percent) begin
+        err_report[bank] = random_report();
+      end
+    end
+    axi_write_error = force_axi_write_error;
+    restore_error = force_restore_error;
+    maint_done = force_maint_done;
+  end
+
+  // one cycle of reports from the given banks, aligned to the falling edges
+  task automatic report_once(input logic [NUM_BANKS-1:0] banks, input err_type_e kind);
+    @(posedge clk);
+    force_banks = banks;
+    force_kind  = kind;
+    @(posedge clk);
+    #1;
+    force_banks = '0;
+    ticks(2);
+  endtask
 
   task automatic quiet();
     events_on = 0;
@@ -680,6 +849,134 @@ module tb_regs;
     $display("overflow: done");
   endtask
 
+  // reports from the given banks in each of count cycles
+  task automatic report_cycles(input logic [NUM_BANKS-1:0] banks, input err_type_e kind,
+                               input int count);
+    @(posedge clk);
+    force_banks = banks;
+    force_kind  = kind;
+    repeat (count) @(posedge clk);
+    #1;
+    force_banks = '0;
+    ticks(2);
+  endtask
+
+  // Two and four reports in one cycle, the count, overflow and the clear by any write.
+  task automatic test_error_log();
+    logic [31:0] data;
+    quiet();
+    apb_write(AddrErrCount, 0, 4'hF);
+    apb_read(AddrErrInfo, data);
+    check(data == 0, $sformatf("ERR_INFO %h after a clear", data));
+
+    report_cycles(4'b1010, ERR_CORRECTED, 1);
+    apb_read(AddrErrInfo, data);
+    check(data[0] && data[11:10] == 2'd1 && data[2:1] == 2'd0, $sformatf(
+          "two reports: ERR_INFO %h, expected bank 1 corrected", data));
+    apb_read(AddrErrAddrLo, data);
+    apb_read(AddrErrAddrHi, data);
+    apb_read(AddrErrCount, data);
+    check(data == 1, $sformatf("two reports: ERR_COUNT %h", data));
+
+    report_cycles(4'b1111, ERR_UNCORRECTABLE, 1);
+    apb_read(AddrErrInfo, data);
+    check(data[11:10] == 2'd1 && data[2:1] == 2'd0, "four reports replaced the first error");
+    apb_read(AddrErrCount, data);
+    check(data == 5, $sformatf("four more reports: ERR_COUNT %h", data));
+
+    // a one-byte write of any value clears
+    apb_write(AddrErrCount, 32'h0000_0055, 4'h1);
+    apb_read(AddrErrInfo, data);
+    check(data == 0, $sformatf("ERR_INFO %h after a byte write", data));
+    apb_read(AddrErrAddrLo, data);
+    apb_read(AddrErrCount, data);
+    report_cycles(4'b1111, ERR_FATAL, 1);
+    apb_read(AddrErrInfo, data);
+    check(data[0] && data[11:10] == 2'd0 && data[2:1] == 2'd2, $sformatf(
+          "four reports into an empty log: ERR_INFO %h, expected bank 0 fatal", data));
+    apb_read(AddrErrCount, data);
+    check(data == 3, $sformatf("four reports into an empty log: ERR_COUNT %h", data));
+
+    // 65,536 reports fill the count exactly, the next one sets overflow
+    apb_write(AddrErrCount, 0, 4'hF);
+    report_cycles(4'b1111, ERR_CORRECTED, 16384);
+    apb_read(AddrErrCount, data);
+    check(data == 32'h0000_FFFF, $sformatf("full count: ERR_COUNT %h", data));
+    report_cycles(4'b0001, ERR_CORRECTED, 1);
+    apb_read(AddrErrCount, data);
+    check(data == 32'h8000_FFFF, $sformatf("overflow: ERR_COUNT %h", data));
+    report_cycles(4'b0110, ERR_CORRECTED, 3);
+    apb_read(AddrErrCount, data);
+    apb_write(AddrErrCount, 32'hFFFF_FFFF, 4'hF);
+    apb_read(AddrErrCount, data);
+    check(data == 0, $sformatf("ERR_COUNT %h after the clear", data));
+    apb_write(AddrIntStatus, 32'h7F, 4'hF);
+    $display("error log: done");
+  endtask
+
+  // Random reports with reads of the log, clears and interrupt clears, all against the model.
+  task automatic test_error_random(input int accesses, input int percent);
+    logic [31:0] data;
+    logic [11:0] log_regs[5] = '{
+        AddrErrAddrLo,
+        AddrErrAddrHi,
+        AddrErrInfo,
+        AddrErrCount,
+        AddrIntStatus
+    };
+    longint clears_before;
+    clears_before = clears_with_reports;
+    report_percent = percent;
+    reports_on = 1;
+    for (int i = 0; i < accesses; i++) begin
+      int pick;
+      pick = int'($urandom % 100);
+      if (pick < 60) apb_read(log_regs[$urandom%5], data);
+      else if (pick < 80) apb_write(AddrErrCount, $urandom, 4'($urandom));
+      else apb_write(AddrIntStatus, $urandom, 4'($urandom));
+      if ($urandom % 3 == 0) ticks(int'($urandom % 4));
+    end
+    reports_on = 0;
+    ticks(2);
+    check(clears_with_reports > clears_before, "no clear met a report at its edge");
+    $display("error random: %0d accesses at %0d%%, %0d reports, %0d clears met reports so far",
+             accesses, percent, reports_seen, clears_with_reports);
+  endtask
+
+  // A start reaches maint_cmd with the written fields, and nothing changes while busy.
+  task automatic test_maint_cmd();
+    logic [31:0] data;
+    int starts_before;
+    starts_before = starts_seen;
+    maint_busy = 1'b0;
+    apb_write(AddrMaintAddrLo, $urandom, 4'hF);
+    apb_write(AddrMaintAddrHi, $urandom, 4'hF);
+    apb_read(AddrMaintAddrLo, data);
+    apb_read(AddrMaintAddrHi, data);
+    apb_write(AddrMaintCmd, 32'h8000_000B, 4'hF);
+    apb_read(AddrMaintCmd, data);
+    maint_busy = 1'b1;
+    apb_read(AddrMaintCmd, data);
+    check(data == 32'h8000_000B, $sformatf("MAINT_CMD %h while busy", data));
+    apb_read(AddrStatus, data);
+    check(data[2], "STATUS.maint_busy low while busy");
+    apb_write(AddrMaintCmd, 32'h8000_0004, 4'hF);
+    apb_write(AddrMaintCmd, 32'h0000_0002, 4'hF);
+    apb_read(AddrMaintCmd, data);
+    check(data == 32'h8000_000B, $sformatf("a write while busy changed MAINT_CMD to %h", data));
+    maint_busy = 1'b0;
+    apb_read(AddrStatus, data);
+    apb_write(AddrMaintCmd, 32'h8000_0002, 4'h8);
+    apb_write(AddrMaintCmd, 32'h0000_0004, 4'h1);
+    apb_read(AddrMaintCmd, data);
+    apb_write(AddrMaintAddrLo, $urandom, 4'h5);
+    apb_write(AddrMaintCmd, 32'hFFFF_FFF0, 4'hE);
+    apb_write(AddrMaintCmd, 32'h0000_0000, 4'hF);
+    check(starts_seen == starts_before + 3, $sformatf(
+          "%0d starts, expected 3", starts_seen - starts_before));
+    $display("maintenance command: done");
+  endtask
+
   // SEQUENCE
   initial begin
     psel = 1'b0;
@@ -692,6 +989,14 @@ module tb_regs;
     stress_counter9 = 0;
     event_percent = 0;
     expected_read = '0;
+    reports_on = 0;
+    report_percent = 0;
+    force_banks = '0;
+    force_kind = ERR_CORRECTED;
+    force_axi_write_error = 0;
+    force_restore_error = 0;
+    force_maint_done = 0;
+    maint_busy = 1'b0;
     l2_ready = 1'b0;
     rst_n = 1'b0;
     ticks(5);
@@ -710,6 +1015,10 @@ module tb_regs;
     test_random(3000, 40);
     test_random(2000, 90);
     test_random(1000, 5);
+    test_error_log();
+    test_error_random(2000, 10);
+    test_error_random(1000, 70);
+    test_maint_cmd();
 
     report("tb_regs");
     $finish;

@@ -31,14 +31,8 @@ module bt_regs
     input logic         [           NUM_CORES-1:0] prefetch_issued,
     input logic         [           NUM_CORES-1:0] prefetch_dropped,
 
-    // ERROR LOG FEED
-    input logic                   err_valid,
-    input logic [LINE_ADDR_W-1:0] err_line,
-    input logic [            1:0] err_type,
-    input logic [            2:0] err_store,
-    input logic [      WAY_W-1:0] err_way,
-    input logic [     BANK_W-1:0] err_bank,
-    input logic [           15:0] err_syndrome,
+    // ERROR REPORTS
+    input err_report_t [NUM_BANKS-1:0] err_report,
 
     // PREDICTOR READ
     input logic [2:0][31:0] pred_data,
@@ -122,10 +116,6 @@ module bt_regs
   localparam int IntMaintDone = 5;
   localparam int IntCounterOverflow = 6;
 
-  localparam logic [1:0] ErrCorrected = 2'd0;
-  localparam logic [1:0] ErrUncorrectable = 2'd1;
-  localparam logic [1:0] ErrFatal = 2'd2;
-
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [3:0] strobe, input logic [31:0] mask);
     logic [31:0] bytes;
@@ -173,6 +163,9 @@ module bt_regs
   logic [31:0] int_enable_q;
   logic [31:0] pred_index_q;
   logic [7:0][ENERGY_WEIGHT_W-1:0] energy_weight;
+  logic [31:0] maint_cmd_written;
+
+  assign maint_cmd_written = merge(maint_cmd_q, pwdata, pstrb, MaintCmdMask);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,7 +199,7 @@ module bt_regs
           AddrGateIdle: gate_idle_q <= merge(gate_idle_q, pwdata, pstrb, HalfMask);
           AddrScrubInterval: scrub_interval_q <= merge(scrub_interval_q, pwdata, pstrb, '1);
           AddrInc: inc_q <= merge(inc_q, pwdata, pstrb, IncMask);
-          AddrMaintCmd: maint_cmd_q <= merge(maint_cmd_q, pwdata, pstrb, MaintCmdMask);
+          AddrMaintCmd: if (!maint_busy) maint_cmd_q <= maint_cmd_written;
           AddrMaintAddrLo: maint_addr_lo_q <= merge(maint_addr_lo_q, pwdata, pstrb, '1);
           AddrMaintAddrHi:
           maint_addr_hi_q <= merge(maint_addr_hi_q, pwdata, pstrb, MaintAddrHiMask);
@@ -230,44 +223,63 @@ module bt_regs
   end
 
   // ERROR LOG
-  logic                   err_logged_q;
-  logic [LINE_ADDR_W-1:0] err_line_q;
-  logic [            1:0] err_type_q;
-  logic [            2:0] err_store_q;
-  logic [      WAY_W-1:0] err_way_q;
-  logic [     BANK_W-1:0] err_bank_q;
-  logic [           15:0] err_syndrome_q;
-  logic [           15:0] err_count_q;
-  logic                   err_overflow_q;
-  logic                   err_clear;
+  // The lowest bank with a report takes the log when it is empty, and every other report of
+  // the cycle is counted. Reports at the edge of a clear go into the cleared log.
+  localparam int CountW = 16;
+  localparam int ReportsW = $clog2(NUM_BANKS + 1);
 
-  assign err_clear = write && word == AddrErrCount;
+  logic                       err_logged_q;
+  err_report_t                err_first_q;
+  logic        [  BANK_W-1:0] err_bank_q;
+  logic        [  CountW-1:0] err_count_q;
+  logic                       err_overflow_q;
+  logic                       err_clear;
+  logic                       err_logged;
+  logic        [  CountW-1:0] err_count;
+  logic                       err_any;
+  logic        [  BANK_W-1:0] err_first_bank;
+  logic        [ReportsW-1:0] err_reports;
+  logic        [ReportsW-1:0] err_extra;
+  logic        [    CountW:0] err_sum;
+
+  assign err_clear  = write && word == AddrErrCount;
+  assign err_logged = err_logged_q && !err_clear;
+  assign err_count  = err_clear ? '0 : err_count_q;
+
+  always_comb begin
+    err_any = 1'b0;
+    err_first_bank = '0;
+    err_reports = '0;
+    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+      if (err_report[bank].valid) begin
+        err_any = 1'b1;
+        err_first_bank = BANK_W'(bank);
+        err_reports = err_reports + ReportsW'(1);
+      end
+    end
+    err_extra = err_logged || !err_any ? err_reports : err_reports - ReportsW'(1);
+    err_sum   = {1'b0, err_count} + (CountW + 1)'(err_extra);
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || err_clear) begin
+    if (!rst_n) begin
       err_logged_q   <= 1'b0;
-      err_line_q     <= '0;
-      err_type_q     <= '0;
-      err_store_q    <= '0;
-      err_way_q      <= '0;
+      err_first_q    <= '0;
       err_bank_q     <= '0;
-      err_syndrome_q <= '0;
       err_count_q    <= '0;
       err_overflow_q <= 1'b0;
-    end else if (err_valid) begin
-      if (!err_logged_q) begin
-        err_logged_q   <= 1'b1;
-        err_line_q     <= err_line;
-        err_type_q     <= err_type;
-        err_store_q    <= err_store;
-        err_way_q      <= err_way;
-        err_bank_q     <= err_bank;
-        err_syndrome_q <= err_syndrome;
-      end else if (err_count_q == '1) begin
-        err_overflow_q <= 1'b1;
-      end else begin
-        err_count_q <= err_count_q + 1'b1;
+    end else begin
+      if (!err_logged && err_any) begin
+        err_logged_q <= 1'b1;
+        err_first_q  <= err_report[err_first_bank];
+        err_bank_q   <= err_first_bank;
+      end else if (err_clear) begin
+        err_logged_q <= 1'b0;
+        err_first_q  <= '0;
+        err_bank_q   <= '0;
       end
+      err_count_q    <= err_sum[CountW] ? '1 : err_sum[CountW-1:0];
+      err_overflow_q <= (err_overflow_q && !err_clear) || err_sum[CountW];
     end
   end
 
@@ -339,18 +351,26 @@ module bt_regs
   logic [IntBits-1:0] int_set;
   logic               any_corrected;
   logic               any_uncorrectable;
+  logic               any_fatal;
 
+  // The banks' corrected and uncorrectable data events raise the same bits as their reports.
   always_comb begin
-    any_corrected = err_valid && err_type == ErrCorrected;
-    any_uncorrectable = err_valid && err_type == ErrUncorrectable;
+    any_corrected = 1'b0;
+    any_uncorrectable = 1'b0;
+    any_fatal = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       any_corrected = any_corrected || bank_events[bank].ecc_corrected;
       any_uncorrectable = any_uncorrectable || bank_events[bank].ecc_uncorrectable;
+      if (err_report[bank].valid) begin
+        any_corrected = any_corrected || err_report[bank].kind == ERR_CORRECTED;
+        any_uncorrectable = any_uncorrectable || err_report[bank].kind == ERR_UNCORRECTABLE;
+        any_fatal = any_fatal || err_report[bank].kind == ERR_FATAL;
+      end
     end
     int_set = '0;
     int_set[IntEccCorrected] = any_corrected;
     int_set[IntEccUncorrectable] = any_uncorrectable;
-    int_set[IntEccFatal] = err_valid && err_type == ErrFatal;
+    int_set[IntEccFatal] = any_fatal;
     int_set[IntAxiWriteError] = axi_write_error;
     int_set[IntRestoreError] = restore_error;
     int_set[IntMaintDone] = maint_done;
@@ -415,16 +435,22 @@ module bt_regs
       AddrIntStatus: read_value = int_status_q;
       AddrIntEnable: read_value = int_enable_q;
       AddrErrAddrLo: begin
-        read_value = {err_line_q[31-OFFSET_W:0], OFFSET_W'(0)};
+        read_value = {err_first_q.line[31-OFFSET_W:0], OFFSET_W'(0)};
         read_only  = 1'b1;
       end
       AddrErrAddrHi: begin
-        read_value = 32'(err_line_q[LINE_ADDR_W-1:32-OFFSET_W]);
+        read_value = 32'(err_first_q.line[LINE_ADDR_W-1:32-OFFSET_W]);
         read_only  = 1'b1;
       end
       AddrErrInfo: begin
         read_value = {
-          err_syndrome_q, 4'd0, err_bank_q, err_way_q, err_store_q, err_type_q, err_logged_q
+          err_first_q.syndrome,
+          4'd0,
+          err_bank_q,
+          err_first_q.way,
+          err_first_q.store,
+          err_first_q.kind,
+          err_logged_q
         };
         read_only = 1'b1;
       end
@@ -514,9 +540,10 @@ module bt_regs
 
     prefetch_en           = ctrl_q[1];
 
-    maint_cmd.start       = write && word == AddrMaintCmd && pstrb[3] && pwdata[31];
-    maint_cmd.op          = maint_op_e'(pwdata[2:0]);
-    maint_cmd.flush_all   = pwdata[3];
+    // A MAINT_CMD write while busy changes nothing.
+    maint_cmd.start       = write && word == AddrMaintCmd && !maint_busy && pstrb[3] && pwdata[31];
+    maint_cmd.op          = maint_op_e'(maint_cmd_written[2:0]);
+    maint_cmd.flush_all   = maint_cmd_written[3];
     maint_cmd.addr        = {maint_addr_hi_q[7:0], maint_addr_lo_q};
     maint_cmd.bank        = maint_addr_hi_q[9:8];
     maint_cmd.set         = maint_addr_lo_q[9:0];

@@ -21,7 +21,13 @@ module bt_regs_checker
     input bank_events_t [NUM_BANKS-1:0]       bank_events,
     input logic                               counter_write,
     input logic         [          3:0]       counter_index,
-    input logic         [ COUNTERS-1:0][63:0] counter_value
+    input logic         [ COUNTERS-1:0][63:0] counter_value,
+    input err_report_t  [NUM_BANKS-1:0]       err_report,
+    input logic                               err_clear,
+    input logic                               err_logged_q,
+    input err_report_t                        err_first_q,
+    input logic         [         15:0]       err_count_q,
+    input logic                               err_overflow_q
 );
 
   localparam longint unsigned EventStep = 16;  // sixteen MRAM line writes in one cycle
@@ -55,7 +61,29 @@ module bt_regs_checker
     a_mram_writes_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
                      bank_events[bank].mram_writes <= 3'(MRAM_SUBARRAYS));
+
+    a_report_kind_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     err_report[bank].valid |-> err_report[bank].kind != err_type_e'(2'd3));
   end
+
+  // ERROR LOG
+  // Only a clear takes the first error or a count back.
+  a_first_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   err_logged_q && !err_clear |=> err_logged_q && $stable(
+      err_first_q
+  ));
+
+  a_count_never_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_clear |=> err_count_q >= $past(
+      err_count_q
+  ) && (err_overflow_q || !$past(
+      err_overflow_q
+  )));
+
+  a_overflow_at_full_count :
+  assert property (@(posedge clk) disable iff (!rst_n) err_overflow_q |-> err_count_q == '1);
 
   // Without a write a counter moves by at most one cycle's events, so a lost or doubled carry
   // between its halves shows as a large step.
@@ -71,22 +99,28 @@ module bt_regs_checker
 endmodule
 
 bind bt_regs bt_regs_checker u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .int_status_q (int_status_q),
-    .int_enable_q (int_enable_q),
-    .irq          (irq),
-    .bank_events  (bank_events),
-    .counter_write(counter_write),
-    .counter_index(word[4:1]),
-    .counter_value(counter_value)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .psel          (psel),
+    .penable       (penable),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .int_status_q  (int_status_q),
+    .int_enable_q  (int_enable_q),
+    .irq           (irq),
+    .bank_events   (bank_events),
+    .counter_write (counter_write),
+    .counter_index (word[4:1]),
+    .counter_value (counter_value),
+    .err_report    (err_report),
+    .err_clear     (err_clear),
+    .err_logged_q  (err_logged_q),
+    .err_first_q   (err_first_q),
+    .err_count_q   (err_count_q),
+    .err_overflow_q(err_overflow_q)
 );
 
 `endif

@@ -323,13 +323,7 @@ module bt_l2
       .bank_events    (bank_events),
       .prefetch_issued(prefetch_issued),
       .prefetch_dropped(prefetch_dropped),
-      .err_valid      (1'b0),
-      .err_line       ('0),
-      .err_type       ('0),
-      .err_store      ('0),
-      .err_way        ('0),
-      .err_bank       ('0),
-      .err_syndrome   ('0),
+      .err_report     (bank_err_report),
       .pred_data      (pred_data),
       .cfg            (cfg),
       .place_cfg      (place_cfg),
@@ -338,14 +332,6 @@ module bt_l2
       .maint_cmd      (maint_cmd),
       .irq            (irq)
   );
-
-  // The error log merge that reads these is not built.
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused_controls;
-  `pragma diagnostic pop
-
-  assign unused_controls = ^{bank_err_report};
 
   // POWER
   bt_pwr #(
