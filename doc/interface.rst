@@ -1047,6 +1047,41 @@ in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
   write goes into the cleared log.
 * Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.
 
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - ecc_corrected
+     - an error report of type corrected, or a corrected data error (counter 12)
+   * - 1
+     - ecc_uncorrectable
+     - an error report of type uncorrectable, or an uncorrectable data error (counter 13)
+   * - 2
+     - ecc_fatal
+     - an error report of type fatal
+   * - 3
+     - axi_write_error
+     - a BRESP error
+   * - 4
+     - restore_error
+     - a set that was not restored from the checkpoint
+   * - 5
+     - maint_done
+     - the end of a maintenance operation
+   * - 6
+     - counter_overflow
+     - a wrap of an event counter
+
+A source sets its bit whatever INT_ENABLE holds. Writing one to a bit clears it, and an event at
+the edge of that write keeps the bit set. ``irq`` is registered, so it is high from the cycle
+after ``INT_STATUS & INT_ENABLE`` becomes non-zero until the cycle after it becomes zero.
+
 Maintenance
 -----------
 

@@ -861,6 +861,72 @@ module tb_regs;
     ticks(2);
   endtask
 
+  task automatic pulse_source(input int source);
+    case (source)
+      IntEccCorrected: report_cycles(4'b0100, ERR_CORRECTED, 1);
+      IntEccUncorrectable: report_cycles(4'b0010, ERR_UNCORRECTABLE, 1);
+      IntEccFatal: report_cycles(4'b1000, ERR_FATAL, 1);
+      IntCounterOverflow: begin
+        apb_write(event_hi(9), 32'hFFFF_FFFF, 4'hF);
+        apb_write(event_lo(9), 32'hFFFF_FFF8, 4'hF);
+        stress_counter9 = 1;
+        event_percent = 0;
+        events_on = 1;
+        ticks(1);
+        events_on = 0;
+        stress_counter9 = 0;
+        ticks(EnergyLag + 2);
+      end
+      default: begin
+        @(posedge clk);
+        force_axi_write_error = source == IntAxiWriteError;
+        force_restore_error = source == IntRestoreError;
+        force_maint_done = source == IntMaintDone;
+        @(posedge clk);
+        #1;
+        force_axi_write_error = 0;
+        force_restore_error = 0;
+        force_maint_done = 0;
+        ticks(2);
+      end
+    endcase
+  endtask
+
+  // Each INT_STATUS source on its own: it sets only its bit, INT_ENABLE masks it from irq, a
+  // write of other bits leaves it, and a write of one clears it.
+  task automatic test_interrupt_sources();
+    logic [31:0] data;
+    logic [31:0] own;
+    for (int source = 0; source < 7; source++) begin
+      own = 32'(1) << source;
+      quiet();
+      apb_write(AddrIntEnable, 0, 4'hF);
+      apb_write(AddrIntStatus, 32'h7F, 4'hF);
+      apb_read(AddrIntStatus, data);
+      check(data == 0, $sformatf("source %0d: INT_STATUS %h before the pulse", source, data));
+      pulse_source(source);
+      apb_read(AddrIntStatus, data);
+      check(data == own, $sformatf("source %0d: INT_STATUS %h after the pulse", source, data));
+      check(!irq, $sformatf("source %0d: irq with INT_ENABLE clear", source));
+      apb_write(AddrIntEnable, ~own & 32'h7F, 4'hF);
+      ticks(2);
+      check(!irq, $sformatf("source %0d: irq with only the other bits enabled", source));
+      apb_write(AddrIntEnable, own, 4'hF);
+      ticks(2);
+      check(irq, $sformatf("source %0d: no irq with its bit enabled", source));
+      apb_write(AddrIntStatus, ~own, 4'hF);
+      ticks(2);
+      check(irq, $sformatf("source %0d: a write of the other bits cleared it", source));
+      apb_write(AddrIntStatus, own, 4'hF);
+      ticks(2);
+      check(!irq, $sformatf("source %0d: irq after the clear", source));
+      apb_read(AddrIntStatus, data);
+      check(data == 0, $sformatf("source %0d: INT_STATUS %h after the clear", source, data));
+      apb_write(AddrIntEnable, 0, 4'hF);
+    end
+    $display("interrupt sources: done");
+  endtask
+
   // Two and four reports in one cycle, the count, overflow and the clear by any write.
   task automatic test_error_log();
     logic [31:0] data;
@@ -1015,6 +1081,7 @@ module tb_regs;
     test_random(3000, 40);
     test_random(2000, 90);
     test_random(1000, 5);
+    test_interrupt_sources();
     test_error_log();
     test_error_random(2000, 10);
     test_error_random(1000, 70);
