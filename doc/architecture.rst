@@ -97,8 +97,8 @@ Units
      - 1
      - bank clock gates, way-pair gating, cluster power-down, tag-shadow checkpoint and restore
    * - ``bt_maint``
-     - atomic ALU in every bank
-     - far atomics; the maintenance sequencer is not built (see the README)
+     - 1, and the atomic ALU in every bank
+     - maintenance sequencer (set/way, by-address and flush-all operations); far atomics
    * - ``bt_migrate``
      - not built
      - migration between the regions
@@ -461,6 +461,19 @@ Migration and maintenance
 At most one migration per set is in flight. A swap starts only when neither line is in M or held
 by an MSHR, eviction or back-invalidation, and the commit pass swaps the two tag entries as read
 in that pass. Set/way and flush passes wait while a migration in their set is in flight.
+
+``bt_maint`` sits beside the banks on the ungated clock and offers operations on each bank's
+``bt_maint_if``.
+
+* Each bank has its own offer register, walk position and count of accepted operations that
+  still wait for ``op_done``. A flush walks ``{set, way}`` from zero in every bank at once, and
+  the next offer follows an accepted one in the next cycle without waiting for its ``op_done``.
+* ``op_done`` carries no tag, so the sequencer needs exactly one pulse for every accepted
+  operation.
+* The operation ends in the cycle in which no bank has an offer left and every count is zero.
+  ``busy`` falls and ``done`` pulses at the next edge, so ``INT_STATUS.maint_done`` is set one
+  edge later.
+* An offer wakes its bank's clock, like the other wake sources.
 
 Power
 -----
