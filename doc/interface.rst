@@ -914,8 +914,8 @@ read back as written. W1C bits clear when written with one.
      - ERR_COUNT
      - RW
      - 0x0
-     - [15:0] errors after the first, [31] overflow. Any write clears the whole log, so this
-       register reads zero afterwards
+     - [15:0] errors after the first, [31] overflow. Any write clears the whole log (see Error
+       log)
    * - 0x0A0
      - PRED_INDEX
      - RW
@@ -1068,6 +1068,54 @@ The four PERF counters are 32 bits wide, count over all banks or cores, and rais
    * - 3
      - prefetch requests dropped for lack of resources
 
+Error log
+~~~~~~~~~
+
+Each bank reports at most one ECC error per cycle. The log keeps the first error after a clear
+in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
+
+* When several banks report in one cycle and the log is empty, the report of the lowest-numbered
+  bank is logged and the others are counted. One cycle can therefore add up to four to the count.
+* The count stops at 0xFFFF. A report that finds it there sets the overflow bit instead.
+* Any write to ERR_COUNT clears ERR_ADDR, ERR_INFO and ERR_COUNT. A report at the edge of that
+  write goes into the cleared log.
+* Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - ecc_corrected
+     - an error report of type corrected, or a corrected data error (counter 12)
+   * - 1
+     - ecc_uncorrectable
+     - an error report of type uncorrectable, or an uncorrectable data error (counter 13)
+   * - 2
+     - ecc_fatal
+     - an error report of type fatal
+   * - 3
+     - axi_write_error
+     - a BRESP error
+   * - 4
+     - restore_error
+     - a set that was not restored from the checkpoint
+   * - 5
+     - maint_done
+     - the end of a maintenance operation
+   * - 6
+     - counter_overflow
+     - a wrap of an event counter
+
+A source sets its bit whatever INT_ENABLE holds. Writing one to a bit clears it, and an event at
+the edge of that write keeps the bit set. ``irq`` is registered, so it is high from the cycle
+after ``INT_STATUS & INT_ENABLE`` becomes non-zero until the cycle after it becomes zero.
+
 Maintenance
 -----------
 
@@ -1078,6 +1126,17 @@ set, operation 1 is applied to every set and way of every bank. Start reads one 
 write-back the operation caused has its write response; then ``INT_STATUS.maint_done`` is set.
 A clean writes a dirty L2 copy to memory and leaves it clean. A by-address operation also snoops
 the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop the cores.
+
+* A set/way operation goes to the bank in MAINT_ADDR_HI[9:8]. Set bits above the bank's set
+  count are ignored.
+* A by-address operation goes to the bank of its line, by the bank hash.
+* Flush all ignores the operation field and runs in the four banks at once.
+* Operations 5 to 7 are reserved. They reach no bank and end at once with ``maint_done``.
+* A MAINT_CMD write while start reads one is ignored, operation and flush-all fields included.
+* Start reads one from the cycle after the write that started the operation, and
+  ``maint_done`` is set one cycle after start returns to zero.
+* A power-down request is denied in the cycle a start is written, as well as while start reads
+  one. MAINT_CMD must not be written while a power-down runs.
 
 Power
 -----
