@@ -176,15 +176,25 @@ arrive in the input queue of the core that triggered them and are taken in its t
        eviction entries, awaiting-write-response list, back-invalidation entries, migration
        buffers and replay buffer
    * - P2
-     - SECDED check and correction of tag, state and snoop-filter entries
+     - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
+       compares; ways and filter entries held by MSHRs of the set, ways whose line is under
+       back-invalidation, and the table compare of a step's line, all registered for P3
    * - P3
-     - 16-way and 8-way compares, hazard resolution, decision, victim choice, data read issue
+     - hazard resolution, decision and victim choice from the registered vectors, data read
+       issue
    * - P4
      - array writes, table allocation, response, snoop and event issue
 
 A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
+
+The vectors registered in P2 stay exact in P3 for the same reason. Only a pass of the same set
+can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
+set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
+safe direction, and the blocker compare catches it as it catches the P1 matches. The SRAM data
+enable and the MRAM read still leave P3 combinationally, because registering them would add a
+cycle to both hit latencies.
 
 Arrays
 ~~~~~~
@@ -686,5 +696,8 @@ Budgets
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 
-At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner, so tag ECC,
-the 16-way compare and the victim choice each get their own stage.
+At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner. Tag ECC
+and the compares share P2, because a SECDED decode and a 28-bit equality together are well
+below a cycle, and the decision and victim choice in P3 start from registers. The victim is the
+oldest way of the lowest frequency, found by testing every way against all others at once
+rather than by a chain over the 16 ways.

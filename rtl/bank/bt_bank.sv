@@ -291,14 +291,23 @@ module bt_bank
   match_t p1_match;
   match_t p3_match;
   release_t p4_released;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag;
+  logic [NUM_WAYS-1:0] lookup_valid;
+  logic [NUM_WAYS-1:0] way_match;
   logic [NUM_WAYS-1:0] way_held;
+  logic [NUM_WAYS-1:0] way_backinv;
   logic [SF_WAYS-1:0] sf_held;
+  logic step_line_busy;
 
   bt_bank_match #(
+      .BANK(BANK),
       .SETS(SETS)
   ) u_match (
+      .clk         (clk),
       .p1_pass     (p1.pass),
-      .p3_pass     (p3.pass),
+      .p2_pass     (p2.pass),
+      .lookup_tag  (lookup_tag),
+      .lookup_valid(lookup_valid),
       .mshr        (mshr),
       .evict_valid (evict_valid),
       .evict_line  (evict_line),
@@ -310,8 +319,11 @@ module bt_bank
       .replay_valid(replay_valid),
       .replay_line (replay_line),
       .p1_match    (p1_match),
+      .way_match   (way_match),
       .way_held    (way_held),
-      .sf_held     (sf_held)
+      .way_backinv (way_backinv),
+      .sf_held     (sf_held),
+      .step_busy   (step_line_busy)
   );
 
   // STAGES
@@ -387,6 +399,8 @@ module bt_bank
       .init_set           (walk_index[SET_W-1:0]),
       .read_valid         (p0_go),
       .read_set           (p0_set),
+      .lookup_tag         (lookup_tag),
+      .lookup_valid       (lookup_valid),
       .tag                (row_tag),
       .sig                (row_sig),
       .tag_corrected      (row_tag_corrected),
@@ -434,7 +448,7 @@ module bt_bank
       .init_set             (walk_index[SF_SET_W-1:0]),
       .read_valid           (p0_go),
       .read_set             (sf_set_of(p0.pass.line)),
-      .lookup_line          (p3.pass.line),
+      .lookup_line          (p2.pass.line),
       .held                 (sf_held),
       .entry_valid          (sf_valid),
       .entry_exclusive      (sf_exclusive),
@@ -507,7 +521,10 @@ module bt_bank
       .tag_uncorrectable  (row_tag_uncorrectable),
       .state              (row_state),
       .age                (row_age),
+      .way_match          (way_match),
       .way_held           (way_held),
+      .way_backinv        (way_backinv),
+      .step_busy          (step_line_busy),
       .sf_valid           (sf_valid),
       .sf_exclusive       (sf_exclusive),
       .sf_presence        (sf_presence),
@@ -523,12 +540,6 @@ module bt_bank
       .match              (p3_match),
       .replay_older       (replay_older),
       .mshr               (mshr),
-      .evict_valid        (evict_valid),
-      .evict_line         (evict_line),
-      .await_valid        (await_valid),
-      .await_line         (await_line),
-      .replay_valid       (replay_valid),
-      .replay_line        (replay_line),
       .backinv            (backinv),
       .egress_spare       (egress_spare),
       .egress_next_slot   (egress_next_slot),

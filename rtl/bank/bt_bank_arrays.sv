@@ -16,6 +16,10 @@ module bt_bank_arrays
     input logic             read_valid,
     input logic [SET_W-1:0] read_set,
 
+    // P2 view of the row for the way compare
+    output logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
+    output logic [NUM_WAYS-1:0]            lookup_valid,
+
     // P3 view of the row
     output logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
     output logic       [NUM_WAYS-1:0][SIG_INDEX_W-1:0] sig,
@@ -221,6 +225,14 @@ module bt_bank_arrays
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) age[w] = age_p3[w*WAY_W+:WAY_W];
+  end
+
+  // A way with an uncorrectable tag or way state never matches.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      lookup_tag[w] = tag_fixed[w][TAG_ENTRY_W-1-:TAG_W];
+      lookup_valid[w] = state_fixed[w].state != MESI_I && !state_double[w] && !tag_double[w];
+    end
   end
 
   // SRAM DATA ARRAYS

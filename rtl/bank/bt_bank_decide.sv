@@ -26,7 +26,10 @@ module bt_bank_decide
     input logic       [NUM_WAYS-1:0]                  tag_uncorrectable,
     input way_state_t [NUM_WAYS-1:0]                  state,
     input logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
+    input logic       [NUM_WAYS-1:0]                  way_match,          // registered in P2
     input logic       [NUM_WAYS-1:0]                  way_held,
+    input logic       [NUM_WAYS-1:0]                  way_backinv,
+    input logic                                       step_busy,
 
     // snoop-filter row
     input logic [ SF_WAYS-1:0]                sf_valid,
@@ -54,12 +57,6 @@ module bt_bank_decide
 
     // tables and resources
     input mshr_t [MSHRS-1:0] mshr,
-    input logic [EVICT_ENTRIES-1:0] evict_valid,
-    input logic [EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line,
-    input logic [AWR_ENTRIES-1:0] await_valid,
-    input logic [AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line,
-    input logic [REPLAY_ENTRIES-1:0] replay_valid,
-    input logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
     input logic [MSHRS-1:0] mshr_free,
     input backinv_t [BACKINV_ENTRIES-1:0] backinv,
     input logic [BACKINV_ENTRIES-1:0] backinv_free,
@@ -137,7 +134,6 @@ module bt_bank_decide
 
   // L2 LOOKUP
   logic [NUM_WAYS-1:0] way_valid;
-  logic [NUM_WAYS-1:0] way_match;
   logic l2_hit;
   logic [WAY_W-1:0] hit_way;
   way_state_t hit_state;
@@ -147,7 +143,6 @@ module bt_bank_decide
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       way_valid[w] = state[w].state != MESI_I && !tag_uncorrectable[w];
-      way_match[w] = way_valid[w] && tag[w] == line_tag;
       row_state[w] = tag_uncorrectable[w] ? '0 : state[w];
     end
     l2_hit  = |way_match;
@@ -187,10 +182,7 @@ module bt_bank_decide
       || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
   assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
 
-  bt_bank_victim #(
-      .SETS(SETS)
-  ) u_victim (
-      .set            (pass.line[2+:SET_W]),
+  bt_bank_victim u_victim (
       .core           (pass.core),
       .static_mram    (static_mram),
       .force_sram     (move_to_sram),
@@ -199,12 +191,11 @@ module bt_bank_decide
       .pair_off       (pair_off),
       .decision       (decision),
       .bypass_count   (bypass_count),
-      .tag            (tag),
       .state          (state),
       .age            (age),
       .way_valid      (way_valid),
       .way_held       (way_held),
-      .backinv        (backinv),
+      .way_backinv    (way_backinv),
       .bypass         (bypass),
       .victim_found   (victim_found),
       .held_by_backinv(held_by_backinv),
@@ -477,15 +468,7 @@ module bt_bank_decide
       .sig             (sig),
       .state           (row_state),
       .way_valid       (way_valid),
-      .way_held        (way_held),
-      .mshr            (mshr),
-      .evict_valid     (evict_valid),
-      .evict_line      (evict_line),
-      .await_valid     (await_valid),
-      .await_line      (await_line),
-      .backinv         (backinv),
-      .replay_valid    (replay_valid),
-      .replay_line     (replay_line),
+      .line_busy       (step_busy),
       .evict_next_index(evict_next_index),
       .ok              (s_ok),
       .new_state       (s_state),

@@ -1,17 +1,25 @@
-// P1 address matches of a pass against the bank's tables, and the ways held in the P3 set.
+// P1 address matches of a pass against the bank's tables, and the P2 way compares registered for P3.
 module bt_bank_match
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
+    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
+    localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int SF_SET_W = SET_W - 2
 ) (
+    input logic clk,
+
     // Passes arrive whole, and only their line, source and index are compared.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t p1_pass,
-    input pass_t p3_pass,
+    input pass_t p2_pass,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // P2 row
+    input logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
+    input logic [NUM_WAYS-1:0]            lookup_valid,
 
     // tables
     input mshr_t    [          MSHRS-1:0]                  mshr,
@@ -25,9 +33,14 @@ module bt_bank_match
     input logic     [ REPLAY_ENTRIES-1:0]                  replay_valid,
     input logic     [ REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
 
-    output match_t                p1_match,
-    output logic   [NUM_WAYS-1:0] way_held,
-    output logic   [ SF_WAYS-1:0] sf_held
+    output match_t p1_match,
+
+    // P3 registers
+    output logic [NUM_WAYS-1:0] way_match,
+    output logic [NUM_WAYS-1:0] way_held,
+    output logic [NUM_WAYS-1:0] way_backinv,  // line under back-invalidation
+    output logic [ SF_WAYS-1:0] sf_held,
+    output logic                step_busy     // a table holds the line of a set/way step
 );
 
   // P1 MATCHES
@@ -57,21 +70,76 @@ module bt_bank_match
     end
   end
 
-  // HELD WAYS OF THE P3 SET
-  // Ways and filter entries named by an MSHR of this set are never victims.
+  // P2 COMPARES
+  // Only passes of other sets can change the tables between P2 and P3, so the held vectors
+  // stay exact, and releases from P2 on are caught by the blocker compare at P4.
+  logic [SET_W-1:0] set;
+  logic [TAG_W-1:0] line_tag;
+  logic [WAY_W-1:0] step_way;
+  logic [LINE_ADDR_W-1:0] step_line;
+  logic [NUM_WAYS-1:0] d_way_match;
+  logic [NUM_WAYS-1:0] d_way_held;
+  logic [NUM_WAYS-1:0] d_way_backinv;
+  logic [SF_WAYS-1:0] d_sf_held;
+  logic d_step_busy;
+
+  assign set = p2_pass.line[2+:SET_W];
+  assign line_tag = p2_pass.line[LINE_ADDR_W-1-:TAG_W];
+  assign step_way = p2_pass.index[WAY_W-1:0];
+  assign step_line = line_of({lookup_tag[step_way], set}, BANK_W'(BANK));
+
   always_comb begin
-    way_held = '0;
-    sf_held  = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      d_way_match[w] = lookup_valid[w] && lookup_tag[w] == line_tag;
+    end
+
+    // Ways and filter entries named by an MSHR of this set are never victims.
+    d_way_held = '0;
+    d_sf_held  = '0;
     for (int m = 0; m < MSHRS; m++) begin
-      if (mshr[m].valid && mshr[m].hold_way
-          && mshr[m].line[2+:SET_W] == p3_pass.line[2+:SET_W]) begin
-        way_held[mshr[m].way] = 1'b1;
+      if (mshr[m].valid && mshr[m].hold_way && mshr[m].line[2+:SET_W] == set) begin
+        d_way_held[mshr[m].way] = 1'b1;
       end
       if (mshr[m].valid && mshr[m].hold_sf
-          && mshr[m].line[2+:SF_SET_W] == p3_pass.line[2+:SF_SET_W]) begin
-        sf_held[mshr[m].sf_way] = 1'b1;
+          && mshr[m].line[2+:SF_SET_W] == p2_pass.line[2+:SF_SET_W]) begin
+        d_sf_held[mshr[m].sf_way] = 1'b1;
       end
     end
+
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      d_way_backinv[w] = 1'b0;
+      for (int b = 0; b < BACKINV_ENTRIES; b++) begin
+        if (backinv[b].valid && lookup_valid[w]
+            && backinv[b].line[LINE_ADDR_W-1:2] == {lookup_tag[w], set}) begin
+          d_way_backinv[w] = 1'b1;
+        end
+      end
+    end
+
+    d_step_busy = d_way_held[step_way];
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mshr[m].valid && mshr[m].line == step_line) d_step_busy = 1'b1;
+    end
+    for (int e = 0; e < EVICT_ENTRIES; e++) begin
+      if (evict_valid[e] && evict_line[e] == step_line) d_step_busy = 1'b1;
+    end
+    for (int a = 0; a < AWR_ENTRIES; a++) begin
+      if (await_valid[a] && await_line[a] == step_line) d_step_busy = 1'b1;
+    end
+    for (int b = 0; b < BACKINV_ENTRIES; b++) begin
+      if (backinv[b].valid && backinv[b].line == step_line) d_step_busy = 1'b1;
+    end
+    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
+      if (replay_valid[i] && replay_line[i] == step_line) d_step_busy = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    way_match <= d_way_match;
+    way_held <= d_way_held;
+    way_backinv <= d_way_backinv;
+    sf_held <= d_sf_held;
+    step_busy <= d_step_busy;
   end
 
 endmodule

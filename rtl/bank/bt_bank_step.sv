@@ -11,24 +11,14 @@ module bt_bank_step
     // P3 pass and its row
     // The pass arrives whole, and a step reads only its set, way, operation and row data.
     /* verilator lint_off UNUSEDSIGNAL */
-    input pass_t                                      pass,
+    input pass_t pass,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
-    input logic       [NUM_WAYS-1:0][SIG_INDEX_W-1:0] sig,
-    input way_state_t [NUM_WAYS-1:0]                  state,      // uncorrectable ways dropped
-    input logic       [NUM_WAYS-1:0]                  way_valid,
-    input logic       [NUM_WAYS-1:0]                  way_held,
-
-    // tables that can hold the step's line
-    input mshr_t    [          MSHRS-1:0]                  mshr,
-    input logic     [  EVICT_ENTRIES-1:0]                  evict_valid,
-    input logic     [  EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line,
-    input logic     [    AWR_ENTRIES-1:0]                  await_valid,
-    input logic     [    AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line,
-    input backinv_t [BACKINV_ENTRIES-1:0]                  backinv,
-    input logic     [ REPLAY_ENTRIES-1:0]                  replay_valid,
-    input logic     [ REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
-    input logic     [        EVICT_W-1:0]                  evict_next_index,
+    input logic [NUM_WAYS-1:0][TAG_W-1:0] tag,
+    input logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] sig,
+    input way_state_t [NUM_WAYS-1:0] state,  // uncorrectable ways dropped
+    input logic [NUM_WAYS-1:0] way_valid,
+    input logic line_busy,  // a table holds the line
+    input logic [EVICT_W-1:0] evict_next_index,
 
     // outcome
     output logic                                           ok,
@@ -58,28 +48,10 @@ module bt_bank_step
   logic [WAY_W-1:0] way;
   logic [SET_W-1:0] set;
   logic [LINE_ADDR_W-1:0] line;
-  logic line_busy;
 
   assign way  = pass.index[WAY_W-1:0];
   assign set  = pass.line[2+:SET_W];
   assign line = line_of({tag[way], set}, BANK_W'(BANK));
-
-  always_comb begin
-    line_busy = way_held[way];
-    for (int m = 0; m < MSHRS; m++) if (mshr[m].valid && mshr[m].line == line) line_busy = 1'b1;
-    for (int e = 0; e < EVICT_ENTRIES; e++) begin
-      if (evict_valid[e] && evict_line[e] == line) line_busy = 1'b1;
-    end
-    for (int a = 0; a < AWR_ENTRIES; a++) begin
-      if (await_valid[a] && await_line[a] == line) line_busy = 1'b1;
-    end
-    for (int b = 0; b < BACKINV_ENTRIES; b++) begin
-      if (backinv[b].valid && backinv[b].line == line) line_busy = 1'b1;
-    end
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (replay_valid[i] && replay_line[i] == line) line_busy = 1'b1;
-    end
-  end
 
   // TAG-ROW DATA
   // A tag write carries the row in the pass data: tags, then valid, dirty, poison and retired.

@@ -2,13 +2,8 @@
 module bt_bank_victim
   import bt_pkg::*;
   import bt_bank_pkg::*;
-#(
-    parameter  int SETS  = 1024,
-    localparam int SET_W = $clog2(SETS),
-    localparam int TAG_W = LINE_ADDR_W - 2 - SET_W
-) (
+(
     // request
-    input logic [SET_W-1:0] set,
     input logic [CORE_W-1:0] core,
     input logic static_mram,  // the static rule places the line in MRAM
     input logic force_sram,  // moves an MRAM line into SRAM
@@ -21,15 +16,12 @@ module bt_bank_victim
     input place_decision_t decision,
     input logic [3:0] bypass_count,
 
-    // row
-    input logic       [NUM_WAYS-1:0][TAG_W-1:0] tag,
+    // row, with the held vectors registered in P2
     input way_state_t [NUM_WAYS-1:0]            state,
     input logic       [NUM_WAYS-1:0][WAY_W-1:0] age,
     input logic       [NUM_WAYS-1:0]            way_valid,
-    input logic       [NUM_WAYS-1:0]            way_held,   // named by an MSHR of the set
-
-    // lines under back-invalidation
-    input backinv_t [BACKINV_ENTRIES-1:0] backinv,
+    input logic       [NUM_WAYS-1:0]            way_held,    // named by an MSHR of the set
+    input logic       [NUM_WAYS-1:0]            way_backinv, // line under back-invalidation
 
     // choice
     output logic             bypass,
@@ -88,58 +80,55 @@ module bt_bank_victim
 
   // HELD WAYS
   logic [NUM_WAYS-1:0] usable;
-  logic [NUM_WAYS-1:0] backinv_way;
   logic [NUM_WAYS-1:0] candidates;
 
   always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      backinv_way[w] = 1'b0;
-      for (int b = 0; b < BACKINV_ENTRIES; b++) begin
-        if (backinv[b].valid && way_valid[w]
-            && backinv[b].line[LINE_ADDR_W-1:2] == {tag[w], set}) begin
-          backinv_way[w] = 1'b1;
-        end
-      end
-    end
     case (region)
       REGION_SRAM:   usable = {{MRAM_WAYS{1'b0}}, sram_usable};
       REGION_MRAM:   usable = {mram_usable, {SRAM_WAYS{1'b0}}};
       REGION_BYPASS: usable = '0;
       default:       usable = '0;
     endcase
-    candidates = usable & ~way_held & ~backinv_way;
-    held_by_backinv = (usable & backinv_way) != '0;
+    candidates = usable & ~way_held & ~way_backinv;
+    held_by_backinv = (usable & way_backinv) != '0;
   end
 
   // VICTIM
-  // Invalid ways first, then the oldest of the ways with the lowest frequency.
-  always_comb begin
-    logic [NUM_WAYS-1:0] invalid_candidates;
-    logic [1:0] lowest;
-    logic [NUM_WAYS-1:0] lowest_candidates;
-    logic [WAY_W-1:0] oldest_age;
+  // Invalid ways first, then the oldest of the ways with the lowest frequency, highest way on
+  // a tie. Each way is tested against all others at once, so the choice is a flat tree.
+  logic [NUM_WAYS-1:0] invalid_candidates;
+  logic [2:0] frequency_present;
+  logic [1:0] lowest;
+  logic [NUM_WAYS-1:0] lowest_candidates;
+  logic [NUM_WAYS-1:0] oldest;
+  logic [NUM_WAYS-1:0] chosen;
 
+  always_comb begin
     invalid_candidates = candidates & ~way_valid;
-    lowest = 2'd3;
+    frequency_present  = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (candidates[w] && state[w].frequency < lowest) lowest = state[w].frequency;
+      for (int f = 0; f < 3; f++) begin
+        if (candidates[w] && state[w].frequency == 2'(f)) frequency_present[f] = 1'b1;
+      end
     end
+    lowest = frequency_present[0] ? 2'd0 : frequency_present[1] ? 2'd1
+        : frequency_present[2] ? 2'd2 : 2'd3;
     for (int w = 0; w < NUM_WAYS; w++) begin
       lowest_candidates[w] = candidates[w] && state[w].frequency == lowest;
     end
-    victim_found = candidates != '0;
-    victim_way   = '0;
-    oldest_age   = '0;
-    if (invalid_candidates != '0) begin
-      for (int w = NUM_WAYS - 1; w >= 0; w--) if (invalid_candidates[w]) victim_way = WAY_W'(w);
-    end else begin
-      for (int w = 0; w < NUM_WAYS; w++) begin
-        if (lowest_candidates[w] && (age[w] >= oldest_age)) begin
-          oldest_age = age[w];
-          victim_way = WAY_W'(w);
-        end
+
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      oldest[w] = lowest_candidates[w];
+      for (int v = 0; v < NUM_WAYS; v++) begin
+        if (v < w && lowest_candidates[v] && age[v] > age[w]) oldest[w] = 1'b0;
+        if (v > w && lowest_candidates[v] && age[v] >= age[w]) oldest[w] = 1'b0;
       end
     end
+    chosen = invalid_candidates != '0 ? invalid_candidates & ~(invalid_candidates - 1'b1) : oldest;
+
+    victim_found = candidates != '0;
+    victim_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) if (chosen[w]) victim_way = victim_way | WAY_W'(w);
     victim_valid = way_valid[victim_way];
     victim_dirty = victim_valid && state[victim_way].dirty;
   end

@@ -19,12 +19,12 @@ module bt_snoopf
     input logic                read_valid,
     input logic [SF_SET_W-1:0] read_set,
 
-    // P3 lookup of the pass in P3
+    // P2 compare for the pass in P2, P3 view and victim for the pass in P3
     // Only the tag bits of the line are compared, the set is the one read in P0.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LINE_ADDR_W-1:0]                lookup_line,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [    SF_WAYS-1:0]                held,
+    input  logic [    SF_WAYS-1:0]                held,  // registered in P2
     output logic [    SF_WAYS-1:0]                entry_valid,
     output logic [    SF_WAYS-1:0]                entry_exclusive,
     output logic [    SF_WAYS-1:0][NUM_CORES-1:0] entry_presence,
@@ -141,20 +141,31 @@ module bt_snoopf
     );
   end
 
+  // P2 COMPARE
+  // An uncorrectable entry is dropped: its holders are no longer tracked, which is logged.
+  logic [SF_TAG_W-1:0] lookup_tag;
+  logic [ SF_WAYS-1:0] p2_match;
+  logic [ SF_WAYS-1:0] match;
+
+  assign lookup_tag = lookup_line[LINE_ADDR_W-1-:SF_TAG_W];
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      p2_match[w] = fixed[w][ENTRY_W-1] && !double[w] && fixed[w][SF_TAG_W-1:0] == lookup_tag;
+    end
+  end
+
   always_ff @(posedge clk) begin
     p3_fixed  <= fixed;
     p3_single <= single;
     p3_double <= double;
+    match     <= p2_match;
   end
 
-  // P3 COMPARE AND VICTIM
-  // An uncorrectable entry is dropped: its holders are no longer tracked, which is logged.
-  logic [ SF_TAG_W-1:0] lookup_tag;
-  logic [  SF_WAYS-1:0] match;
+  // P3 VIEW AND VICTIM
   logic [ SF_WAY_W-1:0] victim_start;
   logic [2*SF_WAYS-1:0] victim_doubled;
 
-  assign lookup_tag = lookup_line[LINE_ADDR_W-1-:SF_TAG_W];
   assign corrected = |p3_single;
   assign uncorrectable = |p3_double;
 
@@ -162,7 +173,6 @@ module bt_snoopf
     for (int w = 0; w < SF_WAYS; w++) begin
       {entry_valid[w], entry_exclusive[w], entry_presence[w], entry_tag[w]} = p3_fixed[w];
       if (p3_double[w]) entry_valid[w] = 1'b0;
-      match[w] = entry_valid[w] && entry_tag[w] == lookup_tag;
     end
     hit = |match;
     hit_way = '0;
