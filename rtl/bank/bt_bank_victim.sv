@@ -1,7 +1,6 @@
 // P3 placement region and victim way of an allocating pass.
 module bt_bank_victim
   import bt_pkg::*;
-  import bt_bank_pkg::*;
 (
     // request
     input logic [CORE_W-1:0] core,
@@ -128,7 +127,11 @@ module bt_bank_victim
 
     victim_found = candidates != '0;
     victim_way = '0;
-    for (int w = 0; w < NUM_WAYS; w++) if (chosen[w]) victim_way = victim_way | WAY_W'(w);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      logic [WAY_W-1:0] index;
+      index = WAY_W'(w);
+      if (chosen[w]) victim_way = victim_way | index;
+    end
     victim_valid = way_valid[victim_way];
     victim_dirty = victim_valid && state[victim_way].dirty;
   end
