@@ -18,6 +18,7 @@ rtl/bank/bt_bank_complete.sv
 rtl/bank/bt_bank_request.sv
 rtl/bank/bt_bank_decide.sv
 rtl/bank/bt_bank_decision.sv
+rtl/bank/bt_bank_pipe.sv
 rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv

@@ -22,7 +22,6 @@ module bt_bank
   localparam int TAG_W = LINE_ADDR_W - 2 - SET_W;
   localparam int SF_SET_W = SET_W - 2;
   localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W;
-  localparam int SF_SETS = SETS / SF_SETS_DIVISOR;
   localparam int WALK = (SETS > PLACE_ENTRIES) ? SETS : PLACE_ENTRIES;
   localparam int WALK_W = $clog2(WALK + 1);
   localparam int EVENT_SPACE_W = $clog2(EVENT_FIFO_DEPTH) + 1;
@@ -98,8 +97,6 @@ module bt_bank
   stage_t p2;
   stage_t p3;
   stage_t p4;
-  logic p0_go;
-  logic [WORD_W-1:0] p3_amo_old;
 
   // TABLES
   mshr_t [MSHRS-1:0] mshr;
@@ -278,99 +275,22 @@ module bt_bank
       .p0               (p0)
   );
 
-  assign p0_go = p0.pass.valid;
 
-  // P0 ARRAY READS
-  logic [SET_W-1:0] p0_set;
-  logic [SIG_INDEX_W-1:0] p0_sig;
-
-  assign p0_set = set_of(p0.pass.line);
-  assign p0_sig = {p0.pass.core, p0.pass.pc[7:0] ^ {4'b0, p0.pass.pc[11:8]}};
-
-  // P1 ADDRESS MATCHES
-  match_t p1_match;
-  match_t p3_match;
+  // P1-P4
   release_t p4_released;
-  logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag;
-  logic [NUM_WAYS-1:0] lookup_valid;
-  logic [NUM_WAYS-1:0] way_match;
-  logic [NUM_WAYS-1:0] way_held;
-  logic [NUM_WAYS-1:0] way_backinv;
-  logic [SF_WAYS-1:0] sf_held;
-  logic step_line_busy;
-
-  bt_bank_match #(
-      .BANK(BANK),
-      .SETS(SETS)
-  ) u_match (
-      .clk         (clk),
-      .p1_pass     (p1.pass),
-      .p2_pass     (p2.pass),
-      .lookup_tag  (lookup_tag),
-      .lookup_valid(lookup_valid),
-      .mshr        (mshr),
-      .evict_valid (evict_valid),
-      .evict_line  (evict_line),
-      .evict_seq   (evict_seq),
-      .await_valid (await_valid),
-      .await_line  (await_line),
-      .await_seq   (await_seq),
-      .backinv     (backinv),
-      .replay_valid(replay_valid),
-      .replay_line (replay_line),
-      .p1_match    (p1_match),
-      .way_match   (way_match),
-      .way_held    (way_held),
-      .way_backinv (way_backinv),
-      .sf_held     (sf_held),
-      .step_busy   (step_line_busy)
-  );
-
-  // STAGES
-  bt_bank_stages u_stages (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .p0         (p0),
-      .p1_match   (p1_match),
-      .releases   (releases),
-      .p1         (p1),
-      .p2         (p2),
-      .p3         (p3),
-      .p4         (p4),
-      .p3_match   (p3_match),
-      .p3_amo_old (p3_amo_old),
-      .p4_released(p4_released)
-  );
-
-  // ARRAYS
-  logic [NUM_WAYS-1:0][TAG_W-1:0] row_tag;
-  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] row_sig;
-  logic [NUM_WAYS-1:0] row_tag_corrected;
-  logic [NUM_WAYS-1:0] row_tag_uncorrectable;
-  way_state_t [NUM_WAYS-1:0] row_state;
-  logic row_state_corrected;
-  logic row_state_uncorrectable;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] row_age;
   logic [LINE_W-1:0] sram_line;
   logic sram_corrected;
   logic sram_uncorrectable;
-
-  logic d_sram_valid;
-  logic d_sram_write;
-  logic [1:0] d_sram_way;
-  logic d_mram_read;
-  logic [MRAM_WAY_W-1:0] d_mram_way;
-  logic [MRAM_TAG_W-1:0] d_mram_tag;
-
-  // P4 registers of the decision
+  logic row_state_corrected;
+  logic row_state_uncorrectable;
+  logic sf_corrected;
+  logic sf_uncorrectable;
   logic q_commit;
   logic q_wait;
   blocker_t q_blocker;
   way_state_t [NUM_WAYS-1:0] q_state;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] q_age;
   logic [NUM_WAYS-1:0] q_tag_write;
   logic [NUM_WAYS-1:0][TAG_W-1:0] q_tag;
-  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] q_sig;
   logic [SF_WAYS-1:0] q_sf_valid;
   logic [SF_WAYS-1:0] q_sf_exclusive;
   logic [SF_WAYS-1:0][NUM_CORES-1:0] q_sf_presence;
@@ -378,223 +298,94 @@ module bt_bank
   mshr_cmd_t q_mshr_cmd;
   logic q_backinv_alloc;
   logic [BACKINV_W-1:0] q_backinv_index;
-  logic [LINE_ADDR_W-1:0] q_backinv_line;
-  logic [NUM_CORES-1:0] q_backinv_pending;
-  logic q_backinv_done;
   logic q_mram_write;
   logic q_mram_full;
   logic [MRAM_WAY_W-1:0] q_mram_way;
-  logic [1:0] q_event_push;
-  logic q_bypass_tick;
-  place_event_t [1:0] q_event_data;
   bank_events_t q_events;
-
-  assign p4_tag_write = |q_tag_write;
-
-  bt_bank_arrays #(
-      .SETS(SETS)
-  ) u_arrays (
-      .clk                (clk),
-      .init_valid         (walking && walk_index < WALK_W'(SETS)),
-      .init_set           (walk_index[SET_W-1:0]),
-      .read_valid         (p0_go),
-      .read_set           (p0_set),
-      .lookup_tag         (lookup_tag),
-      .lookup_valid       (lookup_valid),
-      .tag                (row_tag),
-      .sig                (row_sig),
-      .tag_corrected      (row_tag_corrected),
-      .tag_uncorrectable  (row_tag_uncorrectable),
-      .state              (row_state),
-      .state_corrected    (row_state_corrected),
-      .state_uncorrectable(row_state_uncorrectable),
-      .age                (row_age),
-      .data_valid         (d_sram_valid),
-      .data_write         (d_sram_write),
-      .data_way           (d_sram_way),
-      .data_set           (set_of(p3.pass.line)),
-      .data_in            (p3.pass.data),
-      .data_out           (sram_line),
-      .data_corrected     (sram_corrected),
-      .data_uncorrectable (sram_uncorrectable),
-      .tag_write          (q_tag_write),
-      .write_set          (set_of(p4.pass.line)),
-      .write_tag          (q_tag),
-      .write_sig          (q_sig),
-      .state_write        (p4.pass.valid),
-      .write_state        (q_state),
-      .write_age          (q_age)
-  );
-
-  // SNOOP FILTER
-  logic [SF_WAYS-1:0] sf_valid;
-  logic [SF_WAYS-1:0] sf_exclusive;
-  logic [SF_WAYS-1:0][NUM_CORES-1:0] sf_presence;
-  logic [SF_WAYS-1:0][SF_TAG_W-1:0] sf_tag;
-  logic sf_hit;
-  logic [SF_WAY_W-1:0] sf_hit_way;
-  logic sf_free_found;
-  logic [SF_WAY_W-1:0] sf_free_way;
-  logic sf_victim_found;
-  logic [SF_WAY_W-1:0] sf_victim_way;
-  logic sf_corrected;
-  logic sf_uncorrectable;
-  bt_snoopf #(
-      .SETS(SETS)
-  ) u_snoopf (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .init_valid           (walking && walk_index < WALK_W'(SF_SETS)),
-      .init_set             (walk_index[SF_SET_W-1:0]),
-      .read_valid           (p0_go),
-      .read_set             (sf_set_of(p0.pass.line)),
-      .lookup_line          (p2.pass.line),
-      .held                 (sf_held),
-      .entry_valid          (sf_valid),
-      .entry_exclusive      (sf_exclusive),
-      .entry_presence       (sf_presence),
-      .entry_tag            (sf_tag),
-      .hit                  (sf_hit),
-      .hit_way              (sf_hit_way),
-      .free_found           (sf_free_found),
-      .free_way             (sf_free_way),
-      .victim_found         (sf_victim_found),
-      .victim_way           (sf_victim_way),
-      .corrected            (sf_corrected),
-      .uncorrectable        (sf_uncorrectable),
-      .write_valid          (p4.pass.valid),
-      .write_set            (sf_set_of(p4.pass.line)),
-      .write_entry_valid    (q_sf_valid),
-      .write_exclusive      (q_sf_exclusive),
-      .write_presence       (q_sf_presence),
-      .write_tag            (q_sf_tag),
-      .backinv_alloc        (q_backinv_alloc),
-      .backinv_alloc_index  (q_backinv_index),
-      .backinv_alloc_line   (q_backinv_line),
-      .backinv_alloc_pending(q_backinv_pending),
-      .backinv_done         (q_backinv_done),
-      .backinv_done_index   (p4.pass.index[BACKINV_W-1:0]),
-      .backinv_done_core    (p4.pass.core),
-      .backinv              (backinv),
-      .backinv_freed        (backinv_freed)
-  );
-
-  // PLACEMENT
-  place_decision_t decision;
-  logic [3:0] bypass_count;
-
-  bt_bank_place u_place (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .place_if  (place_if),
-      .init_valid(walking && walk_index < WALK_W'(PLACE_ENTRIES)),
-      .init_index(walk_index[SIG_INDEX_W-1:0]),
-      .read_valid(p0_go),
-      .read_index(p0_sig),
-      .decision  (decision),
-      .event_push(q_event_push & {2{p4.pass.valid}}),
-      .event_data(q_event_data),
-      .free_count(event_free),
-      .bypass_tick(p4.pass.valid && q_bypass_tick),
-      .bypass_count(bypass_count)
-  );
-
-
-  // P3 DECISION AND ITS P4 REGISTERS
   logic q_refetch_ok;
   logic [EGRESS_SLOT_W-1:0] q_reply_slot;
 
-  bt_bank_decision #(
+  assign p4_tag_write = |q_tag_write;
+
+  bt_bank_pipe #(
       .BANK(BANK),
       .SETS(SETS)
-  ) u_decision (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .pass               (p3.pass),
-      .cfg                (cfg),
-      .over_threshold     (mram_if.over_threshold),
-      .pair_off           (pwr_if.pair_off_req),
-      .amo_old            (p3_amo_old),
-      .tag                (row_tag),
-      .sig                (row_sig),
-      .tag_corrected      (row_tag_corrected),
-      .tag_uncorrectable  (row_tag_uncorrectable),
-      .state              (row_state),
-      .age                (row_age),
-      .way_match          (way_match),
-      .way_held           (way_held),
-      .way_backinv        (way_backinv),
-      .step_busy          (step_line_busy),
-      .sf_valid           (sf_valid),
-      .sf_exclusive       (sf_exclusive),
-      .sf_presence        (sf_presence),
-      .sf_tag             (sf_tag),
-      .sf_hit             (sf_hit),
-      .sf_hit_way         (sf_hit_way),
-      .sf_free_found      (sf_free_found),
-      .sf_free_way        (sf_free_way),
-      .sf_victim_found    (sf_victim_found),
-      .sf_victim_way      (sf_victim_way),
-      .decision           (decision),
-      .bypass_count       (bypass_count),
-      .match              (p3_match),
-      .replay_older       (replay_older),
-      .mshr               (mshr),
-      .backinv            (backinv),
-      .egress_spare       (egress_spare),
-      .egress_next_slot   (egress_next_slot),
-      .evict_spare        (evict_spare),
-      .evict_next_index   (evict_next_index),
-      .next_write_seq     (next_write_seq),
-      .sram_valid         (d_sram_valid),
-      .sram_write         (d_sram_write),
-      .sram_way           (d_sram_way),
-      .mram_read          (d_mram_read),
-      .mram_read_way      (d_mram_way),
-      .mram_tag           (d_mram_tag),
-      .q_commit           (q_commit),
-      .q_wait             (q_wait),
-      .q_blocker          (q_blocker),
-      .q_state            (q_state),
-      .q_age              (q_age),
-      .q_tag_write        (q_tag_write),
-      .q_tag              (q_tag),
-      .q_sig              (q_sig),
-      .q_sf_valid         (q_sf_valid),
-      .q_sf_exclusive     (q_sf_exclusive),
-      .q_sf_presence      (q_sf_presence),
-      .q_sf_tag           (q_sf_tag),
-      .q_mshr_cmd         (q_mshr_cmd),
-      .q_evict_alloc      (p4_evict_alloc),
-      .q_backinv_alloc    (q_backinv_alloc),
-      .q_backinv_index    (q_backinv_index),
-      .q_backinv_line     (q_backinv_line),
-      .q_backinv_pending  (q_backinv_pending),
-      .q_backinv_done     (q_backinv_done),
-      .q_egress_first     (p4_egress_first),
-      .q_egress_second    (p4_egress_second),
-      .q_mram_write       (q_mram_write),
-      .q_mram_full        (q_mram_full),
-      .q_mram_way         (q_mram_way),
-      .q_event_push       (q_event_push),
-      .q_event_data       (q_event_data),
-      .q_bypass_tick      (q_bypass_tick),
-      .q_events           (q_events),
-      .q_refetch_ok       (q_refetch_ok),
-      .q_reply_slot       (q_reply_slot),
-      .q_tag_rsp_valid    (pwr_if.tag_rsp_valid),
-      .q_tag_rsp_tag      (pwr_if.tag_rsp_tag),
-      .q_tag_rsp_line_valid(pwr_if.tag_rsp_line_valid),
-      .q_tag_rsp_dirty    (pwr_if.tag_rsp_dirty),
-      .q_tag_rsp_poison   (pwr_if.tag_rsp_poison),
-      .q_tag_rsp_retired  (pwr_if.tag_rsp_retired)
+  ) u_pipe (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .walking                (walking),
+      .walk_index             (walk_index),
+      .p0                     (p0),
+      .releases               (releases),
+      .p1                     (p1),
+      .p2                     (p2),
+      .p3                     (p3),
+      .p4                     (p4),
+      .p4_released            (p4_released),
+      .cfg                    (cfg),
+      .over_threshold         (mram_if.over_threshold),
+      .pair_off               (pwr_if.pair_off_req),
+      .mshr                   (mshr),
+      .evict_valid            (evict_valid),
+      .evict_line             (evict_line),
+      .evict_seq              (evict_seq),
+      .await_valid            (await_valid),
+      .await_line             (await_line),
+      .await_seq              (await_seq),
+      .replay_valid           (replay_valid),
+      .replay_line            (replay_line),
+      .replay_older           (replay_older),
+      .egress_spare           (egress_spare),
+      .egress_next_slot       (egress_next_slot),
+      .evict_spare            (evict_spare),
+      .evict_next_index       (evict_next_index),
+      .next_write_seq         (next_write_seq),
+      .backinv                (backinv),
+      .backinv_freed          (backinv_freed),
+      .place_if               (place_if),
+      .event_free             (event_free),
+      .mram_read              (mram_if.rd_valid),
+      .mram_read_way          (mram_if.rd_way),
+      .mram_read_tag          (mram_if.rd_tag),
+      .sram_line              (sram_line),
+      .sram_corrected         (sram_corrected),
+      .sram_uncorrectable     (sram_uncorrectable),
+      .row_state_corrected    (row_state_corrected),
+      .row_state_uncorrectable(row_state_uncorrectable),
+      .sf_corrected           (sf_corrected),
+      .sf_uncorrectable       (sf_uncorrectable),
+      .q_commit               (q_commit),
+      .q_wait                 (q_wait),
+      .q_blocker              (q_blocker),
+      .q_state                (q_state),
+      .q_tag_write            (q_tag_write),
+      .q_tag                  (q_tag),
+      .q_sf_valid             (q_sf_valid),
+      .q_sf_exclusive         (q_sf_exclusive),
+      .q_sf_presence          (q_sf_presence),
+      .q_sf_tag               (q_sf_tag),
+      .q_mshr_cmd             (q_mshr_cmd),
+      .q_evict_alloc          (p4_evict_alloc),
+      .q_backinv_alloc        (q_backinv_alloc),
+      .q_backinv_index        (q_backinv_index),
+      .q_egress_first         (p4_egress_first),
+      .q_egress_second        (p4_egress_second),
+      .q_mram_write           (q_mram_write),
+      .q_mram_full            (q_mram_full),
+      .q_mram_way             (q_mram_way),
+      .q_events               (q_events),
+      .q_refetch_ok           (q_refetch_ok),
+      .q_reply_slot           (q_reply_slot),
+      .q_tag_rsp_valid        (pwr_if.tag_rsp_valid),
+      .q_tag_rsp_tag          (pwr_if.tag_rsp_tag),
+      .q_tag_rsp_line_valid   (pwr_if.tag_rsp_line_valid),
+      .q_tag_rsp_dirty        (pwr_if.tag_rsp_dirty),
+      .q_tag_rsp_poison       (pwr_if.tag_rsp_poison),
+      .q_tag_rsp_retired      (pwr_if.tag_rsp_retired)
   );
 
   // MRAM read issue in P3
-  assign mram_if.rd_valid = d_mram_read;
-  assign mram_if.rd_set   = set_of(p3.pass.line);
-  assign mram_if.rd_way   = d_mram_way;
-  assign mram_if.rd_tag   = d_mram_tag;
+  assign mram_if.rd_set = set_of(p3.pass.line);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
