@@ -701,3 +701,10 @@ and the compares share P2, because a SECDED decode and a 28-bit equality togethe
 below a cycle, and the decision and victim choice in P3 start from registers. The victim is the
 oldest way of the lowest frequency, found by testing every way against all others at once
 rather than by a chain over the 16 ways.
+
+Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
+gives a worst setup slack of -642 ps for P3, against -1,729 ps with the compares and matches in
+the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
+``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -35 ps.
+``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
+``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
