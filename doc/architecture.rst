@@ -227,16 +227,25 @@ The power sequencer and the maintenance port reach the bank through ``bt_pwr_if`
 ``bt_maint_if``. Their set/way steps and tag-row reads and writes are passes of their own, taken
 at the priority of power and maintenance steps, and every other hook is a status output.
 
-* A step carries its set and way. P3 finds the way's line and, while an MSHR, eviction entry,
-  awaiting-write-response entry, back-invalidation or replay entry holds that line, commits
-  nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
+* A step carries its set and way. P2 compares the way's line with the tables and, while an
+  MSHR, eviction entry, awaiting-write-response entry, back-invalidation or replay entry holds
+  that line, P3 commits nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
   given when the step commits in P4, and one step is in the pipeline at a time. Clean writes a
   dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
   invalidates it, and invalidate drops it. The snoop filter is not touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
   Writes complete in order, so that one stands for all earlier ones. ``op_done`` pulses in the
   cycle after a maintenance step commits without a write-back, or when its write-back has its
-  response. By-address maintenance operations are refused (``op_ready`` stays low).
+  response.
+* A by-address operation carries its line and is compared with the tables like a step. When
+  cores must be snooped (any holder for clean-invalidate, an exclusive holder for clean), the
+  pass allocates a back-invalidation entry for the line and sends CleanInvalid or CleanShared
+  snoops through it. Clean-invalidate drops the filter entry at once, as a back-invalidation
+  does, and clean leaves it with the exclusive bit cleared when the responses are in. This pass
+  does not give ``op_ready``. The operation runs again, waits while the entry holds the line,
+  and then cleans or clean-invalidates the L2 copy like a set/way step, now giving
+  ``op_ready``. Dirty snoop data goes into the L2 copy, or to memory when the L2 has none, in
+  which case the operation waits for that write's response like any other held line.
 * A tag-row read or write is accepted in P0. A read returns the set's 12 MRAM ways on
   ``tag_rsp_*`` in the cycle after its P3. A write rewrites the 12 MRAM tags, and each valid way
   becomes E with the given dirty, poison and retired bits, signature index 0, frequency 0 and

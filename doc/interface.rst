@@ -1044,6 +1044,9 @@ set, operation 1 is applied to every set and way of every bank. Start reads one 
 write-back the operation caused has its write response; then ``INT_STATUS.maint_done`` is set.
 A clean writes a dirty L2 copy to memory and leaves it clean. A by-address operation also snoops
 the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop the cores.
+A by-address operation on a line that is being filled, evicted, written to memory,
+back-invalidated or waited for by a request starts only when that has finished, and the same
+holds for a set/way operation on the line in its way.
 
 Power
 -----

@@ -375,16 +375,161 @@
     end
     expect_that(memory_line(x) == golden_line(x), "maint_ops: clean left memory stale at op_done");
 
-    // by-address operations are refused
-    maint_if.op = MAINT_CLEAN_ADDR;
-    maint_if.op_valid = 1'b1;
-    for (int i = 0; i < 50; i++) begin
-      expect_that(!maint_if.op_ready, "maint_ops: a by-address operation was accepted");
-      tick();
-    end
-    maint_if.op_valid = 1'b0;
     evict_all();
     read_back('{x});
+  endtask
+
+  // MAINTENANCE BY ADDRESS
+  task automatic run_maint(input maint_op_e op, input int unsigned set, input int unsigned way,
+                           input line_t line, output longint unsigned accepted,
+                           output longint unsigned done);
+    longint unsigned start = cycle;
+    maint_if.op = op;
+    maint_if.set = SET_W'(set);
+    maint_if.way = WAY_W'(way);
+    maint_if.line = line;
+    maint_if.op_valid = 1'b1;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 20000) fail($sformatf("%s of line %h was never accepted", op.name(), line));
+    end while (!maint_if.op_ready);
+    accepted = cycle;
+    #1;
+    maint_if.op_valid = 1'b0;
+    start = cycle;
+    while (!maint_if.op_done) begin
+      if (cycle - start > 20000) fail($sformatf("%s of line %h: no op_done", op.name(), line));
+      tick();
+    end
+    done = cycle;
+  endtask
+
+  task automatic test_maint_addr();
+    int unsigned set = 11;
+    line_t x = make_line(set, 2301);
+    line_t y = make_line(set, 2302);
+    line_t z = make_line(set, 2303);
+    int unsigned reads_before;
+    int unsigned writes_before;
+    int unsigned snoops_before;
+    longint unsigned accepted;
+    longint unsigned done;
+    longint unsigned released;
+    send_percent = 100;
+
+    // clean by address: memory gets the L2 copy, which stays
+    dirty_in_l2(0, x);
+    run_maint(MAINT_CLEAN_ADDR, 0, 0, x, accepted, done);
+    expect_that(memory_line(x) == golden_line(x), "maint_addr: clean left memory stale at op_done");
+    reads_before = memory_reads(x);
+    do_op(1, OP_LOAD, x);
+    expect_that(memory_reads(x) == reads_before, "maint_addr: clean dropped the line");
+    do_op(1, OP_EVICT, x);
+
+    // clean-invalidate by address: memory gets the L2 copy, which leaves
+    dirty_in_l2(2, x);
+    run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, x, accepted, done);
+    expect_that(memory_line(x) == golden_line(x),
+                "maint_addr: clean-invalidate left memory stale at op_done");
+    reads_before = memory_reads(x);
+    do_op(3, OP_LOAD, x);
+    expect_that(memory_reads(x) == reads_before + 1, "maint_addr: clean-invalidate kept the line");
+    do_op(3, OP_EVICT, x);
+
+    // a core's dirty copy is snooped: CleanShared leaves it in S, CleanInvalid takes it
+    do_op(2, OP_STORE, y);
+    snoops_before = snoops_to.exists(key(2, y)) ? snoops_to[key(2, y)] : 0;
+    run_maint(MAINT_CLEAN_ADDR, 0, 0, y, accepted, done);
+    expect_that(snoops_to[key(2, y)] == snoops_before + 1, "maint_addr: clean did not snoop the owner");
+    expect_that(memory_line(y) == golden_line(y), "maint_addr: clean missed the core's dirty data");
+    expect_that(state_of(2, y) == ST_S, "maint_addr: clean did not leave the owner in S");
+    do_op(2, OP_STORE, y);
+    run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, y, accepted, done);
+    expect_that(memory_line(y) == golden_line(y),
+                "maint_addr: clean-invalidate missed the core's dirty data");
+    expect_that(state_of(2, y) == ST_I, "maint_addr: clean-invalidate left the owner's copy");
+    do_op(0, OP_LOAD, y);
+    do_op(1, OP_LOAD, y);
+    run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, y, accepted, done);
+    expect_that(state_of(0, y) == ST_I && state_of(1, y) == ST_I,
+                "maint_addr: clean-invalidate left a shared copy");
+
+    // a line in neither the L2 nor a core: nothing is written
+    writes_before = total_writes;
+    run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, z, accepted, done);
+    expect_that(total_writes == writes_before, "maint_addr: an absent line was written");
+
+    // op_done waits for the write response, and the next operation waits for the write
+    dirty_in_l2(1, x);
+    hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+    hold_line = x;
+    hold_armed = 1;
+    fork
+      run_maint(MAINT_CLEAN_ADDR, 0, 0, x, accepted, done);
+      begin
+        while (!hold_active) tick();
+        tick(300);
+        released = cycle;
+        hold_release = cycle;
+      end
+    join
+    expect_that(done > released, "maint_addr: op_done before the write response");
+    // a line whose write-back waits for its response is held by the awaiting list
+    dirty_in_l2(1, x);
+    hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+    hold_armed = 1;
+    steps_on_set(MAINT_CLEAN_SET_WAY, set);
+    while (!hold_active) tick();
+    fork
+      run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, x, accepted, done);
+      begin
+        tick(300);
+        released = cycle;
+        hold_release = cycle;
+      end
+    join
+    expect_that(accepted > released,
+                "maint_addr: the operation finished while the line waited for its write response");
+    expect_that(memory_line(x) == golden_line(x), "maint_addr: write-back lost");
+
+    // an operation on a line an MSHR holds waits for it
+    do_op(0, OP_STORE, y);
+    answer_hold[0] = 1;
+    push_kind(1, OP_LOAD, y);
+    while (answer_queue[0].size() == 0) tick();
+    tick(20);
+    fork
+      run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, y, accepted, done);
+      begin
+        tick(200);
+        released = cycle;
+        answer_hold[0] = 0;
+      end
+    join
+    expect_that(accepted > released, "maint_addr: the operation finished while an MSHR held the line");
+    expect_that(memory_line(y) == golden_line(y), "maint_addr: the MSHR's dirty data is not in memory");
+    wait_all();
+    expect_that(state_of(0, y) == ST_I && state_of(1, y) == ST_I,
+                "maint_addr: a core kept the line after clean-invalidate");
+
+    // a set/way operation on a line an MSHR holds waits as well
+    do_op(2, OP_STORE, z);
+    answer_hold[2] = 1;
+    push_kind(3, OP_LOAD, z);
+    while (answer_queue[2].size() == 0) tick();
+    tick(20);
+    fork
+      for (int way = 0; way < NUM_WAYS; way++) run_maint(MAINT_CLEAN_SET_WAY, set, way, 0, accepted, done);
+      begin
+        tick(200);
+        released = cycle;
+        answer_hold[2] = 0;
+      end
+    join
+    expect_that(accepted > released, "maint_addr: set/way steps finished while an MSHR held a line");
+    wait_all();
+    evict_all();
+    read_back('{x, y, z});
   endtask
 
   // TAG ROWS AND RESTORE

@@ -921,6 +921,7 @@
       "pwr_steps": test_pwr_steps();
       "pwr_tags": test_pwr_tags();
       "maint_ops": test_maint_ops();
+      "maint_addr": test_maint_addr();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

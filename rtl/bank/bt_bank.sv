@@ -248,6 +248,7 @@ module bt_bank
       .maint_op         (maint_if.op),
       .maint_set        (maint_if.set),
       .maint_way        (maint_if.way),
+      .maint_addr_line  (maint_if.line),
       .tag_rd_valid     (pwr_if.tag_rd_valid),
       .tag_rd_set       (pwr_if.tag_rd_set),
       .tag_rd_take      (pwr_if.tag_rd_ready),
@@ -520,10 +521,8 @@ module bt_bank
   logic unused;
   `pragma diagnostic pop
 
-  // By-address maintenance operations are refused, so the line of maint_if is not read.
   assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
-                    mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake,
-                    maint_if.line};
+                    mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake};
 
   always_ff @(posedge clk) begin
     p4_row_corrected <= p3.pass.valid && (row_state_corrected || sf_corrected);
@@ -571,7 +570,9 @@ module bt_bank
     for (int w = 0; w < SF_WAYS; w++) sf_listed[w] = q_sf_valid[w] && q_sf_presence[w] != '0;
   end
 
-  assign step_commit = p4.pass.valid && p4.pass.source == SOURCE_STEP && q_commit;
+  // A by-address pass that sends snoops has not finished, and its operation runs again.
+  assign step_commit = p4.pass.valid && p4.pass.source == SOURCE_STEP && q_commit
+      && !q_backinv_alloc;
   assign pwr_if.step_ready = step_commit && !p4.pass.step_maint;
   assign maint_if.op_ready = step_commit && p4.pass.step_maint;
 

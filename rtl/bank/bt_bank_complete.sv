@@ -25,6 +25,7 @@ module bt_bank_complete
     input logic       [NUM_CORES-1:0]                presence,
     input logic                                      exclusive,
     input logic                                      backinv_last,
+    input logic                                      backinv_clean,
 
     // resources
     input logic                                      evict_spare,
@@ -165,7 +166,19 @@ module bt_bank_complete
         end
       end else begin
         backinv_done = 1'b1;
-        if (l2_hit && backinv_last) new_state[hit_way].state = MESI_E;
+        if (backinv_clean) begin
+          // A CleanShared snoop of a clean by address leaves the holder in S.
+          if (sf_hit) begin
+            if (pass.snoop_rsp == SRSP_MISS) new_sf_presence[sf_hit_way][pass.core] = 1'b0;
+            new_sf_exclusive[sf_hit_way] = 1'b0;
+          end
+          if (l2_hit) begin
+            new_state[hit_way].state =
+                state_from_filter(sf_hit, 1'b0, sf_hit ? new_sf_presence[sf_hit_way] : '0);
+          end
+        end else if (l2_hit && backinv_last) begin
+          new_state[hit_way].state = MESI_E;
+        end
       end
 
     end else if (current.phase == MSHR_ACK) begin

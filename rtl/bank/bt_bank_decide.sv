@@ -89,6 +89,7 @@ module bt_bank_decide
     output logic          [  BACKINV_W-1:0] backinv_alloc_index,
     output logic          [LINE_ADDR_W-1:0] backinv_alloc_line,
     output logic          [  NUM_CORES-1:0] backinv_alloc_pending,
+    output logic                            backinv_alloc_clean,    // CleanShared snoop
     output logic                            backinv_done,
     output egress_alloc_t [  NUM_CORES-1:0] egress_first,
     output egress_alloc_t [  NUM_CORES-1:0] egress_second,
@@ -300,6 +301,7 @@ module bt_bank_decide
       .presence        (presence),
       .exclusive       (exclusive),
       .backinv_last    (backinv[pass.index[BACKINV_W-1:0]].pending == core_bit),
+      .backinv_clean   (backinv[pass.index[BACKINV_W-1:0]].clean),
       .evict_spare     (evict_spare),
       .evict_next_index(evict_next_index),
       .next_write_seq  (next_write_seq),
@@ -458,6 +460,10 @@ module bt_bank_decide
   logic [MRAM_TAG_W-1:0] s_mram_tag;
   logic s_event_push;
   place_event_t s_event_data;
+  logic s_backinv_alloc;
+  logic s_backinv_clean;
+  logic [NUM_CORES-1:0] s_bi_mask;
+  logic s_sf_drop;
 
   bt_bank_step #(
       .BANK(BANK),
@@ -469,6 +475,12 @@ module bt_bank_decide
       .state           (row_state),
       .way_valid       (way_valid),
       .line_busy       (step_busy),
+      .l2_hit          (l2_hit),
+      .hit_way         (hit_way),
+      .sf_hit          (sf_hit),
+      .presence        (presence),
+      .exclusive       (exclusive),
+      .bi_free_found   (bi_free_found),
       .evict_next_index(evict_next_index),
       .ok              (s_ok),
       .new_state       (s_state),
@@ -483,6 +495,10 @@ module bt_bank_decide
       .mram_tag        (s_mram_tag),
       .event_push      (s_event_push),
       .event_data      (s_event_data),
+      .backinv_alloc   (s_backinv_alloc),
+      .backinv_clean   (s_backinv_clean),
+      .bi_mask         (s_bi_mask),
+      .sf_drop         (s_sf_drop),
       .rsp_valid       (tag_rsp_valid),
       .rsp_tag         (tag_rsp_tag),
       .rsp_line_valid  (tag_rsp_line_valid),
@@ -528,6 +544,7 @@ module bt_bank_decide
     backinv_alloc_index = bi_index;
     backinv_alloc_line = '0;
     backinv_alloc_pending = '0;
+    backinv_alloc_clean = 1'b0;
     backinv_done = 1'b0;
     reply = '0;
     snoop_mask = '0;
@@ -626,6 +643,12 @@ module bt_bank_decide
           mram_tag = s_mram_tag;
           event_push[1] = s_event_push;
           event_data[1] = s_event_data;
+          if (s_sf_drop) new_sf_valid[sf_hit_way] = 1'b0;
+          backinv_alloc = s_backinv_alloc;
+          backinv_alloc_line = pass.line;
+          backinv_alloc_pending = s_bi_mask;
+          backinv_alloc_clean = s_backinv_clean;
+          bi_mask = s_backinv_alloc ? s_bi_mask : '0;
         end
 
         SOURCE_REPLAY, SOURCE_CORE: begin
@@ -681,8 +704,11 @@ module bt_bank_decide
         snoop_alloc.msg   = snoop(snoop_op, snoop_slot, pass.line);
       end else if (bi_mask[c]) begin
         snoop_alloc.valid = 1'b1;
-        snoop_alloc.msg = snoop(SNP_INVALID, SNP_SLOT_W'(BACKINV_SLOT_BASE) + SNP_SLOT_W'(bi_index),
-                                backinv_alloc_line);
+        snoop_alloc.msg = snoop(
+          backinv_alloc_clean ? SNP_CLEAN : SNP_INVALID,
+          SNP_SLOT_W'(BACKINV_SLOT_BASE) + SNP_SLOT_W'(bi_index),
+          backinv_alloc_line
+        );
       end
       egress_first[c]  = reply[c].valid ? reply[c] : snoop_alloc;
       egress_second[c] = reply[c].valid ? snoop_alloc : '0;

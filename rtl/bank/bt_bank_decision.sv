@@ -80,6 +80,7 @@ module bt_bank_decision
     output logic          [    BACKINV_W-1:0]                  q_backinv_index,
     output logic          [  LINE_ADDR_W-1:0]                  q_backinv_line,
     output logic          [    NUM_CORES-1:0]                  q_backinv_pending,
+    output logic                                               q_backinv_clean,
     output logic                                               q_backinv_done,
     output egress_alloc_t [    NUM_CORES-1:0]                  q_egress_first,
     output egress_alloc_t [    NUM_CORES-1:0]                  q_egress_second,
@@ -121,6 +122,7 @@ module bt_bank_decision
   logic [BACKINV_W-1:0] d_backinv_index;
   logic [LINE_ADDR_W-1:0] d_backinv_line;
   logic [NUM_CORES-1:0] d_backinv_pending;
+  logic d_backinv_clean;
   logic d_backinv_done;
   egress_alloc_t [NUM_CORES-1:0] d_egress_first;
   egress_alloc_t [NUM_CORES-1:0] d_egress_second;
@@ -213,6 +215,7 @@ module bt_bank_decision
       .backinv_alloc_index  (d_backinv_index),
       .backinv_alloc_line   (d_backinv_line),
       .backinv_alloc_pending(d_backinv_pending),
+      .backinv_alloc_clean  (d_backinv_clean),
       .backinv_done         (d_backinv_done),
       .egress_first         (d_egress_first),
       .egress_second        (d_egress_second),
@@ -287,6 +290,7 @@ module bt_bank_decision
     q_backinv_index <= d_backinv_index;
     q_backinv_line <= d_backinv_line;
     q_backinv_pending <= d_backinv_pending;
+    q_backinv_clean <= d_backinv_clean;
     q_mram_full <= d_mram_full;
     q_mram_way <= mram_read_way;
     q_event_data <= d_event_data;

@@ -77,6 +77,7 @@ module bt_bank_match
   logic [TAG_W-1:0] line_tag;
   logic [WAY_W-1:0] step_way;
   logic [LINE_ADDR_W-1:0] step_line;
+  logic by_address;
   logic [NUM_WAYS-1:0] d_way_match;
   logic [NUM_WAYS-1:0] d_way_held;
   logic [NUM_WAYS-1:0] d_way_backinv;
@@ -86,7 +87,10 @@ module bt_bank_match
   assign set = p2_pass.line[2+:SET_W];
   assign line_tag = p2_pass.line[LINE_ADDR_W-1-:TAG_W];
   assign step_way = p2_pass.index[WAY_W-1:0];
-  assign step_line = line_of({lookup_tag[step_way], set}, BANK_W'(BANK));
+  assign by_address = p2_pass.step_op == MAINT_CLEAN_ADDR || p2_pass.step_op == MAINT_CLEAN_INV_ADDR;
+  assign step_line = by_address ? p2_pass.line : line_of(
+      {lookup_tag[step_way], set}, BANK_W'(BANK)
+  );
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -116,7 +120,7 @@ module bt_bank_match
       end
     end
 
-    d_step_busy = d_way_held[step_way];
+    d_step_busy = by_address ? (d_way_held & d_way_match) != '0 : d_way_held[step_way];
     for (int m = 0; m < MSHRS; m++) begin
       if (mshr[m].valid && mshr[m].line == step_line) d_step_busy = 1'b1;
     end

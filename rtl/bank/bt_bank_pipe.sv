@@ -195,6 +195,7 @@ module bt_bank_pipe
   logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] q_sig;
   logic [LINE_ADDR_W-1:0] q_backinv_line;
   logic [NUM_CORES-1:0] q_backinv_pending;
+  logic q_backinv_clean;
   logic q_backinv_done;
   logic [1:0] q_event_push;
   logic q_bypass_tick;
@@ -280,6 +281,7 @@ module bt_bank_pipe
       .backinv_alloc_index  (q_backinv_index),
       .backinv_alloc_line   (q_backinv_line),
       .backinv_alloc_pending(q_backinv_pending),
+      .backinv_alloc_clean  (q_backinv_clean),
       .backinv_done         (q_backinv_done),
       .backinv_done_index   (p4.pass.index[BACKINV_W-1:0]),
       .backinv_done_core    (p4.pass.core),
@@ -376,6 +378,7 @@ module bt_bank_pipe
       .q_backinv_index     (q_backinv_index),
       .q_backinv_line      (q_backinv_line),
       .q_backinv_pending   (q_backinv_pending),
+      .q_backinv_clean     (q_backinv_clean),
       .q_backinv_done      (q_backinv_done),
       .q_egress_first      (q_egress_first),
       .q_egress_second     (q_egress_second),

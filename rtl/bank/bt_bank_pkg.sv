@@ -193,6 +193,7 @@ package bt_bank_pkg;
     logic                   valid;
     logic [LINE_ADDR_W-1:0] line;
     logic [NUM_CORES-1:0]   pending;
+    logic                   clean;    // CleanShared snoop of a clean by address
   } backinv_t;
 
   // MRAM READ TAGS

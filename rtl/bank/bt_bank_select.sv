@@ -41,23 +41,24 @@ module bt_bank_select
     output logic      [      NUM_CORES-1:0]             head_pop,
 
     // power and maintenance
-    input  logic                   quiesce_req,
-    input  logic                   step_busy,     // a step pass is in P1-P4
-    input  logic                   step_valid,
-    input  maint_op_e              step_op,
-    input  logic      [ SET_W-1:0] step_set,
-    input  logic      [ WAY_W-1:0] step_way,
-    input  logic                   maint_valid,
-    input  maint_op_e              maint_op,
-    input  logic      [ SET_W-1:0] maint_set,
-    input  logic      [ WAY_W-1:0] maint_way,
-    input  logic                   tag_rd_valid,
-    input  logic      [ SET_W-1:0] tag_rd_set,
-    output logic                   tag_rd_take,
-    input  logic                   tag_wr_valid,
-    input  logic      [ SET_W-1:0] tag_wr_set,
-    input  logic      [LINE_W-1:0] tag_wr_row,
-    output logic                   tag_wr_take,
+    input  logic                        quiesce_req,
+    input  logic                        step_busy,        // a step pass is in P1-P4
+    input  logic                        step_valid,
+    input  maint_op_e                   step_op,
+    input  logic      [      SET_W-1:0] step_set,
+    input  logic      [      WAY_W-1:0] step_way,
+    input  logic                        maint_valid,
+    input  maint_op_e                   maint_op,
+    input  logic      [      SET_W-1:0] maint_set,
+    input  logic      [      WAY_W-1:0] maint_way,
+    input  logic      [LINE_ADDR_W-1:0] maint_addr_line,  // by-address operations
+    input  logic                        tag_rd_valid,
+    input  logic      [      SET_W-1:0] tag_rd_set,
+    output logic                        tag_rd_take,
+    input  logic                        tag_wr_valid,
+    input  logic      [      SET_W-1:0] tag_wr_set,
+    input  logic      [     LINE_W-1:0] tag_wr_row,
+    output logic                        tag_wr_take,
 
     // resources
     input logic bank_ready,
@@ -233,12 +234,16 @@ module bt_bank_select
     core_waiting = core_waiting && replay_room;
 
     // Retirement, step and tag-row passes carry only their set, and their tag bits stay zero.
+    // A by-address maintenance operation carries its line.
     retire_line = '0;
     retire_line[2+:SET_W] = retire_set;
     step_line = '0;
     step_line[2+:SET_W] = step_set;
     maint_line = '0;
     maint_line[2+:SET_W] = maint_set;
+    if (maint_op == MAINT_CLEAN_ADDR || maint_op == MAINT_CLEAN_INV_ADDR) begin
+      maint_line = maint_addr_line;
+    end
     tag_rd_line = '0;
     tag_rd_line[2+:SET_W] = tag_rd_set;
     tag_wr_line = '0;
@@ -278,14 +283,11 @@ module bt_bank_select
     replay_ok = replay_pick_valid
         && (egress_room[replay_pick_req.core] || replay_pick_req.prefetch)
         && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
-    // One step at a time, and by-address maintenance operations are not taken.
+    // One step or maintenance operation at a time.
     tag_wr_ok = tag_wr_valid && !set_busy(tag_wr_line, p1, p2, p3, p4);
     tag_rd_ok = tag_rd_valid && !set_busy(tag_rd_line, p1, p2, p3, p4);
     step_ok = step_valid && !step_busy && evict_room && !set_busy(step_line, p1, p2, p3, p4);
-    maint_ok = maint_valid && !step_busy && evict_room
-        && (maint_op == MAINT_CLEAN_SET_WAY || maint_op == MAINT_CLEAN_INV_SET_WAY
-            || maint_op == MAINT_INVALIDATE_SET_WAY)
-        && !set_busy(maint_line, p1, p2, p3, p4);
+    maint_ok = maint_valid && !step_busy && evict_room && !set_busy(maint_line, p1, p2, p3, p4);
     tag_wr_clash = port_clash(tag_wr_line, p4, tag_port_busy);
     tag_rd_clash = port_clash(tag_rd_line, p4, tag_port_busy);
     step_clash = port_clash(step_line, p4, tag_port_busy);

@@ -18,7 +18,15 @@ module bt_bank_step
     input way_state_t [NUM_WAYS-1:0] state,  // uncorrectable ways dropped
     input logic [NUM_WAYS-1:0] way_valid,
     input logic line_busy,  // a table holds the line
-    input logic [EVICT_W-1:0] evict_next_index,
+
+    // lookup of a by-address operation
+    input logic                 l2_hit,
+    input logic [    WAY_W-1:0] hit_way,
+    input logic                 sf_hit,
+    input logic [NUM_CORES-1:0] presence,
+    input logic                 exclusive,
+    input logic                 bi_free_found,
+    input logic [  EVICT_W-1:0] evict_next_index,
 
     // outcome
     output logic                                           ok,
@@ -35,6 +43,12 @@ module bt_bank_step
     output logic                                           event_push,
     output place_event_t                                   event_data,
 
+    // snoops of a by-address operation through a back-invalidation entry
+    output logic                 backinv_alloc,
+    output logic                 backinv_clean,  // CleanShared snoop, else CleanInvalid
+    output logic [NUM_CORES-1:0] bi_mask,
+    output logic                 sf_drop,
+
     // tag-row response
     output logic                            rsp_valid,
     output logic [MRAM_WAYS-1:0][TAG_W-1:0] rsp_tag,
@@ -48,10 +62,18 @@ module bt_bank_step
   logic [WAY_W-1:0] way;
   logic [SET_W-1:0] set;
   logic [LINE_ADDR_W-1:0] line;
+  logic by_address;
+  logic invalidate;
+  logic write_back;
+  logic line_valid;
 
-  assign way  = pass.index[WAY_W-1:0];
-  assign set  = pass.line[2+:SET_W];
-  assign line = line_of({tag[way], set}, BANK_W'(BANK));
+  assign by_address = pass.step_op == MAINT_CLEAN_ADDR || pass.step_op == MAINT_CLEAN_INV_ADDR;
+  assign way = by_address ? hit_way : pass.index[WAY_W-1:0];
+  assign set = pass.line[2+:SET_W];
+  assign line = by_address ? pass.line : line_of({tag[way], set}, BANK_W'(BANK));
+  assign invalidate = pass.step_op != MAINT_CLEAN_SET_WAY && pass.step_op != MAINT_CLEAN_ADDR;
+  assign write_back = pass.step_op != MAINT_INVALIDATE_SET_WAY;
+  assign line_valid = by_address ? l2_hit : way_valid[way];
 
   // TAG-ROW DATA
   // A tag write carries the row in the pass data: tags, then valid, dirty, poison and retired.
@@ -93,6 +115,10 @@ module bt_bank_step
     event_data.sig_index = sig[way];
     event_data.eviction = 1'b1;
     event_data.reused = state[way].reused;
+    backinv_alloc = 1'b0;
+    backinv_clean = pass.step_op == MAINT_CLEAN_ADDR;
+    bi_mask = presence;
+    sf_drop = 1'b0;
 
     if (pass.source == SOURCE_TAG) begin
       // TAG ROWS
@@ -111,28 +137,39 @@ module bt_bank_step
           end
         end
       end
-    end else if (way_valid[way]) begin
-      // SET/WAY STEPS
-      // The line waits while a table holds it, and its snoop-filter entry is left alone.
-      if (line_busy) ok = 1'b0;
-      if (pass.step_op != MAINT_CLEAN_SET_WAY) begin
+    end else if (by_address && !line_busy && (invalidate ? presence != '0 : exclusive)) begin
+      // SNOOPS BY ADDRESS
+      // Holders are snooped through a back-invalidation entry. The operation is not finished
+      // by this pass and runs again, held by the entry, until the responses are in.
+      backinv_alloc = 1'b1;
+      sf_drop = invalidate;
+      if (!bi_free_found) ok = 1'b0;
+    end else if (line_valid || (by_address && sf_hit)) begin
+      // SET/WAY STEPS AND THE L2 COPY OF A BY-ADDRESS OPERATION
+      // The line waits while a table holds it. Set/way steps leave the snoop-filter entry
+      // alone, and a clean-invalidate by address drops it once no core holds the line.
+      sf_drop = by_address && invalidate && sf_hit;
+      if (line_valid && invalidate) begin
         new_state[way] = '0;
         new_state[way].retired = state[way].retired;
         event_push = 1'b1;
       end
-      if (state[way].dirty && pass.step_op != MAINT_INVALIDATE_SET_WAY) begin
+      if (line_valid && state[way].dirty && write_back) begin
         new_state[way].dirty = 1'b0;
         evict_alloc.valid = 1'b1;
         if (way >= WAY_W'(SRAM_WAYS)) mram_read = 1'b1;
         else sram_valid = 1'b1;
       end
-      if (!ok) begin
-        new_state = state;
-        evict_alloc.valid = 1'b0;
-        sram_valid = 1'b0;
-        mram_read = 1'b0;
-        event_push = 1'b0;
-      end
+    end
+    if (!ok || (line_busy && pass.source == SOURCE_STEP && (by_address || line_valid))) begin
+      ok = 1'b0;
+      new_state = state;
+      evict_alloc.valid = 1'b0;
+      sram_valid = 1'b0;
+      mram_read = 1'b0;
+      event_push = 1'b0;
+      backinv_alloc = 1'b0;
+      sf_drop = 1'b0;
     end
   end
 

@@ -51,6 +51,7 @@ module bt_snoopf
     input  logic     [      BACKINV_W-1:0] backinv_alloc_index,
     input  logic     [    LINE_ADDR_W-1:0] backinv_alloc_line,
     input  logic     [      NUM_CORES-1:0] backinv_alloc_pending,
+    input  logic                           backinv_alloc_clean,
     input  logic                           backinv_done,
     input  logic     [      BACKINV_W-1:0] backinv_done_index,
     input  logic     [         CORE_W-1:0] backinv_done_core,
@@ -218,6 +219,7 @@ module bt_snoopf
         backinv[backinv_alloc_index].valid <= 1'b1;
         backinv[backinv_alloc_index].line <= backinv_alloc_line;
         backinv[backinv_alloc_index].pending <= backinv_alloc_pending;
+        backinv[backinv_alloc_index].clean <= backinv_alloc_clean;
       end
     end
   end
