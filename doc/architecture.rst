@@ -320,7 +320,11 @@ MSHR in the same pass. A dirty victim moves to an eviction entry, whose line buf
 AXI master takes the line. The line then waits in the 16-deep awaiting-write-response list until
 its write response. A miss on a line in either structure issues no read until the response, and
 the MSHR checks the list again when it issues the read. The refetch entry reads a clean line whose
-data was uncorrectable, so recovery never waits for an MSHR.
+data was uncorrectable, so recovery never waits for an MSHR. A reply that finds the entry busy
+keeps its egress slot and waits in a queue with one place per egress slot. The entry takes the
+queued replies in order, each with its own drop pass and memory read, so every such reply
+returns data read again and none returns poison. A waiting reply gets the line as memory holds
+it when its read is issued.
 
 ``bt_axi`` uses ARID ``{bank, entry}`` and one AWID per bank, so each bank's writes complete in
 order and the awaiting-write-response list is a FIFO. R and B are always ready.

@@ -655,6 +655,57 @@
   endtask
 
 
+  // Two clean lines with uncorrectable errors read back to back: the second reply waits for the
+  // one refetch entry and is answered with data read again.
+  task automatic test_refetch_busy();
+    line_t lines[4];
+    int unsigned sets[4] = '{13, 14, 13, 15};
+    int unsigned reads_before[4];
+    longint writes_before;
+    send_percent = 100;
+    foreach (lines[i]) begin
+      lines[i] = make_line(sets[i], 1401 + i);
+      writes_before = bt_mram_inject_pkg::writes_done[mram_macro(sets[i])];
+      do_op(0, OP_LOAD, lines[i]);
+      do_op(0, OP_EVICT, lines[i]);
+      wait_mram_write(sets[i], writes_before, $sformatf("the fill of %h", lines[i]));
+    end
+    flip_set_rows(13, random_flips(3));
+    flip_set_rows(14, random_flips(4));
+    flip_set_rows(15, random_flips(3));
+    foreach (lines[i]) reads_before[i] = memory_reads(lines[i]);
+
+    mark_events();
+    foreach (lines[i]) push_kind(i, OP_LOAD, lines[i]);
+    wait_all();
+    $display("refetch_busy: %0d uncorrectable, memory reads %0d %0d %0d %0d",
+             events_since(EV_ECC_UNCORRECTABLE), memory_reads(lines[0]) - reads_before[0],
+             memory_reads(lines[1]) - reads_before[1], memory_reads(lines[2]) - reads_before[2],
+             memory_reads(lines[3]) - reads_before[3]);
+    foreach (lines[i]) begin
+      expect_that(state_of(i, lines[i]) != ST_I, $sformatf("refetch_busy: core %0d has no copy", i));
+      expect_that(memory_reads(lines[i]) == reads_before[i] + 1,
+                  $sformatf("refetch_busy: line %h was read %0d times from memory, not once",
+                            lines[i], memory_reads(lines[i]) - reads_before[i]));
+    end
+    expect_that(events_since(EV_ECC_UNCORRECTABLE) >= 4,
+                "refetch_busy: fewer than four uncorrectable reads were seen");
+
+    // the same line read by two cores in the same cycles
+    foreach (lines[i]) push_kind(i, OP_EVICT, lines[i]);
+    wait_all();
+    tick(300);
+    do_op(0, OP_LOAD, lines[0]);
+    do_op(0, OP_EVICT, lines[0]);
+    tick(300);
+    flip_set_rows(13, random_flips(3));
+    push_kind(1, OP_LOAD, lines[0]);
+    push_kind(2, OP_LOAD, lines[0]);
+    wait_all();
+    evict_all();
+    read_back('{lines[0], lines[1], lines[2], lines[3]});
+  endtask
+
   // PREFETCHES
   // A prefetch takes an input-queue slot and its credit like any request, and gets no message.
   task automatic send_prefetch(input int core, input line_t line);
@@ -911,6 +962,7 @@
       "masks": test_masks();
       "errors": test_errors();
       "refetch": test_refetch();
+      "refetch_busy": test_refetch_busy();
       "prefetch": test_prefetch();
       "stalls": test_stalls();
       "write_hits": test_write_hits();

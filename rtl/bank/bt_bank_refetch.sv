@@ -61,28 +61,82 @@ module bt_bank_refetch
     if (p4_source == DATA_MRAM) slot_line[p4_core][p4_slot] <= p4_line;
   end
 
+  // WAITING REPLIES
+  // A reply that finds the entry busy, or replies already waiting, joins the queue and is held
+  // until its own refetch, so it never returns poison for a clean line. Each waiting reply holds
+  // an egress slot, so the queue has one place per slot and never overflows.
+  localparam int QUEUE_DEPTH = NUM_CORES * EGRESS_DEPTH;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  typedef struct packed {
+    logic [CORE_W-1:0]        core;
+    logic [EGRESS_SLOT_W-1:0] slot;
+    logic [LINE_ADDR_W-1:0]   line;
+  } waiter_t;
+
+  logic sram_error;
+  logic mram_error;
+  waiter_t sram_waiter;
+  waiter_t mram_waiter;
+  waiter_t [QUEUE_DEPTH-1:0] queue;
+  logic [QUEUE_W-1:0] queue_head;
+  logic [QUEUE_W-1:0] queue_tail;
+  logic [QUEUE_W:0] queue_count;
+  logic entry_busy;
+  logic queue_start;
+  logic sram_start;
+  logic mram_start;
+  logic sram_push;
+  logic mram_push;
+
+  assign sram_error  = p4_reply && p4_source == DATA_SRAM && sram_uncorrectable;
+  assign mram_error  = mram_valid && mram_uncorrectable && slot_clean[mram_core][mram_slot];
+  assign sram_waiter = '{core: p4_core, slot: p4_slot, line: p4_line};
+  assign mram_waiter = '{core: mram_core, slot: mram_slot, line: slot_line[mram_core][mram_slot]};
+
+  // The queue goes first, then an SRAM reply, then an MRAM reply.
+  assign queue_start = !entry_busy && queue_count != '0;
+  assign sram_start  = !entry_busy && queue_count == '0 && sram_error;
+  assign mram_start  = !entry_busy && queue_count == '0 && !sram_error && mram_error;
+  assign sram_push   = sram_error && !sram_start;
+  assign mram_push   = mram_error && !mram_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      queue_head <= queue_head + QUEUE_W'(queue_start);
+      queue_tail <= queue_tail + QUEUE_W'(sram_push) + QUEUE_W'(mram_push);
+      queue_count <= queue_count + (QUEUE_W + 1)'(sram_push) + (QUEUE_W + 1)'(mram_push)
+          - (QUEUE_W + 1)'(queue_start);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sram_push) queue[queue_tail] <= sram_waiter;
+    if (mram_push) queue[queue_tail+QUEUE_W'(sram_push)] <= mram_waiter;
+  end
+
   // ENTRY
   logic waiting;
   logic need_drop;
   logic need_read;
   logic [CORE_W-1:0] core;
   logic [EGRESS_SLOT_W-1:0] slot;
-  logic sram_start;
-  logic mram_start;
   logic done;
 
-  assign sram_start = !busy && p4_reply && p4_source == DATA_SRAM && sram_uncorrectable;
-  assign mram_start = !busy && !sram_start && mram_valid && mram_uncorrectable
-      && slot_clean[mram_core][mram_slot];
-  assign busy = waiting || need_drop;
+  assign entry_busy = waiting || need_drop;
+  assign busy = entry_busy || queue_count != '0;
   assign done = waiting && fill_valid && fill_entry == RD_ENTRY_W'(REFETCH_ENTRY);
 
   always_comb begin
     sram_hold = '0;
-    if (sram_start) sram_hold[p4_core] = 1'b1;
+    if (sram_error) sram_hold[p4_core] = 1'b1;
   end
 
-  assign mram_hold = mram_start;
+  assign mram_hold = mram_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +144,7 @@ module bt_bank_refetch
       need_drop <= 1'b0;
       need_read <= 1'b0;
     end else begin
-      if (sram_start || mram_start) begin
+      if (queue_start || sram_start || mram_start) begin
         waiting   <= 1'b1;
         need_drop <= 1'b1;
         need_read <= 1'b1;
@@ -102,7 +156,11 @@ module bt_bank_refetch
   end
 
   always_ff @(posedge clk) begin
-    if (sram_start) begin
+    if (queue_start) begin
+      core <= queue[queue_head].core;
+      slot <= queue[queue_head].slot;
+      line <= queue[queue_head].line;
+    end else if (sram_start) begin
       core <= p4_core;
       slot <= p4_slot;
       line <= p4_line;
