@@ -351,10 +351,23 @@ no write hit.
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
 
-The patrol scrub reads each valid line at a programmed interval. It holds a hazard on its line
-and way from the read until its rewrite, poison or invalidation commits, so a correction can
-never merge over a newer write. A demand read that finds an error starts such a scrub instead
-of rewriting the line itself.
+The patrol scrub (``bt_ecc_scrub``) is the lowest pass source of its bank. Its pass reads the
+line into an MSHR, like the first read of an atomic, and the MSHR holds the line and its way from
+the read until the completion pass rewrites, poisons or drops it. Requests for the line wait on
+the MSHR, set/way and by-address operations see it held, and a correction can therefore never
+merge over a newer write. A rewrite writes the whole line (SRAM data, or an MRAM fill through the
+write queue). A pass that finds no free MSHR or a held line skips that line.
+
+A demand read that finds a correctable error in SRAM or MRAM data does not rewrite the line. Its
+error report names the line and way, and the scrub takes them as a target ahead of the patrol,
+at the same lowest priority, while ``scrub_en`` is set. The target pass reads only that way and
+only if it still holds the line. One target waits at a time, and a later one is dropped, since
+the patrol reaches its line anyway.
+
+Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
+The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
+read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
+a table indexed by the read tag, 32 x 38 bits of flip-flops.
 
 Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
 next macro command (the compare read or the array write) waits behind reads. At

@@ -508,7 +508,7 @@ Errors
      - Ack with ``error``, no state change
    * - single-bit error in a tag, state or snoop-filter entry
      - corrected, no visible effect
-   * - uncorrectable tag or snoop-filter entry
+   * - uncorrectable tag, way-state or snoop-filter entry
      - the way is dropped (a dirty line is lost), logged as fatal, ``INT_STATUS.ecc_fatal``
    * - correctable error in SRAM or MRAM data (up to 1 bit per SRAM word, up to 2 per MRAM line)
      - corrected data returned, counted
@@ -522,6 +522,44 @@ Errors
        poison bit with the writer's ``core_req_poison``
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
+
+Patrol scrub and error reports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.scrub_en`` is set, each bank starts a scrub read every ``SCRUB_INTERVAL`` cycles,
+counted from the previous one. The reads walk the sets in order. A read takes the first valid
+way of its set at or after the position the walk has reached, so invalid ways cost no read, and
+a read that finds none moves the walk to the next set. The line is checked with its code
+(SECDED for SRAM, BCH for MRAM) and then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - outcome
+   * - no error
+     - nothing is written
+   * - correctable
+     - the corrected line is written back
+   * - uncorrectable, clean line
+     - the line is invalidated, so its next read fills it from memory
+   * - uncorrectable, dirty line
+     - the line is poisoned, as after a demand read
+
+A request for the line waits from the scrub read until the outcome is written. A demand read that
+returns corrected data also has its line rewritten by a scrub read of that line, which goes ahead
+of the walk while ``scrub_en`` is set. Scrub reads stop while the power sequencer holds
+``quiesce_req``, and a scrub read already started finishes first. A bank only counts the
+interval while its clock runs, so a gated bank is not scrubbed. A value of 0 or 1 in
+``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank has no other pass.
+
+Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
+way and line address. A tag or filter error names the set (tag bits zero) unless it was corrected,
+and a way-state or filter error names way 0. A bank reports at most one error per cycle. Errors
+found in the same cycle are reported in the following cycles in the order tag, way state and
+filter, SRAM data, MRAM data, so the log keeps the first and ``ERR_COUNT`` counts every other
+one. Up to four reports wait in a bank, and a report that finds them full is lost to the log
+(the ECC counters still count it). The syndrome field of a bank's report is zero.
 
 Latency and bandwidth
 ---------------------

@@ -974,6 +974,7 @@
       "pwr_tags": test_pwr_tags();
       "maint_ops": test_maint_ops();
       "maint_addr": test_maint_addr();
+      "scrub": test_scrub();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

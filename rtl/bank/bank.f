@@ -19,6 +19,8 @@ rtl/bank/bt_bank_request.sv
 rtl/bank/bt_bank_decide.sv
 rtl/bank/bt_bank_decision.sv
 rtl/bank/bt_bank_pipe.sv
+rtl/bank/bt_bank_errors.sv
+rtl/ecc/bt_ecc_scrub.sv
 rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv

@@ -208,6 +208,12 @@ module bt_bank
   logic refetch_drop;
   logic refetch_take;
   logic [LINE_ADDR_W-1:0] refetch_line;
+  logic scrub_valid;
+  logic [LINE_ADDR_W-1:0] scrub_line;
+  logic [WAY_W-1:0] scrub_way;
+  logic scrub_exact;
+  logic scrub_take;
+  logic report_pending;
 
   bt_bank_select #(
       .SETS(SETS)
@@ -249,6 +255,11 @@ module bt_bank
       .maint_set        (maint_if.set),
       .maint_way        (maint_if.way),
       .maint_addr_line  (maint_if.line),
+      .scrub_valid      (scrub_valid),
+      .scrub_line       (scrub_line),
+      .scrub_way        (scrub_way),
+      .scrub_exact      (scrub_exact),
+      .scrub_take       (scrub_take),
       .tag_rd_valid     (pwr_if.tag_rd_valid),
       .tag_rd_set       (pwr_if.tag_rd_set),
       .tag_rd_take      (pwr_if.tag_rd_ready),
@@ -286,6 +297,12 @@ module bt_bank
   logic row_state_uncorrectable;
   logic sf_corrected;
   logic sf_uncorrectable;
+  logic [LINE_ADDR_W-1:0] mram_read_line;
+  err_report_t row_error;
+  err_report_t sram_error;
+  logic sram_demand;
+  logic scrub_done_found;
+  logic [WAY_W-1:0] scrub_done_way;
   logic q_commit;
   logic q_wait;
   blocker_t q_blocker;
@@ -355,6 +372,12 @@ module bt_bank
       .row_state_uncorrectable(row_state_uncorrectable),
       .sf_corrected           (sf_corrected),
       .sf_uncorrectable       (sf_uncorrectable),
+      .mram_read_line         (mram_read_line),
+      .row_error              (row_error),
+      .sram_error             (sram_error),
+      .sram_demand            (sram_demand),
+      .scrub_found            (scrub_done_found),
+      .scrub_way              (scrub_done_way),
       .q_commit               (q_commit),
       .q_wait                 (q_wait),
       .q_blocker              (q_blocker),
@@ -436,6 +459,7 @@ module bt_bank
       .mshr_cmd          (q_mshr_cmd),
       .sram_line         (sram_line),
       .sram_uncorrectable(sram_uncorrectable),
+      .sram_corrected    (sram_corrected),
       .mram_rsp_valid    (mram_if.rsp_valid),
       .mram_rsp_tag      (mram_if.rsp_tag),
       .mram_rsp_data     (mram_if.rsp_data),
@@ -556,7 +580,7 @@ module bt_bank
         || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES);
     for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) tables_busy = 1'b1;
     for (int b = 0; b < BACKINV_ENTRIES; b++) if (backinv[b].valid) tables_busy = 1'b1;
-    queues_busy = head_valid != '0 || srsp_head_valid
+    queues_busy = head_valid != '0 || srsp_head_valid || scrub_valid || report_pending
         || event_free != EVENT_SPACE_W'(EVENT_FIFO_DEPTH);
     for (int c = 0; c < NUM_CORES; c++) begin
       if (egress_free[c] != (EGRESS_SLOT_W + 1)'(EGRESS_DEPTH)) queues_busy = 1'b1;
@@ -606,9 +630,50 @@ module bt_bank
       .op_done         (maint_if.op_done)
   );
 
-  // ERROR REPORTS
-  // Error reports to the log are not produced yet; the corrected and uncorrectable events above
-  // still reach the counters.
-  assign err_report = '0;
+  // SCRUB AND ERROR REPORTS
+  logic scrub_target_valid;
+  logic [LINE_ADDR_W-1:0] scrub_target_line;
+  logic [WAY_W-1:0] scrub_target_way;
+
+  bt_ecc_scrub #(
+      .SETS(SETS)
+  ) u_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (cfg.scrub_en && walk_done),
+      .interval    (cfg.scrub_interval),
+      .stop        (pwr_if.quiesce_req),
+      .target_valid(scrub_target_valid),
+      .target_line (scrub_target_line),
+      .target_way  (scrub_target_way),
+      .pass_valid  (scrub_valid),
+      .pass_line   (scrub_line),
+      .pass_way    (scrub_way),
+      .pass_exact  (scrub_exact),
+      .pass_take   (scrub_take),
+      .done        (p4.pass.valid && p4.pass.source == SOURCE_SCRUB),
+      .done_found  (scrub_done_found),
+      .done_way    (scrub_done_way)
+  );
+
+  bt_bank_errors u_errors (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .row_error      (row_error),
+      .sram_error     (sram_error),
+      .sram_demand    (sram_demand),
+      .mram_issue     (mram_if.rd_valid),
+      .mram_issue_tag (mram_if.rd_tag),
+      .mram_issue_line(mram_read_line),
+      .mram_issue_way (WAY_W'(SRAM_WAYS) + WAY_W'(mram_if.rd_way)),
+      .mram_rsp_valid (mram_if.rsp_valid),
+      .mram_rsp_tag   (mram_if.rsp_tag),
+      .mram_rsp_status(mram_if.rsp_status),
+      .report         (err_report),
+      .pending        (report_pending),
+      .scrub_valid    (scrub_target_valid),
+      .scrub_line     (scrub_target_line),
+      .scrub_way      (scrub_target_way)
+  );
 
 endmodule

@@ -188,6 +188,27 @@ module bt_bank_complete
       mshr_cmd.cmd = MSHR_CMD_FREE;
       mshr_cmd.index = pass.index[MSHR_W-1:0];
 
+    end else if (current.scrub) begin
+      // SCRUB
+      // Corrected data is written back whole. An uncorrectable clean line is dropped, to be read
+      // again from memory, and an uncorrectable dirty one is poisoned.
+      mshr_cmd.cmd = MSHR_CMD_FREE;
+      mshr_cmd.index = pass.index[MSHR_W-1:0];
+      access_way = current.way;
+      if (l2_hit && hit_way == current.way) begin
+        if (current.poison) begin
+          if (state[hit_way].dirty) begin
+            new_state[hit_way].poison = 1'b1;
+          end else begin
+            new_state[hit_way] = '0;
+            new_state[hit_way].retired = state[hit_way].retired;
+          end
+        end else if (current.corrected) begin
+          access_write = 1'b1;
+          mram_full = 1'b1;
+        end
+      end
+
     end else if (current.opcode == REQ_ATOMIC && from_l2) begin
       // ATOMIC, FIRST READ THE L2 COPY INTO THE BUFFER
       // SRAM data lands in P4 with this pass, MRAM data some cycles later.

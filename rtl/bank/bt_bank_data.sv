@@ -21,6 +21,7 @@ module bt_bank_data
     input mshr_cmd_t                         mshr_cmd,
     input logic          [       LINE_W-1:0] sram_line,
     input logic                              sram_uncorrectable,
+    input logic                              sram_corrected,
 
     // MRAM controller
     input logic                         mram_rsp_valid,
@@ -146,12 +147,14 @@ module bt_bank_data
       .evict_data      (evict_data),
       .sram_data       (sram_line),
       .sram_poison     (sram_uncorrectable),
+      .sram_corrected  (sram_corrected),
       .mram_valid      (mram_to_evict),
       .mram_index      (mram_rsp_tag[EVICT_W-1:0]),
       .mram_mshr_valid (mram_to_mshr),
       .mram_mshr_index (mram_rsp_tag[MSHR_W-1:0]),
       .mram_data       (mram_rsp_data),
       .mram_poison     (mram_poison),
+      .mram_corrected  (mram_rsp_status == ECC_CORRECTED),
       .refetch_read    (refetch_read),
       .refetch_line    (refetch_line),
       .refetch_issued  (refetch_issued),

@@ -30,6 +30,8 @@ module bt_bank_decide
     input logic       [NUM_WAYS-1:0]                  way_held,
     input logic       [NUM_WAYS-1:0]                  way_backinv,
     input logic                                       step_busy,
+    input logic                                       scrub_found,
+    input logic       [   WAY_W-1:0]                  scrub_way,
 
     // snoop-filter row
     input logic [ SF_WAYS-1:0]                sf_valid,
@@ -622,6 +624,33 @@ module bt_bank_decide
           if (l2_hit && !hit_state.dirty) begin
             new_state[hit_way] = '0;
             new_state[hit_way].retired = hit_state.retired;
+          end
+        end
+
+        // SCRUB
+        // The line is read into an MSHR, which holds it until the completion rewrites, poisons
+        // or drops it. A scrub without a line, a free MSHR or room to read skips it.
+        SOURCE_SCRUB: begin
+          if (scrub_found && !step_busy && mshr_free_found) begin
+            mshr_cmd.cmd = MSHR_CMD_ALLOC;
+            mshr_cmd.index = mshr_index;
+            mshr_cmd.entry.valid = 1'b1;
+            mshr_cmd.entry.opcode = REQ_EVICT;
+            mshr_cmd.entry.line = line_of({tag[scrub_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            mshr_cmd.entry.hold_way = 1'b1;
+            mshr_cmd.entry.way = scrub_way;
+            mshr_cmd.entry.scrub = 1'b1;
+            if (scrub_way >= WAY_W'(SRAM_WAYS)) begin
+              mshr_cmd.entry.phase = MSHR_FETCH;
+              mram_read = 1'b1;
+              mram_way = MRAM_WAY_W'(scrub_way - WAY_W'(SRAM_WAYS));
+              mram_tag = {1'b1, 1'b1, mshr_index};
+            end else begin
+              mshr_cmd.entry.phase = MSHR_READY;
+              mshr_cmd.load_sram = 1'b1;
+              sram_valid = 1'b1;
+              sram_way = scrub_way[1:0];
+            end
           end
         end
 

@@ -40,7 +40,13 @@ module bt_bank_match
     output logic [NUM_WAYS-1:0] way_held,
     output logic [NUM_WAYS-1:0] way_backinv,  // line under back-invalidation
     output logic [ SF_WAYS-1:0] sf_held,
-    output logic                step_busy     // a table holds the line of a set/way step
+    output logic                step_busy,    // a table holds the line of a set/way step
+    output logic                scrub_found,  // the scrub pass has a valid way to read
+    output logic [   WAY_W-1:0] scrub_way,
+
+    // P4 copy for the scrub position
+    output logic             p4_scrub_found,
+    output logic [WAY_W-1:0] p4_scrub_way
 );
 
   // P1 MATCHES
@@ -78,6 +84,10 @@ module bt_bank_match
   logic [WAY_W-1:0] step_way;
   logic [LINE_ADDR_W-1:0] step_line;
   logic by_address;
+  logic is_scrub;
+  logic [WAY_W-1:0] line_way;
+  logic d_scrub_found;
+  logic [WAY_W-1:0] d_scrub_way;
   logic [NUM_WAYS-1:0] d_way_match;
   logic [NUM_WAYS-1:0] d_way_held;
   logic [NUM_WAYS-1:0] d_way_backinv;
@@ -88,14 +98,37 @@ module bt_bank_match
   assign line_tag = p2_pass.line[LINE_ADDR_W-1-:TAG_W];
   assign step_way = p2_pass.index[WAY_W-1:0];
   assign by_address = p2_pass.step_op == MAINT_CLEAN_ADDR || p2_pass.step_op == MAINT_CLEAN_INV_ADDR;
-  assign step_line = by_address ? p2_pass.line : line_of(
-      {lookup_tag[step_way], set}, BANK_W'(BANK)
-  );
-
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       d_way_match[w] = lookup_valid[w] && lookup_tag[w] == line_tag;
     end
+  end
+
+  always_comb begin
+    // A patrol scrub reads the first valid way from its position, and a scrub after a demand
+    // read only the way that still holds the line.
+    d_scrub_found = 1'b0;
+    d_scrub_way   = step_way;
+    if (p2_pass.scrub_exact) begin
+      d_scrub_found = d_way_match[step_way];
+    end else begin
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (lookup_valid[w] && WAY_W'(w) >= step_way) begin
+          d_scrub_found = 1'b1;
+          d_scrub_way   = WAY_W'(w);
+        end
+      end
+    end
+
+  end
+
+  assign is_scrub = p2_pass.source == SOURCE_SCRUB;
+  assign line_way = is_scrub ? d_scrub_way : step_way;
+  assign step_line = by_address ? p2_pass.line : line_of(
+      {lookup_tag[line_way], set}, BANK_W'(BANK)
+  );
+
+  always_comb begin
 
     // Ways and filter entries named by an MSHR of this set are never victims.
     d_way_held = '0;
@@ -120,7 +153,7 @@ module bt_bank_match
       end
     end
 
-    d_step_busy = by_address ? (d_way_held & d_way_match) != '0 : d_way_held[step_way];
+    d_step_busy = by_address ? (d_way_held & d_way_match) != '0 : d_way_held[line_way];
     for (int m = 0; m < MSHRS; m++) begin
       if (mshr[m].valid && mshr[m].line == step_line) d_step_busy = 1'b1;
     end
@@ -144,6 +177,10 @@ module bt_bank_match
     way_backinv <= d_way_backinv;
     sf_held <= d_sf_held;
     step_busy <= d_step_busy;
+    scrub_found <= d_scrub_found;
+    scrub_way <= d_scrub_way;
+    p4_scrub_found <= scrub_found;
+    p4_scrub_way <= scrub_way;
   end
 
 endmodule

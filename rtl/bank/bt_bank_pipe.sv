@@ -68,6 +68,16 @@ module bt_bank_pipe
     output logic                  sf_corrected,
     output logic                  sf_uncorrectable,
 
+    // P3 MRAM read line for the error log, P4 errors of the row and of the SRAM read
+    output logic        [LINE_ADDR_W-1:0] mram_read_line,
+    output err_report_t                   row_error,
+    output err_report_t                   sram_error,
+    output logic                          sram_demand,
+
+    // P4 result of a scrub pass
+    output logic             scrub_found,
+    output logic [WAY_W-1:0] scrub_way,
+
     // P4 registers
     output logic q_commit,
     output logic q_wait,
@@ -134,32 +144,38 @@ module bt_bank_pipe
   logic [NUM_WAYS-1:0] way_backinv;
   logic [SF_WAYS-1:0] sf_held;
   logic step_line_busy;
+  logic p3_scrub_found;
+  logic [WAY_W-1:0] p3_scrub_way;
 
   bt_bank_match #(
       .BANK(BANK),
       .SETS(SETS)
   ) u_match (
-      .clk         (clk),
-      .p1_pass     (p1.pass),
-      .p2_pass     (p2.pass),
-      .lookup_tag  (lookup_tag),
-      .lookup_valid(lookup_valid),
-      .mshr        (mshr),
-      .evict_valid (evict_valid),
-      .evict_line  (evict_line),
-      .evict_seq   (evict_seq),
-      .await_valid (await_valid),
-      .await_line  (await_line),
-      .await_seq   (await_seq),
-      .backinv     (backinv),
-      .replay_valid(replay_valid),
-      .replay_line (replay_line),
-      .p1_match    (p1_match),
-      .way_match   (way_match),
-      .way_held    (way_held),
-      .way_backinv (way_backinv),
-      .sf_held     (sf_held),
-      .step_busy   (step_line_busy)
+      .clk           (clk),
+      .p1_pass       (p1.pass),
+      .p2_pass       (p2.pass),
+      .lookup_tag    (lookup_tag),
+      .lookup_valid  (lookup_valid),
+      .mshr          (mshr),
+      .evict_valid   (evict_valid),
+      .evict_line    (evict_line),
+      .evict_seq     (evict_seq),
+      .await_valid   (await_valid),
+      .await_line    (await_line),
+      .await_seq     (await_seq),
+      .backinv       (backinv),
+      .replay_valid  (replay_valid),
+      .replay_line   (replay_line),
+      .p1_match      (p1_match),
+      .way_match     (way_match),
+      .way_held      (way_held),
+      .way_backinv   (way_backinv),
+      .sf_held       (sf_held),
+      .step_busy     (step_line_busy),
+      .scrub_found   (p3_scrub_found),
+      .scrub_way     (p3_scrub_way),
+      .p4_scrub_found(scrub_found),
+      .p4_scrub_way  (scrub_way)
   );
 
   // STAGES
@@ -333,6 +349,8 @@ module bt_bank_pipe
       .way_held            (way_held),
       .way_backinv         (way_backinv),
       .step_busy           (step_line_busy),
+      .scrub_found         (p3_scrub_found),
+      .scrub_way           (p3_scrub_way),
       .sf_valid            (sf_valid),
       .sf_exclusive        (sf_exclusive),
       .sf_presence         (sf_presence),
@@ -398,5 +416,88 @@ module bt_bank_pipe
       .q_tag_rsp_poison    (q_tag_rsp_poison),
       .q_tag_rsp_retired   (q_tag_rsp_retired)
   );
+
+  // ERRORS FOR THE LOG
+  // A tag error names its way and, when corrected, its line. Way-state and filter errors name
+  // the set only. Uncorrectable tag, way-state and filter entries are fatal.
+  logic [NUM_WAYS-1:0] p4_tag_corrected;
+  logic [NUM_WAYS-1:0] p4_tag_uncorrectable;
+  logic p4_state_corrected;
+  logic p4_state_uncorrectable;
+  logic p4_sf_corrected;
+  logic p4_sf_uncorrectable;
+  logic p4_sram_read;
+  logic [1:0] p4_sram_way;
+
+  assign mram_read_line = line_of(
+      {row_tag[SRAM_WAYS+int'(mram_read_way)], set_of(p3.pass.line)}, BANK_W'(BANK)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p4_tag_corrected <= '0;
+      p4_tag_uncorrectable <= '0;
+      p4_state_corrected <= 1'b0;
+      p4_state_uncorrectable <= 1'b0;
+      p4_sf_corrected <= 1'b0;
+      p4_sf_uncorrectable <= 1'b0;
+      p4_sram_read <= 1'b0;
+    end else begin
+      p4_tag_corrected <= p3.pass.valid ? row_tag_corrected : '0;
+      p4_tag_uncorrectable <= p3.pass.valid ? row_tag_uncorrectable : '0;
+      p4_state_corrected <= p3.pass.valid && row_state_corrected;
+      p4_state_uncorrectable <= p3.pass.valid && row_state_uncorrectable;
+      p4_sf_corrected <= p3.pass.valid && sf_corrected;
+      p4_sf_uncorrectable <= p3.pass.valid && sf_uncorrectable;
+      p4_sram_read <= d_sram_valid && !d_sram_write;
+    end
+  end
+
+  always_ff @(posedge clk) p4_sram_way <= d_sram_way;
+
+  always_comb begin
+    row_error = '0;
+    row_error.line = line_of({TAG_W'(0), set_of(p4.pass.line)}, BANK_W'(BANK));
+    if (p4_tag_uncorrectable != '0 || p4_state_uncorrectable) begin
+      row_error.valid = 1'b1;
+      row_error.kind  = ERR_FATAL;
+      row_error.store = ERR_STORE_TAG;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (p4_tag_uncorrectable[w]) row_error.way = WAY_W'(w);
+      end
+    end else if (p4_sf_uncorrectable) begin
+      row_error.valid = 1'b1;
+      row_error.kind  = ERR_FATAL;
+      row_error.store = ERR_STORE_SNOOP;
+    end else if (p4_tag_corrected != '0 || p4_state_corrected) begin
+      row_error.valid = 1'b1;
+      row_error.kind  = ERR_CORRECTED;
+      row_error.store = ERR_STORE_TAG;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (p4_tag_corrected[w]) begin
+          row_error.way  = WAY_W'(w);
+          row_error.line = line_of({q_tag[w], set_of(p4.pass.line)}, BANK_W'(BANK));
+        end
+      end
+    end else if (p4_sf_corrected) begin
+      row_error.valid = 1'b1;
+      row_error.kind  = ERR_CORRECTED;
+      row_error.store = ERR_STORE_SNOOP;
+    end
+
+    // The SRAM line read in P3 belongs to the pass, its victim or write-back, or a scrub.
+    sram_error = '0;
+    sram_error.valid = p4_sram_read && (sram_corrected || sram_uncorrectable);
+    sram_error.kind = sram_uncorrectable ? ERR_UNCORRECTABLE : ERR_CORRECTED;
+    sram_error.store = ERR_STORE_SRAM_DATA;
+    sram_error.way = WAY_W'(p4_sram_way);
+    sram_error.line = p4.pass.line;
+    if (q_evict_alloc.valid && q_evict_alloc.source == DATA_SRAM) begin
+      sram_error.line = q_evict_alloc.line;
+    end else if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC && q_mshr_cmd.load_sram) begin
+      sram_error.line = q_mshr_cmd.entry.line;
+    end
+    sram_demand = p4.pass.source != SOURCE_SCRUB;
+  end
 
 endmodule

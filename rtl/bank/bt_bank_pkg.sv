@@ -15,21 +15,22 @@ package bt_bank_pkg;
   localparam int BACKINV_SLOT_BASE = MSHRS;
 
   // PASS SOURCES
-  typedef enum logic [2:0] {
-    SOURCE_SNOOP_RSP = 3'd0,
-    SOURCE_MSHR      = 3'd1,
-    SOURCE_REPLAY    = 3'd2,
-    SOURCE_CORE      = 3'd3,
-    SOURCE_RETIRE    = 3'd4,  // index is the way
-    SOURCE_REFETCH   = 3'd5,  // drops a clean line whose data was uncorrectable
-    SOURCE_STEP      = 3'd6,  // set/way step, index is the way
-    SOURCE_TAG       = 3'd7   // MRAM tag row, index 1 for a write with the row in the data
+  typedef enum logic [3:0] {
+    SOURCE_SNOOP_RSP = 4'd0,
+    SOURCE_MSHR      = 4'd1,
+    SOURCE_REPLAY    = 4'd2,
+    SOURCE_CORE      = 4'd3,
+    SOURCE_RETIRE    = 4'd4,  // index is the way
+    SOURCE_REFETCH   = 4'd5,  // drops a clean line whose data was uncorrectable
+    SOURCE_STEP      = 4'd6,  // set/way step, index is the way
+    SOURCE_TAG       = 4'd7,  // MRAM tag row, index 1 for a write with the row in the data
+    SOURCE_SCRUB     = 4'd8   // scrub read, index is the first way to look at
   } source_e;
 
   typedef struct packed {
     logic                   valid;
     source_e                source;
-    logic [3:0]             index;       // MSHR, replay entry or snoop slot
+    logic [3:0]             index;        // MSHR, replay entry or snoop slot
     logic [CORE_W-1:0]      core;
     req_op_e                opcode;
     logic [REQ_ID_W-1:0]    id;
@@ -38,12 +39,13 @@ package bt_bank_pkg;
     logic [PC_W-1:0]        pc;
     amo_op_e                amo_op;
     logic                   amo_size64;
-    logic [2*WORD_W-1:0]    operand;     // atomic operand and swap value
+    logic [2*WORD_W-1:0]    operand;      // atomic operand and swap value
     logic                   prefetch;
     snp_rsp_e               snoop_rsp;
     logic                   poison;
     maint_op_e              step_op;
-    logic                   step_maint;  // from the maintenance port, else from the sequencer
+    logic                   step_maint;   // from the maintenance port, else from the sequencer
+    logic                   scrub_exact;  // scrub of the line and way given, after a demand read
     logic [LINE_W-1:0]      data;
   } pass_t;
 
@@ -141,6 +143,8 @@ package bt_bank_pkg;
     logic [2*WORD_W-1:0] operand;
     logic has_data;
     logic poison;
+    logic corrected;  // the L2 copy read into the buffer had a corrected error
+    logic scrub;  // scrub read, rewritten, poisoned or dropped by its completion
     logic write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
   } mshr_t;

@@ -52,6 +52,11 @@ module bt_bank_select
     input  logic      [      SET_W-1:0] maint_set,
     input  logic      [      WAY_W-1:0] maint_way,
     input  logic      [LINE_ADDR_W-1:0] maint_addr_line,  // by-address operations
+    input  logic                        scrub_valid,
+    input  logic      [LINE_ADDR_W-1:0] scrub_line,
+    input  logic      [      WAY_W-1:0] scrub_way,
+    input  logic                        scrub_exact,
+    output logic                        scrub_take,
     input  logic                        tag_rd_valid,
     input  logic      [      SET_W-1:0] tag_rd_set,
     output logic                        tag_rd_take,
@@ -263,6 +268,7 @@ module bt_bank_select
   logic tag_rd_ok;
   logic step_ok;
   logic maint_ok;
+  logic scrub_ok;
   logic srsp_clash;
   logic mshr_clash;
   logic retire_clash;
@@ -272,6 +278,7 @@ module bt_bank_select
   logic tag_rd_clash;
   logic step_clash;
   logic maint_clash;
+  logic scrub_clash;
 
   always_comb begin
     srsp_ok = srsp_head_valid && !set_busy(srsp_line, p1, p2, p3, p4) &&
@@ -292,6 +299,8 @@ module bt_bank_select
     tag_rd_clash = port_clash(tag_rd_line, p4, tag_port_busy);
     step_clash = port_clash(step_line, p4, tag_port_busy);
     maint_clash = port_clash(maint_line, p4, tag_port_busy);
+    scrub_ok = scrub_valid && !quiesce_req && !set_busy(scrub_line, p1, p2, p3, p4);
+    scrub_clash = port_clash(scrub_line, p4, tag_port_busy);
     srsp_clash = port_clash(srsp_line, p4, tag_port_busy);
     mshr_clash = port_clash(mshr[mshr_pick].line, p4, tag_port_busy);
     retire_clash = port_clash(retire_line, p4, tag_port_busy);
@@ -308,6 +317,7 @@ module bt_bank_select
     refetch_take = 1'b0;
     tag_rd_take = 1'b0;
     tag_wr_take = 1'b0;
+    scrub_take = 1'b0;
 
     if (resources_ok) begin
       if (srsp_ok && !srsp_clash) begin
@@ -382,6 +392,13 @@ module bt_bank_select
         p0.pass = pass_of_request(head[core_pick], SOURCE_CORE, 4'd0);
         p0.egress = head[core_pick].prefetch ? '0 : NUM_CORES'(1) << core_pick;
         head_pop[core_pick] = 1'b1;
+      end else if (scrub_ok && !scrub_clash && !core_found && !core_held) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_SCRUB;
+        p0.pass.index = 4'(scrub_way);
+        p0.pass.line = scrub_line;
+        p0.pass.scrub_exact = scrub_exact;
+        scrub_take = 1'b1;
       end
     end
   end

@@ -15,6 +15,7 @@ module bt_mshr
     // SRAM line read in P3 for an MSHR
     input logic [LINE_W-1:0] sram_data,
     input logic              sram_poison,
+    input logic              sram_corrected,
 
     // MRAM read data for eviction entries and MSHRs
     input logic               mram_valid,
@@ -23,6 +24,7 @@ module bt_mshr
     input logic [ MSHR_W-1:0] mram_mshr_index,
     input logic [ LINE_W-1:0] mram_data,
     input logic               mram_poison,
+    input logic               mram_corrected,
 
     // refetch entry
     input  logic                   refetch_read,
@@ -91,12 +93,20 @@ module bt_mshr
           entry[m].phase <= MSHR_READY;
           entry[m].has_data <= 1'b1;
           entry[m].poison <= mram_poison;
+          entry[m].corrected <= mram_corrected;
         end
       end
       if (read_valid && !read_refetch && mem_if.rd_ready) entry[read_index].phase <= MSHR_FETCH;
 
       case (cmd.cmd)
-        MSHR_CMD_ALLOC: entry[cmd.index] <= cmd.entry;
+        MSHR_CMD_ALLOC: begin
+          entry[cmd.index] <= cmd.entry;
+          if (cmd.load_sram) begin
+            entry[cmd.index].has_data  <= 1'b1;
+            entry[cmd.index].poison    <= sram_poison;
+            entry[cmd.index].corrected <= sram_corrected;
+          end
+        end
         MSHR_CMD_FREE: entry[cmd.index].valid <= 1'b0;
         MSHR_CMD_MERGE: begin
           entry[cmd.index].target[cmd.core] <= 1'b1;
@@ -122,8 +132,9 @@ module bt_mshr
             entry[cmd.index].write_seq  <= cmd.write_seq;
           end
           if (cmd.load_sram) begin
-            entry[cmd.index].has_data <= 1'b1;
-            entry[cmd.index].poison   <= sram_poison;
+            entry[cmd.index].has_data  <= 1'b1;
+            entry[cmd.index].poison    <= sram_poison;
+            entry[cmd.index].corrected <= sram_corrected;
           end
         end
         MSHR_CMD_NONE: ;
@@ -141,7 +152,9 @@ module bt_mshr
         || (cmd.cmd == MSHR_CMD_SNOOP_DONE && cmd.data_valid)) begin
       buffer[cmd.index] <= cmd_data;
     end
-    if (cmd.cmd == MSHR_CMD_PHASE && cmd.load_sram) buffer[cmd.index] <= sram_data;
+    if ((cmd.cmd == MSHR_CMD_PHASE || cmd.cmd == MSHR_CMD_ALLOC) && cmd.load_sram) begin
+      buffer[cmd.index] <= sram_data;
+    end
   end
 
   // MEMORY READS

@@ -199,6 +199,8 @@ package bt_pkg;
     logic [1:0]                            migrate_threshold;
     logic [NUM_CORES-1:0][SRAM_WAYS-1:0]   sram_way_mask;
     logic [NUM_CORES-1:0][MRAM_WAYS-1:0]   mram_way_mask;
+    logic                                  scrub_en;        // CTRL.scrub_en
+    logic [31:0]                           scrub_interval;  // SCRUB_INTERVAL
   } bank_cfg_t;
 
   // EVENTS, one cycle pulses per bank
