@@ -729,8 +729,9 @@ oldest way of the lowest frequency, found by testing every way against all other
 rather than by a chain over the 16 ways.
 
 Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
-gives a worst setup slack of -642 ps for P3, against -1,729 ps with the compares and matches in
+gives a worst setup slack of -646 ps for P3, against -1,729 ps with the compares and matches in
 the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
-``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -35 ps.
+``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -57 ps
+(about 33 cells from the pass source). Timing is therefore not closed in P3.
 ``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
 ``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
