@@ -176,15 +176,25 @@ arrive in the input queue of the core that triggered them and are taken in its t
        eviction entries, awaiting-write-response list, back-invalidation entries, migration
        buffers and replay buffer
    * - P2
-     - SECDED check and correction of tag, state and snoop-filter entries
+     - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
+       compares; ways and filter entries held by MSHRs of the set, ways whose line is under
+       back-invalidation, and the table compare of a step's line, all registered for P3
    * - P3
-     - 16-way and 8-way compares, hazard resolution, decision, victim choice, data read issue
+     - hazard resolution, decision and victim choice from the registered vectors, data read
+       issue
    * - P4
      - array writes, table allocation, response, snoop and event issue
 
 A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
+
+The vectors registered in P2 stay exact in P3 for the same reason. Only a pass of the same set
+can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
+set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
+safe direction, and the blocker compare catches it as it catches the P1 matches. The SRAM data
+enable and the MRAM read still leave P3 combinationally, because registering them would add a
+cycle to both hit latencies.
 
 Arrays
 ~~~~~~
@@ -217,16 +227,25 @@ The power sequencer and the maintenance port reach the bank through ``bt_pwr_if`
 ``bt_maint_if``. Their set/way steps and tag-row reads and writes are passes of their own, taken
 at the priority of power and maintenance steps, and every other hook is a status output.
 
-* A step carries its set and way. P3 finds the way's line and, while an MSHR, eviction entry,
-  awaiting-write-response entry, back-invalidation or replay entry holds that line, commits
-  nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
+* A step carries its set and way. P2 compares the way's line with the tables and, while an
+  MSHR, eviction entry, awaiting-write-response entry, back-invalidation or replay entry holds
+  that line, P3 commits nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
   given when the step commits in P4, and one step is in the pipeline at a time. Clean writes a
   dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
   invalidates it, and invalidate drops it. The snoop filter is not touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
   Writes complete in order, so that one stands for all earlier ones. ``op_done`` pulses in the
   cycle after a maintenance step commits without a write-back, or when its write-back has its
-  response. By-address maintenance operations are refused (``op_ready`` stays low).
+  response.
+* A by-address operation carries its line and is compared with the tables like a step. When
+  cores must be snooped (any holder for clean-invalidate, an exclusive holder for clean), the
+  pass allocates a back-invalidation entry for the line and sends CleanInvalid or CleanShared
+  snoops through it. Clean-invalidate drops the filter entry at once, as a back-invalidation
+  does, and clean leaves it with the exclusive bit cleared when the responses are in. This pass
+  does not give ``op_ready``. The operation runs again, waits while the entry holds the line,
+  and then cleans or clean-invalidates the L2 copy like a set/way step, now giving
+  ``op_ready``. Dirty snoop data goes into the L2 copy, or to memory when the L2 has none, in
+  which case the operation waits for that write's response like any other held line.
 * A tag-row read or write is accepted in P0. A read returns the set's 12 MRAM ways on
   ``tag_rsp_*`` in the cycle after its P3. A write rewrites the 12 MRAM tags, and each valid way
   becomes E with the given dirty, poison and retired bits, signature index 0, frequency 0 and
@@ -301,7 +320,11 @@ MSHR in the same pass. A dirty victim moves to an eviction entry, whose line buf
 AXI master takes the line. The line then waits in the 16-deep awaiting-write-response list until
 its write response. A miss on a line in either structure issues no read until the response, and
 the MSHR checks the list again when it issues the read. The refetch entry reads a clean line whose
-data was uncorrectable, so recovery never waits for an MSHR.
+data was uncorrectable, so recovery never waits for an MSHR. A reply that finds the entry busy
+keeps its egress slot and waits in a queue with one place per egress slot. The entry takes the
+queued replies in order, each with its own drop pass and memory read, so every such reply
+returns data read again and none returns poison. A waiting reply gets the line as memory holds
+it when its read is issued.
 
 ``bt_axi`` uses ARID ``{bank, entry}`` and one AWID per bank, so each bank's writes complete in
 order and the awaiting-write-response list is a FIFO. R and B are always ready.
@@ -328,10 +351,23 @@ no write hit.
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle
 of issue, 13 of array and one of check.
 
-The patrol scrub reads each valid line at a programmed interval. It holds a hazard on its line
-and way from the read until its rewrite, poison or invalidation commits, so a correction can
-never merge over a newer write. A demand read that finds an error starts such a scrub instead
-of rewriting the line itself.
+The patrol scrub (``bt_ecc_scrub``) is the lowest pass source of its bank. Its pass reads the
+line into an MSHR, like the first read of an atomic, and the MSHR holds the line and its way from
+the read until the completion pass rewrites, poisons or drops it. Requests for the line wait on
+the MSHR, set/way and by-address operations see it held, and a correction can therefore never
+merge over a newer write. A rewrite writes the whole line (SRAM data, or an MRAM fill through the
+write queue). A pass that finds no free MSHR or a held line skips that line.
+
+A demand read that finds a correctable error in SRAM or MRAM data does not rewrite the line. Its
+error report names the line and way, and the scrub takes them as a target ahead of the patrol,
+at the same lowest priority, while ``scrub_en`` is set. The target pass reads only that way and
+only if it still holds the line. One target waits at a time, and a later one is dropped, since
+the patrol reaches its line anyway.
+
+Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
+The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
+read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
+a table indexed by the read tag, 32 x 38 bits of flip-flops.
 
 Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
 next macro command (the compare read or the array write) waits behind reads. At
@@ -942,5 +978,16 @@ Budgets
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 
-At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner, so tag ECC,
-the 16-way compare and the victim choice each get their own stage.
+At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner. Tag ECC
+and the compares share P2, because a SECDED decode and a 28-bit equality together are well
+below a cycle, and the decision and victim choice in P3 start from registers. The victim is the
+oldest way of the lowest frequency, found by testing every way against all others at once
+rather than by a chain over the 16 ways.
+
+Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
+gives a worst setup slack of -646 ps for P3, against -1,729 ps with the compares and matches in
+the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
+``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -57 ps
+(about 33 cells from the pass source). Timing is therefore not closed in P3.
+``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
+``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.

@@ -25,6 +25,7 @@ module bt_bank_complete
     input logic       [NUM_CORES-1:0]                presence,
     input logic                                      exclusive,
     input logic                                      backinv_last,
+    input logic                                      backinv_clean,
 
     // resources
     input logic                                      evict_spare,
@@ -165,7 +166,19 @@ module bt_bank_complete
         end
       end else begin
         backinv_done = 1'b1;
-        if (l2_hit && backinv_last) new_state[hit_way].state = MESI_E;
+        if (backinv_clean) begin
+          // A CleanShared snoop of a clean by address leaves the holder in S.
+          if (sf_hit) begin
+            if (pass.snoop_rsp == SRSP_MISS) new_sf_presence[sf_hit_way][pass.core] = 1'b0;
+            new_sf_exclusive[sf_hit_way] = 1'b0;
+          end
+          if (l2_hit) begin
+            new_state[hit_way].state =
+                state_from_filter(sf_hit, 1'b0, sf_hit ? new_sf_presence[sf_hit_way] : '0);
+          end
+        end else if (l2_hit && backinv_last) begin
+          new_state[hit_way].state = MESI_E;
+        end
       end
 
     end else if (current.phase == MSHR_ACK) begin
@@ -174,6 +187,27 @@ module bt_bank_complete
       reply[pass.core].msg = response(RSP_ACK, current.target_id[pass.core], GRANT_I, 1'b0);
       mshr_cmd.cmd = MSHR_CMD_FREE;
       mshr_cmd.index = pass.index[MSHR_W-1:0];
+
+    end else if (current.scrub) begin
+      // SCRUB
+      // Corrected data is written back whole. An uncorrectable clean line is dropped, to be read
+      // again from memory, and an uncorrectable dirty one is poisoned.
+      mshr_cmd.cmd = MSHR_CMD_FREE;
+      mshr_cmd.index = pass.index[MSHR_W-1:0];
+      access_way = current.way;
+      if (l2_hit && hit_way == current.way) begin
+        if (current.poison) begin
+          if (state[hit_way].dirty) begin
+            new_state[hit_way].poison = 1'b1;
+          end else begin
+            new_state[hit_way] = '0;
+            new_state[hit_way].retired = state[hit_way].retired;
+          end
+        end else if (current.corrected) begin
+          access_write = 1'b1;
+          mram_full = 1'b1;
+        end
+      end
 
     end else if (current.opcode == REQ_ATOMIC && from_l2) begin
       // ATOMIC, FIRST READ THE L2 COPY INTO THE BUFFER

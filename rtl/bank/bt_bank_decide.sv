@@ -26,7 +26,12 @@ module bt_bank_decide
     input logic       [NUM_WAYS-1:0]                  tag_uncorrectable,
     input way_state_t [NUM_WAYS-1:0]                  state,
     input logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
+    input logic       [NUM_WAYS-1:0]                  way_match,          // registered in P2
     input logic       [NUM_WAYS-1:0]                  way_held,
+    input logic       [NUM_WAYS-1:0]                  way_backinv,
+    input logic                                       step_busy,
+    input logic                                       scrub_found,
+    input logic       [   WAY_W-1:0]                  scrub_way,
 
     // snoop-filter row
     input logic [ SF_WAYS-1:0]                sf_valid,
@@ -54,12 +59,6 @@ module bt_bank_decide
 
     // tables and resources
     input mshr_t [MSHRS-1:0] mshr,
-    input logic [EVICT_ENTRIES-1:0] evict_valid,
-    input logic [EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line,
-    input logic [AWR_ENTRIES-1:0] await_valid,
-    input logic [AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line,
-    input logic [REPLAY_ENTRIES-1:0] replay_valid,
-    input logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
     input logic [MSHRS-1:0] mshr_free,
     input backinv_t [BACKINV_ENTRIES-1:0] backinv,
     input logic [BACKINV_ENTRIES-1:0] backinv_free,
@@ -92,6 +91,7 @@ module bt_bank_decide
     output logic          [  BACKINV_W-1:0] backinv_alloc_index,
     output logic          [LINE_ADDR_W-1:0] backinv_alloc_line,
     output logic          [  NUM_CORES-1:0] backinv_alloc_pending,
+    output logic                            backinv_alloc_clean,    // CleanShared snoop
     output logic                            backinv_done,
     output egress_alloc_t [  NUM_CORES-1:0] egress_first,
     output egress_alloc_t [  NUM_CORES-1:0] egress_second,
@@ -137,7 +137,6 @@ module bt_bank_decide
 
   // L2 LOOKUP
   logic [NUM_WAYS-1:0] way_valid;
-  logic [NUM_WAYS-1:0] way_match;
   logic l2_hit;
   logic [WAY_W-1:0] hit_way;
   way_state_t hit_state;
@@ -147,7 +146,6 @@ module bt_bank_decide
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       way_valid[w] = state[w].state != MESI_I && !tag_uncorrectable[w];
-      way_match[w] = way_valid[w] && tag[w] == line_tag;
       row_state[w] = tag_uncorrectable[w] ? '0 : state[w];
     end
     l2_hit  = |way_match;
@@ -187,10 +185,7 @@ module bt_bank_decide
       || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
   assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
 
-  bt_bank_victim #(
-      .SETS(SETS)
-  ) u_victim (
-      .set            (pass.line[2+:SET_W]),
+  bt_bank_victim u_victim (
       .core           (pass.core),
       .static_mram    (static_mram),
       .force_sram     (move_to_sram),
@@ -199,12 +194,11 @@ module bt_bank_decide
       .pair_off       (pair_off),
       .decision       (decision),
       .bypass_count   (bypass_count),
-      .tag            (tag),
       .state          (state),
       .age            (age),
       .way_valid      (way_valid),
       .way_held       (way_held),
-      .backinv        (backinv),
+      .way_backinv    (way_backinv),
       .bypass         (bypass),
       .victim_found   (victim_found),
       .held_by_backinv(held_by_backinv),
@@ -309,6 +303,7 @@ module bt_bank_decide
       .presence        (presence),
       .exclusive       (exclusive),
       .backinv_last    (backinv[pass.index[BACKINV_W-1:0]].pending == core_bit),
+      .backinv_clean   (backinv[pass.index[BACKINV_W-1:0]].clean),
       .evict_spare     (evict_spare),
       .evict_next_index(evict_next_index),
       .next_write_seq  (next_write_seq),
@@ -467,6 +462,10 @@ module bt_bank_decide
   logic [MRAM_TAG_W-1:0] s_mram_tag;
   logic s_event_push;
   place_event_t s_event_data;
+  logic s_backinv_alloc;
+  logic s_backinv_clean;
+  logic [NUM_CORES-1:0] s_bi_mask;
+  logic s_sf_drop;
 
   bt_bank_step #(
       .BANK(BANK),
@@ -477,15 +476,13 @@ module bt_bank_decide
       .sig             (sig),
       .state           (row_state),
       .way_valid       (way_valid),
-      .way_held        (way_held),
-      .mshr            (mshr),
-      .evict_valid     (evict_valid),
-      .evict_line      (evict_line),
-      .await_valid     (await_valid),
-      .await_line      (await_line),
-      .backinv         (backinv),
-      .replay_valid    (replay_valid),
-      .replay_line     (replay_line),
+      .line_busy       (step_busy),
+      .l2_hit          (l2_hit),
+      .hit_way         (hit_way),
+      .sf_hit          (sf_hit),
+      .presence        (presence),
+      .exclusive       (exclusive),
+      .bi_free_found   (bi_free_found),
       .evict_next_index(evict_next_index),
       .ok              (s_ok),
       .new_state       (s_state),
@@ -500,6 +497,10 @@ module bt_bank_decide
       .mram_tag        (s_mram_tag),
       .event_push      (s_event_push),
       .event_data      (s_event_data),
+      .backinv_alloc   (s_backinv_alloc),
+      .backinv_clean   (s_backinv_clean),
+      .bi_mask         (s_bi_mask),
+      .sf_drop         (s_sf_drop),
       .rsp_valid       (tag_rsp_valid),
       .rsp_tag         (tag_rsp_tag),
       .rsp_line_valid  (tag_rsp_line_valid),
@@ -545,6 +546,7 @@ module bt_bank_decide
     backinv_alloc_index = bi_index;
     backinv_alloc_line = '0;
     backinv_alloc_pending = '0;
+    backinv_alloc_clean = 1'b0;
     backinv_done = 1'b0;
     reply = '0;
     snoop_mask = '0;
@@ -625,6 +627,33 @@ module bt_bank_decide
           end
         end
 
+        // SCRUB
+        // The line is read into an MSHR, which holds it until the completion rewrites, poisons
+        // or drops it. A scrub without a line, a free MSHR or room to read skips it.
+        SOURCE_SCRUB: begin
+          if (scrub_found && !step_busy && mshr_free_found) begin
+            mshr_cmd.cmd = MSHR_CMD_ALLOC;
+            mshr_cmd.index = mshr_index;
+            mshr_cmd.entry.valid = 1'b1;
+            mshr_cmd.entry.opcode = REQ_EVICT;
+            mshr_cmd.entry.line = line_of({tag[scrub_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            mshr_cmd.entry.hold_way = 1'b1;
+            mshr_cmd.entry.way = scrub_way;
+            mshr_cmd.entry.scrub = 1'b1;
+            if (scrub_way >= WAY_W'(SRAM_WAYS)) begin
+              mshr_cmd.entry.phase = MSHR_FETCH;
+              mram_read = 1'b1;
+              mram_way = MRAM_WAY_W'(scrub_way - WAY_W'(SRAM_WAYS));
+              mram_tag = {1'b1, 1'b1, mshr_index};
+            end else begin
+              mshr_cmd.entry.phase = MSHR_READY;
+              mshr_cmd.load_sram = 1'b1;
+              sram_valid = 1'b1;
+              sram_way = scrub_way[1:0];
+            end
+          end
+        end
+
         SOURCE_STEP, SOURCE_TAG: begin
           ok = s_ok;
           new_state = s_state;
@@ -643,6 +672,12 @@ module bt_bank_decide
           mram_tag = s_mram_tag;
           event_push[1] = s_event_push;
           event_data[1] = s_event_data;
+          if (s_sf_drop) new_sf_valid[sf_hit_way] = 1'b0;
+          backinv_alloc = s_backinv_alloc;
+          backinv_alloc_line = pass.line;
+          backinv_alloc_pending = s_bi_mask;
+          backinv_alloc_clean = s_backinv_clean;
+          bi_mask = s_backinv_alloc ? s_bi_mask : '0;
         end
 
         SOURCE_REPLAY, SOURCE_CORE: begin
@@ -698,8 +733,11 @@ module bt_bank_decide
         snoop_alloc.msg   = snoop(snoop_op, snoop_slot, pass.line);
       end else if (bi_mask[c]) begin
         snoop_alloc.valid = 1'b1;
-        snoop_alloc.msg = snoop(SNP_INVALID, SNP_SLOT_W'(BACKINV_SLOT_BASE) + SNP_SLOT_W'(bi_index),
-                                backinv_alloc_line);
+        snoop_alloc.msg = snoop(
+          backinv_alloc_clean ? SNP_CLEAN : SNP_INVALID,
+          SNP_SLOT_W'(BACKINV_SLOT_BASE) + SNP_SLOT_W'(bi_index),
+          backinv_alloc_line
+        );
       end
       egress_first[c]  = reply[c].valid ? reply[c] : snoop_alloc;
       egress_second[c] = reply[c].valid ? snoop_alloc : '0;
