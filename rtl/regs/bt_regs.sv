@@ -510,6 +510,8 @@ module bt_regs
     cfg.wq_threshold = wq_threshold_q[4:0];
     cfg.retry_limit = retry_limit_q[2:0];
     cfg.migrate_threshold = migrate_threshold_q[1:0];
+    cfg.scrub_en = ctrl_q[2];
+    cfg.scrub_interval = scrub_interval_q;
     for (int core = 0; core < NUM_CORES; core++) begin
       cfg.sram_way_mask[core] = way_mask_q[core][SRAM_WAYS-1:0];
       cfg.mram_way_mask[core] = way_mask_q[core][16+:MRAM_WAYS];
