@@ -1034,7 +1034,8 @@ cycles after the event.
    * - 3
      - write hits in MRAM
    * - 4
-     - demand misses (a memory read for a request)
+     - demand misses (a request that misses in the L2 and reads memory; the refetch of a clean
+       line with uncorrectable data is not counted)
    * - 5
      - WriteBacks received
    * - 6
