@@ -103,6 +103,9 @@
     line_t dirty_line = make_line(14, 1503);
     line_t clean_line = make_line(15, 1504);
     line_t written = make_line(12, 1505);
+    line_t demand_line = make_line(9, 1506);
+    line_t quiet_line = make_line(8, 1507);
+    longint writes_before;
     tag_row_t row;
     int unsigned reads_before;
     longint unsigned scrub_freed;
@@ -167,5 +170,38 @@
     expect_that(reported(ERR_CORRECTED, ERR_STORE_MRAM_DATA, written),
                 "scrub: the corrected line was not reported");
     evict_all();
-    read_back('{written, dirty_line, clean_line});
+
+    // a corrected demand read has its line rewritten, with the patrol far away
+    cfg.scrub_interval = 32'hFFFF_FFFF;
+    cfg.scrub_en = 1'b1;
+    mram_line(demand_line, 9, 0);
+    flip_set_rows(9, random_flips(1));
+    writes_before = bt_mram_inject_pkg::writes_done[mram_macro(9)];
+    mark_events();
+    do_op(1, OP_LOAD, demand_line);
+    expect_that(events_since(EV_ECC_CORRECTED) >= 1, "scrub: the demand read found no error");
+    wait_mram_write(9, writes_before, $sformatf("the rewrite of %h after its demand read", demand_line));
+    mark_events();
+    do_op(2, OP_LOAD, demand_line);
+    expect_that(events_since(EV_ECC_CORRECTED) == 0,
+                "scrub: the line of a corrected demand read was not rewritten");
+    cfg.scrub_en = 1'b0;
+    evict_all();
+
+    // quiesce stops the patrol and lets the scrub in flight finish
+    mram_line(quiet_line, 8, 0);
+    scrub_on();
+    while (!scrub_holds(quiet_line)) tick();
+    pwr_if.quiesce_req = 1'b1;
+    wait_scrub_free(quiet_line);
+    while (!pwr_if.quiesced) tick();
+    for (int i = 0; i < 200; i++) begin
+      expect_that(!(dut.p0.pass.valid && dut.p0.pass.source == bt_bank_pkg::SOURCE_SCRUB),
+                  "scrub: a scrub pass started during quiesce");
+      expect_that(pwr_if.quiesced, "scrub: quiesced fell with quiesce_req held");
+      tick();
+    end
+    pwr_if.quiesce_req = 1'b0;
+    scrub_off();
+    read_back('{written, dirty_line, clean_line, demand_line, quiet_line});
   endtask
