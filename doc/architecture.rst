@@ -234,9 +234,13 @@ at the priority of power and maintenance steps, and every other hook is a status
   dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
   invalidates it, and invalidate drops it. The snoop filter is not touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
-  Writes complete in order, so that one stands for all earlier ones. ``op_done`` pulses in the
-  cycle after a maintenance step commits without a write-back, or when its write-back has its
-  response.
+  Writes complete in order, so that one stands for all earlier ones.
+* Every committed maintenance operation waits in an in-order queue of eight, with the sequence
+  number of its write-back if it has one. The head gets its ``op_done`` pulse when that write has
+  its response, or at once without a write-back, so every accepted operation gets exactly one
+  pulse, at most one per cycle and in acceptance order, at the earliest two cycles after its
+  commit. ``op_ready`` stays low while the queue is full, so the sequencer may offer operations
+  back to back.
 * A by-address operation carries its line and is compared with the tables like a step. When
   cores must be snooped (any holder for clean-invalidate, an exclusive holder for clean), the
   pass allocates a back-invalidation entry for the line and sends CleanInvalid or CleanShared

@@ -379,6 +379,55 @@
     read_back('{x});
   endtask
 
+  // Operations offered back to back, as a flush walks a set: one op_done per accepted
+  // operation, each after its own write-back.
+  task automatic test_maint_flush();
+    int unsigned set = 6;
+    line_t lines[$];
+    int unsigned accepted = 0;
+    int unsigned done_count = 0;
+    longint unsigned start;
+    send_percent = 100;
+    for (int i = 0; i < 8; i++) lines.push_back(make_line(set, 2401 + i));
+    foreach (lines[i]) begin
+      do_op(i % NUM_CORES, OP_STORE, lines[i]);
+      do_op(i % NUM_CORES, OP_EVICT, lines[i]);
+    end
+    fork
+      begin
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          maint_if.op = MAINT_CLEAN_INV_SET_WAY;
+          maint_if.set = SET_W'(set);
+          maint_if.way = WAY_W'(way);
+          maint_if.op_valid = 1'b1;
+          start = cycle;
+          do begin
+            @(posedge clk);
+            if (cycle - start > 20000) fail("maint_flush: operation never accepted");
+          end while (!maint_if.op_ready);
+          accepted++;
+          #1;
+        end
+        maint_if.op_valid = 1'b0;
+      end
+      begin
+        start = cycle;
+        while (done_count < NUM_WAYS) begin
+          @(posedge clk);
+          if (maint_if.op_done) done_count++;
+          if (cycle - start > 40000) fail($sformatf("maint_flush: %0d op_done pulses for %0d operations", done_count, accepted));
+        end
+      end
+    join
+    tick(200);
+    expect_that(done_count == NUM_WAYS, $sformatf("maint_flush: %0d op_done pulses for %0d operations",
+                                                  done_count, NUM_WAYS));
+    foreach (lines[i])
+      expect_that(memory_line(lines[i]) == golden_line(lines[i]),
+                  $sformatf("maint_flush: line %h stale in memory after the flush", lines[i]));
+    read_back(lines);
+  endtask
+
   // MAINTENANCE BY ADDRESS
   task automatic run_maint(input maint_op_e op, input int unsigned set, input int unsigned way,
                            input line_t line, output longint unsigned accepted,

@@ -974,6 +974,7 @@
       "pwr_tags": test_pwr_tags();
       "maint_ops": test_maint_ops();
       "maint_addr": test_maint_addr();
+      "maint_flush": test_maint_flush();
       "scrub": test_scrub();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -214,6 +214,7 @@ module bt_bank
   logic scrub_exact;
   logic scrub_take;
   logic report_pending;
+  logic maint_room;
 
   bt_bank_select #(
       .SETS(SETS)
@@ -250,7 +251,7 @@ module bt_bank
       .step_op          (pwr_if.step_op),
       .step_set         (pwr_if.step_set),
       .step_way         (pwr_if.step_way),
-      .maint_valid      (maint_if.op_valid),
+      .maint_valid      (maint_if.op_valid && maint_room),
       .maint_op         (maint_if.op),
       .maint_set        (maint_if.set),
       .maint_way        (maint_if.way),
@@ -627,6 +628,7 @@ module bt_bank
       .next_write_seq  (next_write_seq),
       .write_done_count(write_done_count),
       .steps_idle      (pwr_if.steps_idle),
+      .op_room         (maint_room),
       .op_done         (maint_if.op_done)
   );
 

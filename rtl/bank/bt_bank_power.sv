@@ -45,6 +45,7 @@ module bt_bank_power
     input  logic [WRITE_SEQ_W-1:0] next_write_seq,
     input  logic [WRITE_SEQ_W-1:0] write_done_count,
     output logic                   steps_idle,
+    output logic                   op_room,           // a maintenance operation may start
     output logic                   op_done
 );
 
@@ -91,32 +92,59 @@ module bt_bank_power
   logic [WRITE_SEQ_W-1:0] step_seq;
   logic power_pending;
   logic [WRITE_SEQ_W-1:0] power_seq;
-  logic maint_pending;
-  logic [WRITE_SEQ_W-1:0] maint_seq;
 
   assign step_seq = next_write_seq - WRITE_SEQ_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       power_pending <= 1'b0;
-      maint_pending <= 1'b0;
-      op_done <= 1'b0;
+    end else if (step_commit && step_write && !step_maint) begin
+      power_pending <= 1'b1;
+      power_seq <= step_seq;
+    end else if (power_pending && write_done(power_seq, write_done_count)) begin
+      power_pending <= 1'b0;
+    end
+  end
+
+  // MAINTENANCE OPERATIONS
+  // Every committed operation waits in order, with the sequence number of its write-back if it
+  // has one, and gets its own op_done pulse when that write has its response. Only one
+  // operation is in the pipeline at a time, so a free place when it starts is enough.
+  localparam int OPS = 8;
+  localparam int OPS_W = $clog2(OPS);
+
+  logic [OPS-1:0] op_write;
+  logic [OPS-1:0][WRITE_SEQ_W-1:0] op_seq;
+  logic [OPS_W-1:0] op_head;
+  logic [OPS_W-1:0] op_tail;
+  logic [OPS_W:0] op_count;
+  logic op_push;
+  logic op_pop;
+
+  assign op_push = step_commit && step_maint;
+  assign op_pop = op_count != '0 && (!op_write[op_head] || write_done(
+      op_seq[op_head], write_done_count
+  ));
+  assign op_room = op_count != (OPS_W + 1)'(OPS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_head  <= '0;
+      op_tail  <= '0;
+      op_count <= '0;
+      op_done  <= 1'b0;
     end else begin
-      op_done <= 1'b0;
-      if (step_commit && step_write && !step_maint) begin
-        power_pending <= 1'b1;
-        power_seq <= step_seq;
-      end else if (power_pending && write_done(power_seq, write_done_count)) begin
-        power_pending <= 1'b0;
-      end
-      if (step_commit && step_maint) begin
-        maint_pending <= step_write;
-        maint_seq <= step_seq;
-        op_done <= !step_write;
-      end else if (maint_pending && write_done(maint_seq, write_done_count)) begin
-        maint_pending <= 1'b0;
-        op_done <= 1'b1;
-      end
+      op_head  <= op_head + OPS_W'(op_pop);
+      op_tail  <= op_tail + OPS_W'(op_push);
+      op_count <= op_count + (OPS_W + 1)'(op_push) - (OPS_W + 1)'(op_pop);
+      op_done  <= op_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_push) begin
+      op_write[op_tail] <= step_write;
+      op_seq[op_tail]   <= step_seq;
     end
   end
 
