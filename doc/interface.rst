@@ -569,8 +569,9 @@ Fixed-point rules
 ~~~~~~~~~~~~~~~~~
 
 Energy weights are the 16-bit ``E_*`` registers, in picojoules. For an access of type ``x`` (RD for
-a read, WR for a write) the two sums of the entry grow as follows. The memory term is always the
-read energy, because a miss reads the line.
+a read, WR for a write) the two sums of the entry grow as follows. A miss reads the line from
+memory and writes it into the region it is placed in, so its memory term is always the read energy
+and its region term is always the region's write energy.
 
 .. list-table::
    :header-rows: 1
@@ -585,8 +586,8 @@ read energy, because a miss reads the line.
      - ``E_MEM_RD``
      - ``E_TAG_x + E_MRAM_x``
    * - long (miss)
-     - ``E_TAG_x + E_SRAM_x + E_MEM_RD``
-     - ``E_TAG_x + E_MRAM_x + E_MEM_RD``
+     - ``E_TAG_x + E_SRAM_WR + E_MEM_RD``
+     - ``E_TAG_x + E_MRAM_WR + E_MEM_RD``
 
 * Sums are 20 bits and saturate at 0xFFFFF. The access count and the write count are 8 bits.
 * An access first adds one to the access count, one to the write count if it is a write, and its

@@ -21,35 +21,39 @@ module bt_place_terms
 
   // FIRST STAGE
   // The three-weight terms take two adds, so the pair sums are registered first.
-  logic [1:0][PairW-1:0] tag_sram_q;
   logic [1:0][PairW-1:0] tag_mram_q;
+  logic [1:0][PairW-1:0] fill_sram_q;
+  logic [1:0][PairW-1:0] fill_mram_q;
   logic [1:0][ENERGY_WEIGHT_W-1:0] sram_q;
   logic [1:0][ENERGY_WEIGHT_W-1:0] mram_q;
   logic [ENERGY_WEIGHT_W-1:0] memory_q;
 
   always_ff @(posedge clk) begin
-    tag_sram_q[0] <= PairW'(cfg.e_tag_rd) + PairW'(cfg.e_sram_rd);
-    tag_sram_q[1] <= PairW'(cfg.e_tag_wr) + PairW'(cfg.e_sram_wr);
-    tag_mram_q[0] <= PairW'(cfg.e_tag_rd) + PairW'(cfg.e_mram_rd);
-    tag_mram_q[1] <= PairW'(cfg.e_tag_wr) + PairW'(cfg.e_mram_wr);
-    sram_q[0]     <= cfg.e_sram_rd;
-    sram_q[1]     <= cfg.e_sram_wr;
-    mram_q[0]     <= cfg.e_mram_rd;
-    mram_q[1]     <= cfg.e_mram_wr;
-    memory_q      <= cfg.e_mem_rd;
+    tag_mram_q[0]  <= PairW'(cfg.e_tag_rd) + PairW'(cfg.e_mram_rd);
+    tag_mram_q[1]  <= PairW'(cfg.e_tag_wr) + PairW'(cfg.e_mram_wr);
+    fill_sram_q[0] <= PairW'(cfg.e_tag_rd) + PairW'(cfg.e_sram_wr);
+    fill_sram_q[1] <= PairW'(cfg.e_tag_wr) + PairW'(cfg.e_sram_wr);
+    fill_mram_q[0] <= PairW'(cfg.e_tag_rd) + PairW'(cfg.e_mram_wr);
+    fill_mram_q[1] <= PairW'(cfg.e_tag_wr) + PairW'(cfg.e_mram_wr);
+    sram_q[0]      <= cfg.e_sram_rd;
+    sram_q[1]      <= cfg.e_sram_wr;
+    mram_q[0]      <= cfg.e_mram_rd;
+    mram_q[1]      <= cfg.e_mram_wr;
+    memory_q       <= cfg.e_mem_rd;
   end
 
   // TABLE
-  // A miss reads the line from memory whatever the access type, so E_MEM_WR is not used.
+  // A miss reads the line from memory and writes it into the region, whatever the access type,
+  // so the long terms take E_MEM_RD and the region's write energy.
   always_ff @(posedge clk) begin
     for (int write = 0; write < 2; write++) begin
       energy_table[write][REUSE_SHORT].sram <= ENERGY_TERM_W'(sram_q[write]);
       energy_table[write][REUSE_SHORT].mram <= ENERGY_TERM_W'(mram_q[write]);
       energy_table[write][REUSE_MEDIUM].sram <= ENERGY_TERM_W'(memory_q);
       energy_table[write][REUSE_MEDIUM].mram <= ENERGY_TERM_W'(tag_mram_q[write]);
-      energy_table[write][REUSE_LONG].sram <= ENERGY_TERM_W'(tag_sram_q[write])
+      energy_table[write][REUSE_LONG].sram <= ENERGY_TERM_W'(fill_sram_q[write])
           + ENERGY_TERM_W'(memory_q);
-      energy_table[write][REUSE_LONG].mram <= ENERGY_TERM_W'(tag_mram_q[write])
+      energy_table[write][REUSE_LONG].mram <= ENERGY_TERM_W'(fill_mram_q[write])
           + ENERGY_TERM_W'(memory_q);
     end
   end
