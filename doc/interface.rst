@@ -570,8 +570,8 @@ Fixed-point rules
 
 Energy weights are the 16-bit ``E_*`` registers, in picojoules. For an access of type ``x`` (RD for
 a read, WR for a write) the two sums of the entry grow as follows. A miss reads the line from
-memory and writes it into the region it is placed in, so its memory term is always the read energy
-and its region term is always the region's write energy.
+memory and writes it into the region it is placed in, so its memory term is the read energy and
+its region term the region's write energy, whatever the access type.
 
 .. list-table::
    :header-rows: 1
