@@ -18,7 +18,7 @@ Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster
    +------------+
 ```
 
-Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, and MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH). The atomic ALU (`bt_maint_atomic`) sits in every bank.
+Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH), and its patrol scrub (`bt_ecc_scrub`). The atomic ALU (`bt_maint_atomic`) sits in every bank, and the maintenance sequencer (`bt_maint`) beside the banks. The migration engine (`bt_migrate`) is built and tested on its own but not yet instantiated in the bank.
 
 The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case), `doc/protocol_models.rst` (the Murphi models) and `doc/verification.rst` (the verification plan). The C register header is `include/bt_l2_regs.h`.
 
@@ -34,6 +34,9 @@ These are built and run in `make test`:
 - The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, a bound on how long a queued write waits behind reads, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
 - The power sequencer (`bt_pwr`): idle-bank clock gating, SRAM way-pair gating with drain, and cluster power-down that checkpoints the MRAM tags of every set with CRC-32 and the line BCH into a tag-shadow MRAM per bank and restores them after reset. The banks take quiesce, set/way steps and tag-row reads and writes from it.
 - The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate, consistent 64-bit counter reads and four statistics counters.
+- The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`.
+- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts.
+- The migration engine (`bt_migrate`, one per bank): MRAM write counts, swaps of hot MRAM lines with the set's LRU SRAM line, demotion of live SRAM victims into MRAM, two migration buffers, backoff above the write-queue threshold. It is tested against a model of the bank (`dv/migrate`) and not yet instantiated in the bank.
 
 ## Directory layout
 
@@ -42,12 +45,12 @@ These are built and run in `make test`:
 | `rtl/` | Synthesizable RTL, one module per file, and the `.f` file lists (`rtl/bt_l2.f` is the whole design) |
 | `rtl/pkg/`, `rtl/if/` | Shared package `bt_pkg` and the interfaces between units |
 | `rtl/lib/` | RAM, clock-gate and MRAM macro wrappers with their bound checkers, and their synthesis views onto the ASAP7 macros (`rtl/lib/synth.f`) |
-| `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/place/`, `rtl/pwr/`, `rtl/maint/`, `rtl/top/` | The units and the top level `bt_l2` |
+| `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/place/`, `rtl/pwr/`, `rtl/maint/`, `rtl/migrate/`, `rtl/top/` | The units and the top level `bt_l2` |
 | `include/` | C register header |
 | `dv/models/` | Behavioral models of the SRAM and MRAM macros and the clock-gating cell, with the MRAM fault-injection controls |
 | `dv/ref/`, `dv/top/` | Reference models (transactions and predictor), bus-functional models and top-level testbench |
 | `dv/energy/` | Energy testbench: the placement traces in static and learned mode |
-| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/` | Unit testbenches |
+| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/`, `dv/maint/`, `dv/migrate/` | Unit testbenches |
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here (BCH vectors, placement traces), and test inputs taken from elsewhere (none) |
 | `dv/tests.txt`, `dv/known_issues.txt`, `dv/mutants.tsv` | Test list, known failing tests, mutant table |
 | `syn/` | Elaboration script, generated macro port views, lint waivers, and the synthesis configuration and constraints |
@@ -62,6 +65,7 @@ These are built and run in `make test`:
 - Yosys with the `read_slang` frontend
 - Verible (`verible-verilog-format`), for `make format` only
 - Python 3 and a C++ compiler with coroutine support, for the Verilator builds
+- ccache, which `make test` and `make mutants` use when it is on `PATH` (Debian package `ccache`, installed by `.ci/run`)
 - rumur (Debian package `rumur`), for `make model` only
 - galois from PyPI, only to regenerate the BCH tables and vectors (`python3 scripts/gen_bch.py`)
 
@@ -134,7 +138,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 ## Builds and lists
 
-A shipped build is a design file list plus `dv/models.f`, which stands in for the macros. While `rtl/top/bt_l2.sv` does not exist, lint and elab run once for every line of `rtl/units.txt`, which has the form `<top module> <file list>`. When the top exists, they run on `bt_l2` with `rtl/bt_l2.f` instead, and `UNITS=rtl/units.txt` brings back the unit lines.
+A shipped build is a design file list plus `dv/models.f`, which stands in for the macros. Lint and elab run once for every line of `rtl/units.txt`, which has the form `<top module> <file list>`: `bt_l2` with `rtl/bt_l2.f`, and the migration engine through a flat-port wrapper (`dv/migrate/lint.f`) because the bank does not instantiate it yet.
 
 File lists hold one entry per line, with paths relative to the repository root: a source file, `-f <list>` to include another list, `+incdir+<dir>` or `+define+<name>`, and `//` comments. `scripts/flist.py` flattens them and keeps the first copy of a repeated file, so every unit list can include `rtl/lib.f` and the package.
 
