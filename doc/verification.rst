@@ -140,6 +140,27 @@ Top-level tests
    * - ``top_random_small_gated``
      - ``top_random_small_s21`` with ``CTRL.clock_gate_en`` set and a GATE_IDLE of 4; it also
        requires that some bank clock stopped
+   * - ``top_power_wake_small``
+     - power-down after random traffic with dirty lines in SRAM and MRAM, wake and restore, a
+       read of every line touched before, then a reset that must not restore again
+   * - ``top_power_deny_small``
+     - a core request before quiesce ends, during the checkpoint, after a bank's validity
+       record and after accept, each followed by newer writes and a reset that must not
+       restore (review case R4)
+   * - ``top_power_shadow_small``
+     - one to three flips and a CRC-only change in tag-shadow words, flips in validity records
+       and a shadow word failing verify past RETRY_LIMIT (review case L3)
+   * - ``top_power_pairs_small``
+     - way-pair gating under traffic with fills reserved before the request and a core whose
+       SRAM mask names only the gated pair, then the pairs back on (review cases L1 and R5)
+   * - ``top_power_reset_small``
+     - reset in mid-checkpoint, early in the restore and near the clear of the validity
+       records, each with a request waiting for the first cycle of ``l2_ready``
+   * - ``top_power_mshr_scrub_small``
+     - a power-down request with every MSHR waiting on a slow memory while patrol scrub meets
+       an uncorrectable MRAM line
+   * - ``top_power_measure``
+     - checkpoint and restore times at 1,024 sets per bank (below)
 
 Bandwidth
 ---------
@@ -161,6 +182,38 @@ cycles into the stream, and every line returned is still checked by the referenc
   the share of data beats and the MRAM line writes per bank and cycle, and sets no target.
 
 Each figure is printed on a line that starts with ``BANDWIDTH``.
+
+Power
+-----
+
+The power tests drive ``pwr_req`` as the cluster's power controller does. After accept it cuts
+the power by asserting reset with the request still high, and drops the request with it. The
+reference model then keeps the latest value of every line (``power_wake`` in
+``dv/ref/bt_ref_pkg.sv``), because at accept the L1s and the snoop filter are empty and every
+SRAM line has been written back, so memory and the MRAM lines hold every value. A set whose
+shadow record is expected to fail goes back to memory's value (``lose_set``), and a reset that
+must not restore forgets every line, as after any other reset. The L1 models then check every
+line read after the wake against the model.
+
+Lines are set up per bank so that each chosen set holds a dirty MRAM line (read miss, store,
+WriteBack), a clean MRAM line and a dirty SRAM line (write miss, WriteBack), which static
+placement puts where the name says. Before the wake the test requires at least one line whose
+latest value is not in memory, so the restore is really needed.
+
+The tests see the checkpoint through the MRAM model's write counters of the tag-shadow
+sub-arrays (instances 32 to 47, four per bank). Every accept must have written each of them,
+which also confirms the instance numbering that the injections rely on. Phases of the
+power-down are found the same way: a bank has written its validity record with valid set once
+it has made every shadow write of the attempt. Shadow words are injected through
+``dv/models/bt_mram_inject_pkg.sv``. A change that only the CRC sees is a data difference
+encoded with ``bt_ecc_bch_enc``, added onto the stored word, so the word still decodes.
+
+Way-pair gating is checked at the ports. With every pair off, no SRAM read or write hit
+(counters 0 and 2) may happen, so a line left valid in a pair that is off shows as a hit.
+
+``top_power_measure`` prints ``POWER checkpoint_cycles N``, from the last AXI write response
+before accept to ``pwr_accept``, and ``POWER restore_cycles N``, from the first cycle after
+reset to ``l2_ready``, and fails above the targets of 32,000 and 8,000 cycles.
 
 Counters and energy
 -------------------

@@ -386,6 +386,41 @@ package bt_ref_pkg;
     end
   endfunction
 
+  // POWER-DOWN AND WAKE
+  // At accept the L1s and the snoop filter are empty and every SRAM line has been written back,
+  // so memory and the MRAM lines between them hold the latest value of every line. A wake that
+  // restores keeps those values and drops only the L1 state.
+  function automatic void power_wake();
+    atomics.delete();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_state[c].delete();
+      snoop_count[c].delete();
+    end
+  endfunction
+
+  // A set that was not restored has lost its MRAM lines, so its lines read memory again.
+  function automatic void lose_set(input int bank, input int set);
+    foreach (value[line]) begin
+      if (bank_of_line(line) == bank && set_of_line(line) == set &&
+          value[line] != memory_value(line)) begin
+        value[line] = memory_value(line);
+        history[line].push_back(value[line]);
+      end
+    end
+  endfunction
+
+  function automatic void lose_bank(input int bank);
+    for (int set = 0; set < int'(sets_per_bank); set++) lose_set(bank, set);
+  endfunction
+
+  // Lines whose latest value is not in memory, which at accept can only be dirty MRAM lines.
+  function automatic int unsigned lines_newer_than_memory();
+    int unsigned count;
+    count = 0;
+    foreach (value[line]) if (value[line] != memory_value(line)) count++;
+    return count;
+  endfunction
+
   // POWER-DOWN ANSWERS
   typedef enum int {
     PWR_NONE,

@@ -29,6 +29,28 @@ module bt_pwr_bfm
     pwr_req <= 0;
   endtask
 
+  // Raise the request and return, so that the caller can act while the power-down runs.
+  task automatic raise();
+    @(posedge clk);
+    pwr_req <= 1;
+  endtask
+
+  task automatic wait_answer(input int timeout, output pwr_outcome_e outcome, output int cycles);
+    outcome = PWR_NONE;
+    cycles  = 0;
+    while (outcome == PWR_NONE && cycles < timeout) begin
+      @(posedge clk);
+      cycles++;
+      if (pwr_accept) outcome = PWR_ACCEPT;
+      else if (pwr_deny) outcome = PWR_DENY;
+    end
+  endtask
+
+  // The cluster drops the request together with the power, at the reset.
+  function automatic void cut();
+    pwr_req <= 0;
+  endfunction
+
   // accept and deny are exclusive and hold until the request falls
   logic accept_q, deny_q, req_q;
 

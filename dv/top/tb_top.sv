@@ -1412,6 +1412,7 @@ module tb_top;
   `include "tb_top_events.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"
+  `include "tb_top_power.svh"
 
   // CLOCK GATING
   // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
@@ -1498,6 +1499,13 @@ module tb_top;
       "stream_hits": test_stream_hits();
       "stream_misses": test_stream_misses();
       "stream_rmw": test_stream_rmw();
+      "power_wake": test_power_wake();
+      "power_deny": test_power_deny();
+      "power_shadow": test_power_shadow();
+      "power_pairs": test_power_pairs();
+      "power_reset": test_power_reset();
+      "power_mshr_scrub": test_power_mshr_scrub();
+      "power_measure": test_power_measure();
       default: $fatal(1, "unknown test %s", name);
     endcase
 
