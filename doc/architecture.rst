@@ -455,12 +455,255 @@ index changes the slice holds its issue stage until the port is free and reads t
 takes at most about ten cycles, and every later write of that entry also updates the copy.
 ``PRED_DATA`` shows the copy of the slice named by the index's core bits, through one register.
 
-Migration and maintenance
--------------------------
+Migration
+---------
 
-At most one migration per set is in flight. A swap starts only when neither line is in M or held
-by an MSHR, eviction or back-invalidation, and the commit pass swaps the two tag entries as read
-in that pass. Set/way and flush passes wait while a migration in their set is in flight.
+A line that keeps being written in MRAM is moved to SRAM, and a live line pushed out of SRAM is
+moved to MRAM instead of leaving the L2. Each bank has one migration engine (``bt_migrate``) with
+two migration buffers. An engine issues its steps into the bank pipeline as passes at the
+priority of migration steps, so every change a migration makes to its set happens inside one
+pass. ``bt_migrate`` is built and unit-tested (``dv/migrate``). The bank does not instantiate it
+yet, so no line migrates in the design today.
+
+Write counts and requests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every MRAM way has a 2-bit ``write_count`` in its way state. A fill sets it to 0, and a write hit
+in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one, saturating at 3. SRAM
+ways keep 0. Two kinds of request go from a pass in P4 to the engine:
+
+* Swap. A write hit in MRAM way ``m`` whose new count is at or above ``MIGRATE_THRESHOLD`` asks
+  to swap its line H with a partner line C in SRAM way ``s``. The partner is the way that victim
+  choice gives for the writing core in the SRAM region, so it is usable, not held, not reserved
+  and not busy, and it may be invalid. The pass asks only when the write queue is below
+  ``WQ_THRESHOLD``, neither line is in M, neither is held by an MSHR, eviction entry or
+  back-invalidation, and the engine can take the request. A refused swap leaves the count where
+  it is, so the next write to H asks again.
+* Demotion. An allocating pass whose victim is a valid SRAM line V with its reused bit set and
+  not in M hands V to the engine instead of evicting it. This needs the write queue below the
+  threshold, a usable MRAM way for the requesting core, and an engine that can take the request.
+  V takes no eviction entry, sends no eviction training event, and its SRAM way is reserved for
+  the fill as usual. Otherwise V is evicted as before. P3 decides before V's data is decoded, so
+  in P4 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
+  would have dropped it, and a dirty one is handed over with its poison bit set, as its
+  write-back would have carried poison.
+
+The engine takes a request when a buffer is free and no buffer holds the request's set, and it
+refuses a swap while ``over_threshold`` is high. The answer (``req_ready``) comes in the cycle of
+the request. A new buffer is the lowest free one. ``free_count`` is registered, so P3 must
+subtract a request made by P4 in the same cycle. A demotion is decided in P3, and the engine
+asserts that it never refuses one.
+
+Steps
+~~~~~
+
+A step is offered on a valid/ready port and stays offered until P0 takes it. The engine offers
+one step at a time, alternating between the buffers when both want one. The pass answers the
+engine in its P4 with a result: done, retry or cancel. A retried step is offered again no sooner
+than 8 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - P3 checks
+     - work when the checks pass
+     - results
+   * - read
+     - way ``m`` valid with H's tag and not retired, way ``s`` holding C (or invalid when there
+       is no partner) and usable, neither line in M or held
+     - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
+       tagged with the buffer
+     - done, or retry or cancel with no read issued
+   * - swap commit
+     - the ways as for the read step, on the row as read in this pass. A line may have become M
+       through a read answered from the buffer, which is harmless because nothing can write it
+       before the commit, so M and holds are not checked again
+     - SRAM write of H into way ``s`` from the pass data. In P4 both tag entries are rewritten as
+       read in this pass (tag, signature index, MESI state, dirty, poison, reused, prefetch and
+       frequency change ways, ``write_count`` becomes 0 in both, ``retired`` stays with the way),
+       C enters the write queue for row ``m`` as a full write, and H becomes the youngest SRAM
+       way. Without a partner way ``m`` is invalidated and nothing is written to MRAM
+     - done, retry, cancel
+   * - demotion commit
+     - victim choice in the MRAM region for the buffer's core
+     - the MRAM victim W is evicted as in an allocating pass, V's tag, signature and state go
+       into W's way with ``write_count`` 0, and V's data from the pass enters the write queue as
+       a full write
+     - done, retry (a usable way is held, or W is dirty and no eviction entry is free), cancel
+       (no usable MRAM way)
+   * - demotion give-up
+     - none
+     - a dirty V goes to memory through an eviction entry with the pass data, a clean V is
+       dropped, and V sends its eviction training event
+     - done, retry (no eviction entry)
+
+A swap runs read, then commit. The SRAM line C comes back with the read result and the MRAM line
+H later from the controller, so the commit is offered only once both are in the buffer. A read
+step that finds an uncorrectable line, or an MRAM response marked uncorrectable, ends the swap
+without a write once the MRAM response is in, because a buffer is never freed with a response
+still owed to it. The error itself is left to the next demand access of the line. A demotion
+starts with V's data in the buffer and runs its commit directly. A cancelled demotion commit is
+followed by a give-up step, since the buffer then holds the only copy of V. Counter 10
+(``events.migration``) counts a done swap commit or demotion commit, once per migration.
+
+The data of each line at each point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - H (swap)
+     - C (swap)
+     - V (demotion)
+   * - request to read result
+     - way ``m`` (its latest write may be in the write queue)
+     - way ``s``
+     - buffer only
+   * - read result to commit
+     - way ``m`` and, once the MRAM response is in, the buffer
+     - way ``s`` and the buffer
+     - buffer only
+   * - after the commit
+     - way ``s``
+     - way ``m``, through the write queue
+     - MRAM way W, through the write queue
+
+The MRAM read of H is issued after the write that asked for the swap has entered the write queue,
+so the controller forwards that write. No later write of H or C can be accepted before the commit,
+so neither way's data changes while it is in a buffer.
+
+Requests, snoops and maintenance meanwhile
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A buffer is busy from the cycle after its request until its release, one cycle after its last
+result. ``released`` pulses then, and the replay buffer wakes the requests that wait on it. While
+a buffer is busy:
+
+* Its lines are hazards in the P1 lookup. A ReadShared that needs no snoop (no other core holds
+  the line exclusively) is answered from the buffer once the buffer holds the line's data
+  (``lookup_data_valid``, never set for a buffer with an uncorrectable line), with the grant
+  and snoop-filter update of a hit. The data goes into the pass in P1, because a buffer can be
+  released, and taken again, before the pass reaches P4. A prefetch commits with no effect.
+  Every other request for either line, and a ReadShared that would need a snoop or finds no
+  data yet, waits in the replay buffer with the buffer as its blocker. The release is the buffer
+  becoming free, and it is compared with passes in P1 to P4 like the other releases.
+* Its ways (``m`` and ``s`` of a swap) are skipped by victim choice, partner choice and the
+  pair drain, and they count in ``pair_busy``.
+* Its lines are skipped by snoop-filter victim choice, so no back-invalidation starts for them.
+  Snoops are only sent by requests, which wait, so no snoop of either line is sent either. A
+  snoop or back-invalidation already outstanding when a swap would start makes its read step
+  cancel.
+* Set/way steps of its set commit nothing and run again, so a flush or a pair drain waits
+  for the migration (review case L5).
+* ``quiesced`` and ``bank_idle`` stay low. Quiesce stops requests, not migration steps, so every
+  migration in flight finishes.
+
+Threshold and backoff
+~~~~~~~~~~~~~~~~~~~~~
+
+The commit of a swap and of a demotion is offered only while the controller's
+``over_threshold`` is low. A step already offered stays offered, so a commit can push one line
+when the queue has just reached the threshold, and P0 still reserves write-queue space for it as
+for any pass. While the queue stays at or above the threshold, a buffer ready to commit waits.
+After 512 cycles of waiting a swap is ended without a write, which costs nothing because both
+lines are still in their ways, and a demotion is given up. A threshold of 0 therefore stops new
+migrations and ends the ones in flight.
+
+Verify failure and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write queue pairs a retirement with the tag the bank holds when the retirement pass runs
+(review case R3), and migration passes are ordinary passes of the set, so the two never overlap.
+
+* A retirement of way ``m`` before the commit writes the entry's data (H's latest write) to
+  memory with H's address and retires the way. The commit then finds H gone and cancels, and
+  the buffer's copy is dropped.
+* After the commit, the entry of row ``m`` holds C's data merged over H's, and way ``m`` holds C's
+  tag, so a retirement writes C to memory with C's address.
+* A demotion's MRAM way is chosen in its commit pass, so a failure of that write is handled
+  like one of a fill.
+
+One way per line
+~~~~~~~~~~~~~~~~
+
+A line occupies at most one way of its set at any time:
+
+* Before a swap's commit H is only in way ``m`` and C only in way ``s``. The tags are not
+  rewritten, no victim or partner choice takes a busy way, and no request for H or C can
+  allocate an MSHR (those requests wait), so no fill of H or C exists.
+* The commit rewrites both entries in one P4 row write, from the row as read in its own P3,
+  so H moves from ``m`` to ``s`` and C from ``s`` to ``m`` in the same cycle.
+* A demoted line is in no way from its request to its commit. A request for it is answered from
+  the buffer or waits, so it can never miss and be filled into another way, and the commit or the
+  give-up places it in exactly one way or none.
+* At most one migration per set is in flight, and a line in a buffer cannot ask for another
+  migration, because a write hit on it waits. Two migrations therefore never name the same way
+  or the same line.
+
+Engine ports
+~~~~~~~~~~~~
+
+``bt_migrate_if`` connects the engine to its bank. Lines are named by their key, the line
+address above the two bank bits (``{tag, set}``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - use
+   * - request (P4 to engine)
+     - ``req_valid``, ``req_ready``, ``req_demote``, set, core, the two ways, hot and cold tags,
+       and for a demotion the cold line's signature, state and data; ``free_count``
+     - one request per cycle, answered in the same cycle
+   * - step (engine to P0)
+     - ``step_valid``, ``step_ready``, ``step_kind``, ``step_buffer`` and the buffer's fields,
+       ``step_data``
+     - ``step_data`` is H for a swap commit and the cold line otherwise
+   * - result (P4 to engine)
+     - ``done_valid``, ``done_buffer``, ``done_result``, ``done_data``, ``done_error``
+     - at most one per cycle, for a step in flight. A read result carries C
+   * - MRAM line (bank to engine)
+     - ``rsp_valid``, ``rsp_buffer``, ``rsp_data``, ``rsp_error``
+     - the controller's response to the read of H
+   * - P1 lookup
+     - ``lookup_key`` in, ``lookup_line``, ``lookup_set``, ``lookup_data_valid``, ``lookup_data``
+       out
+     - hazard, set/way wait and forwarding, combinational on the buffers
+   * - P3 busy ways
+     - ``busy_set`` in, ``busy_ways`` out
+     - ways to leave out of victim and partner choice
+   * - status
+     - ``buffer_valid``, ``hot_valid``, ``hot_key``, ``cold_valid``, ``cold_key``,
+       ``cold_data``, ``sram_named``, ``released``, ``idle``, ``migration``
+     - snoop-filter victim choice, ``pair_busy``, replay wake-up, ``quiesced``, counter 10. A
+       swap commit reads ``cold_data`` of its buffer in P4
+   * - control
+     - ``over_threshold``
+     - from the MRAM controller
+
+The checker bound to the engine asserts one migration per set, that a request never lands in a
+busy buffer, that a demotion is never refused, that a step stays offered and unchanged until it
+is taken, that a commit is offered only below the threshold and a swap commit only with both
+lines in its buffer, that results and MRAM lines come only for a step or read in flight, and that
+every buffer is released within 20,000 cycles of its request.
+
+Unit tests
+~~~~~~~~~~
+
+``dv/migrate/tb_migrate.sv`` runs the engine against a model of four sets of a bank. The model
+takes steps with a random ``step_ready``, answers each in its P4 four cycles later with results
+drawn at random (retry, cancel, uncorrectable lines), returns the MRAM line after 8 to 30 cycles,
+changes other lines of the sets between steps and moves ``over_threshold`` through short and
+long phases. Its own model of the buffers predicts every answer, release, offer, lookup and
+migration event. At the end every line must be in at most one way with its latest data, or in
+memory with it. The tests are ``migrate_swaps``, ``migrate_demotions``, ``migrate_mixed``,
+``migrate_backoff`` (long phases above the threshold), ``migrate_retire`` (the hot line's way
+retires while its swap is in flight, review case R3) and ``migrate_faults`` (frequent retries,
+cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and the
+hazard rules above are modelled in the testbench and not tested in RTL until the bank
+instantiates the engine.
 
 Power
 -----
