@@ -228,6 +228,7 @@ endfunction
 
 // 1. POWER-DOWN AND WAKE WITH TRAFFIC
 task automatic test_power_wake();
+  longint validity_start[NUM_BANKS];
   int sets[$];
   int cycles;
   int unsigned newer;
@@ -251,9 +252,14 @@ task automatic test_power_wake();
     end
   end
 
+  foreach (validity_start[b]) validity_start[b] = validity_writes(b);
   power_cycle(1);
   wait_ready();
   $display("%s: l2_ready %0d cycles after the wake", test_name, cycle - reset_release_cycle);
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    soft_check(validity_writes(b) > validity_start[b], $sformatf(
+               "bank %0d: validity record not cleared by the time l2_ready rose", b));
+  end
   expect_restored(1, "wake after a checkpoint");
   expect_restore_error(0, "wake after a clean checkpoint");
 
