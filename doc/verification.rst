@@ -263,13 +263,8 @@ Planned tests
 These cases are specified but have no test yet, because their unit is not built or the test is
 not written.
 
-* Way-pair gating at the top with fills in flight, then a read of every line written (review
-  case L1 at the top; the unit and bank halves run today).
 * Back-invalidation and snoops aimed at both lines of a forced swap (L2), and set/way
   operations racing a swap in the same set (L5). Migration is not built.
-* Bit flips and verify failures injected into the tag shadow at the top, then wake and a check
-  of every line (L3), and a deny after a completed checkpoint followed by traffic and a reset
-  (R4). Both run today against the bank model in ``dv/pwr``.
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
 * A scrub correction racing a WriteBack of the same line (R2). Scrub is not built.
 * Streaming hits with learned placement and prefetch on (B1), and miss streams over lines left
