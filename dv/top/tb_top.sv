@@ -1412,6 +1412,7 @@ module tb_top;
   `include "tb_top_events.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"
+  `include "tb_top_power.svh"
 
   // CLOCK GATING
   // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
@@ -1531,6 +1532,13 @@ module tb_top;
   `BT_TOP_TEST("stream_hits", test_stream_hits())
   `BT_TOP_TEST("stream_misses", test_stream_misses())
   `BT_TOP_TEST("stream_rmw", test_stream_rmw())
+  `BT_TOP_TEST("power_wake", test_power_wake())
+  `BT_TOP_TEST("power_deny", test_power_deny())
+  `BT_TOP_TEST("power_shadow", test_power_shadow())
+  `BT_TOP_TEST("power_pairs", test_power_pairs())
+  `BT_TOP_TEST("power_reset", test_power_reset())
+  `BT_TOP_TEST("power_mshr_scrub", test_power_mshr_scrub())
+  `BT_TOP_TEST("power_measure", test_power_measure())
 
 `undef BT_TOP_TEST
 
