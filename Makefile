@@ -17,7 +17,7 @@ MODELS_F := dv/models.f
 SHARED_SV := rtl/pkg/bt_pkg.sv $(wildcard rtl/if/*.sv)
 FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: ci lint elab test model format format-check coverage formal mutants synth pnr clean
+.PHONY: ci lint elab test model format format-check coverage formal mutants equiv synth pnr clean
 
 ci: lint elab test mutants
 
@@ -100,6 +100,15 @@ mutants:
 	@mkdir -p $(BUILD)/mutants
 	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2 \
 	  --cache $(abspath $(BUILD)/ccache)
+
+# EQUIVALENCE PROOFS
+# eqy proves surviving mutants equivalent to the design, one row at a time. ROWS picks rows, and
+# by default every row whose waiver begins with "equivalent:" is proved again. Outside CI.
+ROWS ?=
+
+equiv:
+	@mkdir -p $(BUILD)/equiv
+	@python3 scripts/equiv.py --build $(abspath $(BUILD)/equiv) $(ROWS)
 
 coverage formal pnr:
 	@echo "$@: this flow is not set up yet"

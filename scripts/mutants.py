@@ -184,7 +184,10 @@ def run_one(row, build, build_jobs, cache):
         text = handle.read()
     if ": FAILED in " in text:
         return row, "does not build"
-    return row, ("killed" if result.returncode != 0 else "survived")
+    if result.returncode != 0:
+        return row, "killed"
+    # A survivor whose waiver starts with "equivalent:" was proved equivalent by make equiv.
+    return row, ("equivalent" if row["waiver"].startswith("equivalent:") else "survived")
 
 
 def run(args):
@@ -199,11 +202,12 @@ def run(args):
             print(f"{row['id']}  {row['unit']:8} {row['kind']:7} {row['file']}:{row['line']:5} "
                   f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}", flush=True)
     survived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] == "-"]
+    equivalent = [row for row, outcome in outcomes if outcome == "equivalent"]
     waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] != "-"]
     broken = [row for row, outcome in outcomes if outcome in ("does not build", "line gone")]
     killed = sum(outcome == "killed" for _, outcome in outcomes)
     print(f"mutants: {len(outcomes)} run, {killed} killed, {len(survived)} survived, "
-          f"{len(waived)} waived, {len(broken)} not applicable")
+          f"{len(equivalent)} equivalent, {len(waived)} waived, {len(broken)} not applicable")
     if len(waived) > 2:
         print("mutants: more than two waivers")
     return 1 if survived or broken or len(waived) > 2 else 0
