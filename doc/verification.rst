@@ -415,3 +415,34 @@ bank wake, which the clock-gate enable makes redundant. When a row survived its 
 directed test that reaches its line was written and named in the row (``bank_refetch`` and
 ``top_ecc_errors``), or an existing test that reaches it was named (``place_ties`` for the
 read-only ratio test, which ``place_random_s1`` did not reach).
+
+A survivor can also be proved equivalent to the design with eqy (``make equiv``, which runs
+``scripts/equiv.py``). The script applies the row to a copy of ``rtl/`` under ``build/equiv``
+with the same text replacement as ``make mutants``, and eqy compares the copy with the tree
+through the unit's flat-port wrapper in ``syn/eqy``. Only the wrapper ports are matched, so the
+whole state of both copies sits in one partition. The wrapper resets the unit in the first cycle
+and holds the outputs at zero in that cycle, and every input is free after it, ``rst_n``
+included. The abc ``pdr`` engine then proves that the outputs agree in every later cycle, with
+no depth bound. As usual in eqy, an output bit that is unknown in the tree's copy (a data flop
+without reset before its first write) is not compared. A failed, undecided or timed-out run
+fails the target. A row whose waiver begins with ``equivalent:`` has been proved this way, and
+``make mutants`` reports it as equivalent rather than waived, so it does not count toward the
+two waivers.
+
+M31, the reset value of the flush flag in the maintenance sequencer, is proved equivalent by
+``make equiv`` in about two minutes. As a check that the set-up can fail, ``make equiv ROWS=M30`` (a row that
+``maint_random_s5`` kills) ends in a counterexample. The two waived rows are not proved.
+
+M14 reads ``evict_valid[8]`` and ``evict_line[8]``, past the end of their arrays. eqy makes an
+unknown value in the mutated copy a free input in every cycle. With the full configuration
+(``make equiv ROWS=M14``) the ``pdr`` run timed out after 900 s without a result. A second
+configuration that keeps only the memory read outputs (``syn/eqy/bt_mshr_reads.eqy``, run with
+eqy in ``build/equiv/M14``) found a counterexample of four cycles, in which the mutated copy
+holds back an MSHR read that the design issues. The mutant is therefore not equivalent in this
+model. In simulation the unknown condition takes no branch, which hides it.
+
+M16 changes the early wake, which is an output of ``bt_ingress``, so it could only be equivalent
+at the ``bt_l2`` ports, and a proof there would take in the whole cache. We also doubt the
+reason in its waiver when clock gating and patrol scrub are both on. A wrong early wake runs the
+clock of an idle bank, and a bank counts the scrub interval only while its clock runs, so that
+bank's next scrub read can come earlier. This comes from reading the code and has not been run.

@@ -35,12 +35,33 @@ def prove(row, build):
     with open(log) as handle:
         text = handle.read()
 
-    # Anything but a clean PASS from eqy counts as not proved.
+    # eqy calls every partition that is not proved a failure, so the partitions' own results
+    # (FAIL for a counterexample, UNKNOWN, TIMEOUT, ERROR) are read back for the summary.
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done.group(1) if done else "ERROR"
-    if result.returncode == 0 and status == "PASS" and os.path.exists(os.path.join(work, "eqy", "PASS")):
+    partitions = partition_results(os.path.join(work, "eqy"))
+    if (result.returncode == 0 and status == "PASS" and partitions
+            and all(value == "PASS" for value in partitions.values())):
         return "equivalent", log
-    return f"not proved ({status})", log
+    found = ", ".join(f"{name} {value}" for name, value in sorted(partitions.items()))
+    return f"not proved ({found or status})", log
+
+
+def partition_results(workdir):
+    results = {}
+    targets = os.path.join(workdir, "summary_targets.list")
+    if not os.path.exists(targets):
+        return results
+    with open(targets) as handle:
+        for line in handle:
+            status_file = os.path.join(workdir, line.strip())
+            partition = line.strip().split("/")[1]
+            value = "ERROR"
+            if os.path.exists(status_file):
+                with open(status_file) as status:
+                    value = (status.read().split() or ["ERROR"])[0]
+            results[partition] = value
+    return results
 
 
 def main():
