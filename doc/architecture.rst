@@ -100,8 +100,8 @@ Units
      - 1, and the atomic ALU in every bank
      - maintenance sequencer (set/way, by-address and flush-all operations); far atomics
    * - ``bt_migrate``
-     - not built
-     - migration between the regions
+     - 1 per bank, built and unit-tested, not yet instantiated in the bank
+     - write counts, swap and demotion engine with two migration buffers
 
 Inside ``bt_l2`` the units connect through interfaces with modports (``rtl/if``). The package
 ``bt_pkg`` holds the shared widths, opcodes and message types. RAMs, clock gates and MRAM macros

@@ -166,7 +166,9 @@ Second reading
      - high
      - One queue entry per row. A write to a started entry replaces its data and restarts the
        array write. Retirement pairs the current tag with the entry's current data.
-     - ``tb_mramc`` (merges into started entries, retry and retirement); a bank-level retirement test is not yet written
+     - ``tb_mramc`` (merges into started entries, retry and retirement); ``migrate_retire``
+       (retirement of a way mid-swap, engine against a bank model); a bank-level retirement test
+       is not yet written
    * - R4. A power-down denied after its checkpoint leaves a valid checkpoint, and a reset in
        later traffic restores old tags over new data.
      - high

@@ -87,8 +87,11 @@ def build(key, flist, top, root, jobs, cache):
         if status == 0:
             # -O1 for the C++ halves the build time of the top-level testbench against -O2,
             # and the tests run for seconds either way.
+            # Without the precompiled header, because gcc writes a different one in every build
+            # folder and the cache would then miss on every file of a mutant's build.
             command = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", str(jobs),
-                       "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
+                       "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1",
+                       "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
             env = dict(os.environ)
             if cache:
                 command.append("OBJCACHE=ccache")
