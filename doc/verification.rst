@@ -454,13 +454,13 @@ later draws only add rows. A row leaves the table only if it does not build or i
 gone.
 
 The 30 rows are shared out as follows: bank 8, MRAM controller 3, ECC 3, ingress 3, AXI master
-2, registers 2, predictor 3, migration 2, power 2, maintenance 2. The units that are built have
-their rows, 26 in all. One ingress row (a loop bound in a generate loop) did not build and left
-the table, and a later draw added the third ingress row. Migration and the maintenance sequencer
-are not built, so their four rows are not drawn yet. Two rows are waived, each with its reason in
-the table: an out-of-range loop iteration that reads an unknown value, and a fault on the early
-bank wake, which the clock-gate enable makes redundant. When a row survived its first test, a
-directed test that reaches its line was written and named in the row (``bank_refetch`` and
+2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
+(M01 to M31). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
+table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
+the engine's own testbench, because the bank does not instantiate the engine yet. Two rows are
+waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
+value, and a fault on the early bank wake. When a row survived its first test, a directed test
+that reaches its line was written and named in the row (``bank_refetch`` and
 ``top_ecc_errors``), or an existing test that reaches it was named (``place_ties`` for the
 read-only ratio test, which ``place_random_s1`` did not reach).
 
