@@ -9,10 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/bt_pkg.sv"
 // Address helpers in the shared package take the whole address and return one field.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/bt_pkg.sv" -match "Bits of function variable are not used: 'addr'*"
 
-// The power and maintenance sequencers are not built yet, so their requests to the banks are
-// tied off in bt_l2 and nothing reads them.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bt_pwr_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bt_maint_if.sv"
 
 // The MRAM model's test controls start cleared and are then changed by the model and the
 // testbenches; they are simulation state, not design state.

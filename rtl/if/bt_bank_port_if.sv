@@ -19,11 +19,7 @@ interface bt_bank_port_if;
 
   // STATUS
   logic                            bank_ready;  // initialization or restore finished
-  // Read only by bank clock gating, which is not built yet.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                            wake;  // a request for this bank was decoded
-`pragma diagnostic pop
 
   modport ingress(
       output req_valid,

@@ -4,9 +4,6 @@ interface bt_maint_if #(
 );
   import bt_pkg::*;
 
-  // Tied off in bt_l2 until the maintenance sequencer is built.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic                   op_valid;
   logic                   op_ready;
   maint_op_e              op;
@@ -14,7 +11,6 @@ interface bt_maint_if #(
   logic [      WAY_W-1:0] way;
   logic [LINE_ADDR_W-1:0] line;
   logic                   op_done;  // every write-back the operation caused has its response
-`pragma diagnostic pop
 
   modport maint(
       output op_valid,

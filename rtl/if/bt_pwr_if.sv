@@ -5,9 +5,6 @@ interface bt_pwr_if #(
 );
   import bt_pkg::*;
 
-  // The power sequencer and the bank side of these hooks are not built yet, so bt_l2 ties them.
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
 
   // IDLE
   logic                                 bank_idle;  // nothing queued, in flight or in the MRAM queue
@@ -52,7 +49,6 @@ interface bt_pwr_if #(
   logic [      MRAM_WAYS-1:0]           tag_wr_dirty;
   logic [      MRAM_WAYS-1:0]           tag_wr_poison;
   logic [      MRAM_WAYS-1:0]           tag_wr_retired;
-`pragma diagnostic pop
 
   modport bank(
       output bank_idle,

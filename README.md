@@ -84,6 +84,7 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
 | `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`), times it with OpenSTA at the slow and fast corners and prints cell count, area, slack and the worst paths by unit (`scripts/synth_report.py`). `SYNTH_TOP=<module>` runs a smaller top. Outside CI |
+| `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
 | `coverage`, `formal`, `pnr` | Not set up yet, so they fail |
 
 The test command is `make ci`. `.ci/run` checks the tools and runs it on all cores. Locally `JOBS` (default 4) sets the parallelism of `make test`, and `TESTS="name ..."` runs a subset.
