@@ -140,6 +140,25 @@ Top-level tests
    * - ``top_random_small_gated``
      - ``top_random_small_s21`` with ``CTRL.clock_gate_en`` set and a GATE_IDLE of 4; it also
        requires that some bank clock stopped
+   * - ``top_place_small``, ``top_place_small_w1``
+     - learned placement: PCs with read-only, write-heavy, mixed and streaming behaviour train
+       the predictor, every fill of the probes lands where the model's decision puts it, and
+       every touched entry reads back through PRED_DATA as the model has it (window 4 and 1)
+   * - ``top_long_small_learned``, ``top_long_full_learned``
+     - the long random runs with ``CTRL.place_mode`` = 1, and a sample of 128 touched entries
+       read through PRED_DATA at the end
+   * - ``top_prefetch``, ``top_prefetch_small``
+     - stride load streams with ``CTRL.prefetch_en`` = 1, then with it cleared, then set again
+   * - ``top_bandwidth_hits_learned``
+     - ``top_bandwidth_hits`` in learned mode, with the predictor stall share printed
+   * - ``top_maint_small``
+     - every maintenance operation, flush all after random traffic, a MAINT_CMD write while
+       busy and the ``maint_done`` interrupt
+   * - ``top_errors_small``
+     - correctable and uncorrectable MRAM data errors on clean and dirty lines, the error log
+       and the ``ecc_corrected`` and ``ecc_uncorrectable`` interrupts
+   * - ``top_scrub_small``
+     - patrol scrub of correctable and uncorrectable MRAM errors with no demand access
 
 Bandwidth
 ---------
@@ -156,6 +175,10 @@ cycles into the stream, and every line returned is still checked by the referenc
   prints the share of data beats beside it.
 * Miss streams. Each core reads lines that are in no cache. The test requires R transfers
   (``m_axi_rvalid && m_axi_rready``) in 80% of the window's cycles.
+* Streaming hits in learned mode. ``top_bandwidth_hits_learned`` runs the streaming-hit test
+  with ``CTRL.place_mode`` = 1 and applies the same 90% target. It also prints PERF[1] over the
+  window as a share of the window's bank-cycles (``BANDWIDTH stream_hits place_stall``), with
+  no target, and checks PERF[1] against the stall events the banks reported.
 * Read-modify-write over MRAM lines (review case B5). Each core stores to its own resident MRAM
   lines, so every ReadUnique hits MRAM and every line comes back as a WriteBack. The test prints
   the share of data beats and the MRAM line writes per bank and cycle, and sets no target.
@@ -182,6 +205,54 @@ above it, so a high word read one low after the low word wrapped shows as a step
 
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.
+
+Placement, prefetch and maintenance at the top
+----------------------------------------------
+
+The top-level testbench feeds the predictor's reference model (``dv/ref/bt_ref_place_pkg.sv``)
+from a monitor on the bank-to-predictor interfaces inside ``bt_l2``, through hierarchical
+references to ``u_dut.place_if[b].event_valid``, ``event_ready`` and ``event_data``, as the
+energy testbench does. The model's configuration follows the APB writes to WINDOW, INC and the
+energy weights. The monitor runs in every top-level test, and the learned-mode tests compare
+PRED_DATA0 to PRED_DATA2 with the model once training has stopped.
+
+The region of a line is not visible at the ports, so ``top_place_small`` observes it through
+the event counters. With the block quiet, every bank's decision copy equals the model's
+decision, and a probe fills a fresh line with one request of a chosen signature. A second
+request from another core then shows the region:
+
+* a ReadShared fill is read by another core, and counter 0 or 1 tells SRAM or MRAM;
+* an Atomic fill is followed by an Atomic of another core, and counter 2 or 3 tells the region;
+* a ReadUnique fill is written back by its L1, and counter 2 or 3 tells the region;
+* counter 11 tells a bypassed fill.
+
+Each probe is checked against the model's decision for the signature before the fill. A dead
+signature may allocate once in 16 bypass decisions of a bank, so such a probe may also show the
+static rule's region. Fills under random traffic are not checked one by one, because the
+decision copy may lag the entry by a few cycles and the region of a fill only shows at its next
+hit.
+
+``top_prefetch`` holds a model of the stride prefetchers. It trains on the ReadShared requests
+accepted at the core ports while its own copy of ``prefetch_en`` is set and counts every
+prefetch asked for. PERF[2] plus PERF[3] must move by exactly that count. The loads step once
+per stream with the block idle in between, so a prefetch that was sent has filled before its
+line is demanded. A demand load of a line that was read from memory before any core asked for
+it must hit, and every other first load must be a demand miss. With ``prefetch_en`` clear the
+PERF counters must stand still and no line may be read before its demand, and after it is set
+again the model's streams start over, which the counts check.
+
+``top_maint_small`` reaches a line's way by applying a set/way operation to every way of its
+set, because the way a line occupies is not visible at the ports. The specification gives no
+rule for a MAINT_CMD write while an operation runs. We read it as ignored: the running
+operation finishes and the written one never starts. The test writes a clean-invalidate by
+address while a clean by address of the same line waits for its write response, and then
+requires the line to hit.
+
+``top_errors_small`` and ``top_scrub_small`` flip bits in the MRAM rows of a line's set with
+the controls of ``dv/models/bt_mram_inject_pkg.sv``: two bits for a correctable error and three
+for an uncorrectable one. ERR_COUNT is checked against counters 12 and 13 since the last clear
+of the log, minus the logged first error, because a demand read that finds an error may start a
+scrub that reads the line again.
 
 Way masks
 ---------
@@ -212,10 +283,10 @@ not written.
   (R4). Both run today against the bank model in ``dv/pwr``.
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
 * A scrub correction racing a WriteBack of the same line (R2). Scrub is not built.
-* Streaming hits with learned placement and prefetch on (B1), and miss streams over lines left
-  dirty in MRAM (B4).
-* A top-level run with ``CTRL.prefetch_en`` set and fixed-PC stride loads, checking data, that
-  no message reaches a core for a prefetch, and PERF[2] and PERF[3].
+* Streaming hits with prefetch on (B1), and miss streams over lines left dirty in MRAM (B4).
+* SRAM data errors at the top. The SRAM macro model has no injection control, so SRAM data,
+  tag and snoop-filter errors (and with them ``ecc_fatal``) are not injected at the top.
+* ERR_COUNT overflow, which needs 65,536 logged errors.
 
 Placement
 ---------

@@ -1412,6 +1412,8 @@ module tb_top;
   `include "tb_top_events.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"
+  `include "tb_top_place.svh"
+  `include "tb_top_maint.svh"
 
   // CLOCK GATING
   // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
@@ -1477,12 +1479,17 @@ module tb_top;
         if (!$value$plusargs("POOL=%d", pool_size)) pool_size = SETS_PER_BANK <= 64 ? 192 : 512;
         gated = $test$plusargs("CLOCK_GATE");
         if (gated) enable_clock_gating();
+        if ($test$plusargs("LEARNED")) set_learned();
         gate_from = cycle;
         foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
         build_pool(SETS_PER_BANK <= 64 || $test$plusargs("NARROW"), pool_size);
         random_traffic(ops);
         end_check();
         if (gated) report_clock_gating(gate_from);
+        if ($test$plusargs("LEARNED")) begin
+          wait_quiet();
+          check_pred_data(128);
+        end
       end
       "reset": test_reset();
       "regs": test_regs();
@@ -1498,6 +1505,12 @@ module tb_top;
       "stream_hits": test_stream_hits();
       "stream_misses": test_stream_misses();
       "stream_rmw": test_stream_rmw();
+      "place": test_place();
+      "prefetch": test_prefetch();
+      "maint": test_maint();
+      "errors": test_errors();
+      "scrub": test_scrub();
+      "err_overflow": test_err_overflow();
       default: $fatal(1, "unknown test %s", name);
     endcase
 

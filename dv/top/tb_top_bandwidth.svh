@@ -8,6 +8,18 @@ longint lines_returned[NUM_CORES];
 longint axi_r_beats;
 longint axi_w_beats;
 
+// predictor stalls of every bank since reset, as PERF[1] counts them
+longint place_stall_cycles = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) place_stall_cycles = 0;
+  else if (l2_ready) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_events[b].place_stall) place_stall_cycles = place_stall_cycles + 1;
+    end
+  end
+end
+
 always @(posedge clk) begin
   if (measuring) begin
     window_cycles++;
@@ -124,16 +136,37 @@ task automatic test_stream_hits();
   int window;
   int lines;
   bit data_only;
+  bit learned;
+  bit error;
+  logic [31:0] perf_from, perf_to;
   if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
   if (!$value$plusargs("STREAM_LINES=%d", lines)) lines = 128;
   data_only = $test$plusargs("BW_DATA");
+  learned = $test$plusargs("LEARNED");
+  if (learned) set_learned();
   build_stream_lines(lines, 64'h4_0000);
   warm_stream_lines();
   stream(CMD_LOAD, 600, 1);
+  if (learned) apb_read(12'h0C4, perf_from, error);
   open_window();
   stream(CMD_LOAD, window, 1);
   measuring = 0;
+  if (learned) apb_read(12'h0C4, perf_to, error);
   report_window(data_only ? "stream_hits_no_evict" : "stream_hits", 90.0, data_only, 1);
+
+  // PERF[1] over the window, then against the stall events the banks reported since reset
+  if (learned) begin
+    logic [31:0] perf;
+    $display("BANDWIDTH stream_hits place_stall %.1f%%", percent(longint'(perf_to - perf_from),
+                                                                  window_cycles * NUM_BANKS));
+    wait_quiet();
+    apb_read(12'h0C4, perf, error);
+    soft_check(longint'(perf) == place_stall_cycles, $sformatf(
+               "PERF[1] reads %0d, the banks reported %0d predictor stall cycles",
+               perf,
+               place_stall_cycles
+               ));
+  end
   wait_idle();
   end_check();
 endtask
