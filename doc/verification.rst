@@ -159,6 +159,9 @@ Top-level tests
        and the ``ecc_corrected`` and ``ecc_uncorrectable`` interrupts
    * - ``top_scrub_small``
      - patrol scrub of correctable and uncorrectable MRAM errors with no demand access
+   * - ``top_err_overflow``
+     - streaming MRAM hits with one flipped bit on every MRAM read, until more than 65,536
+       errors have been logged, then ERR_COUNT.overflow and the clear
 
 Bandwidth
 ---------
@@ -254,6 +257,10 @@ for an uncorrectable one. ERR_COUNT is checked against counters 12 and 13 since 
 of the log, minus the logged first error, because a demand read that finds an error may start a
 scrub that reads the line again.
 
+The specification does not say whether the memory read that refetches a clean line with an
+uncorrectable error counts in counter 4. ``top_errors_small`` checks the refetch on the AXI read
+channel and only prints counter 4.
+
 Way masks
 ---------
 
@@ -286,7 +293,6 @@ not written.
 * Streaming hits with prefetch on (B1), and miss streams over lines left dirty in MRAM (B4).
 * SRAM data errors at the top. The SRAM macro model has no injection control, so SRAM data,
   tag and snoop-filter errors (and with them ``ecc_fatal``) are not injected at the top.
-* ERR_COUNT overflow, which needs 65,536 logged errors.
 
 Placement
 ---------
