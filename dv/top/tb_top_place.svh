@@ -275,6 +275,13 @@ function automatic string decision_text(input place_decision_t d);
   return $sformatf("valid %0d mram %0d dead %0d", d.valid, d.mram, d.dead);
 endfunction
 
+// The queues of a quiet block drain within a few cycles, the decision copies follow the entry
+// and the counters follow the events, all well inside the wait.
+task automatic probe_settle();
+  wait_idle();
+  tick(100);
+endtask
+
 // kind 0: ReadShared miss, 1: Atomic miss, 2: ReadUnique miss
 task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int kind);
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
@@ -303,24 +310,24 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
       cmd.pc = pc;
       run(core, cmd, r);
       evict(core, x, r);
-      wait_quiet();
+      probe_settle();
       load(other, x, r);
       evict(other, x, r);
     end
     1: begin
       run(core, legal_atomic(x, pc), r);
-      wait_quiet();
+      probe_settle();
       run(other, legal_atomic(x, 12'($urandom)), r);
     end
     default: begin
       cmd = new_cmd(CMD_STORE, x);
       cmd.pc = pc;
       run(core, cmd, r);
-      wait_quiet();
+      probe_settle();
       evict(core, x, r);
     end
   endcase
-  wait_quiet();
+  probe_settle();
   read_counters_lo(end_counts);
 
   // the second access of kind 0 is a read, of kinds 1 and 2 a write
