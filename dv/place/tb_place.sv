@@ -503,9 +503,9 @@ module tb_place;
     entry  = train(entry, access_event(0, 0, REUSE_MEDIUM), worked);
     expect_entry("medium read", entry, 0, 0, 0, 0, 1, 2000, 90);
 
-    // six long reads of 3 x 65535 saturate the sums
-    worked.e_sram_rd = 16'hFFFF;
-    worked.e_mram_rd = 16'hFFFF;
+    // six long reads of 3 x 65535 saturate the sums, a miss adding the region's write energy
+    worked.e_sram_wr = 16'hFFFF;
+    worked.e_mram_wr = 16'hFFFF;
     worked.e_tag_rd = 16'hFFFF;
     worked.e_mem_rd = 16'hFFFF;
     worked.window = 8'd100;

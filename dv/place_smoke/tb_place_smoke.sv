@@ -120,8 +120,8 @@ module tb_place_smoke;
         mram_add = tag + mram;
       end
       default: begin
-        sram_add = tag + sram + memory;
-        mram_add = tag + mram + memory;
+        sram_add = tag + longint'(cfg.e_sram_wr) + memory;
+        mram_add = tag + longint'(cfg.e_mram_wr) + memory;
       end
     endcase
     model[index].access_count = (model[index].access_count + 1) % 256;

@@ -70,8 +70,9 @@ package bt_ref_place_pkg;
         mram_term = tag + mram;
       end
       default: begin
-        sram_term = tag + sram + memory;
-        mram_term = tag + mram + memory;
+        // the fill writes the line into the region, whatever the access
+        sram_term = tag + 64'(cfg.e_sram_wr) + memory;
+        mram_term = tag + 64'(cfg.e_mram_wr) + memory;
       end
     endcase
   endfunction
