@@ -508,7 +508,7 @@ Errors
      - Ack with ``error``, no state change
    * - single-bit error in a tag, state or snoop-filter entry
      - corrected, no visible effect
-   * - uncorrectable tag or snoop-filter entry
+   * - uncorrectable tag, way-state or snoop-filter entry
      - the way is dropped (a dirty line is lost), logged as fatal, ``INT_STATUS.ecc_fatal``
    * - correctable error in SRAM or MRAM data (up to 1 bit per SRAM word, up to 2 per MRAM line)
      - corrected data returned, counted
@@ -522,6 +522,44 @@ Errors
        poison bit with the writer's ``core_req_poison``
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
+
+Patrol scrub and error reports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``CTRL.scrub_en`` is set, each bank starts a scrub read every ``SCRUB_INTERVAL`` cycles,
+counted from the previous one. The reads walk the sets in order. A read takes the first valid
+way of its set at or after the position the walk has reached, so invalid ways cost no read, and
+a read that finds none moves the walk to the next set. The line is checked with its code
+(SECDED for SRAM, BCH for MRAM) and then:
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - outcome
+   * - no error
+     - nothing is written
+   * - correctable
+     - the corrected line is written back
+   * - uncorrectable, clean line
+     - the line is invalidated, so its next read fills it from memory
+   * - uncorrectable, dirty line
+     - the line is poisoned, as after a demand read
+
+A request for the line waits from the scrub read until the outcome is written. A demand read that
+returns corrected data also has its line rewritten by a scrub read of that line, which goes ahead
+of the walk while ``scrub_en`` is set. Scrub reads stop while the power sequencer holds
+``quiesce_req``, and a scrub read already started finishes first. A bank only counts the
+interval while its clock runs, so a gated bank is not scrubbed. A value of 0 or 1 in
+``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank has no other pass.
+
+Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
+way and line address. A tag or filter error names the set (tag bits zero) unless it was corrected,
+and a way-state or filter error names way 0. A bank reports at most one error per cycle. Errors
+found in the same cycle are reported in the following cycles in the order tag, way state and
+filter, SRAM data, MRAM data, so the log keeps the first and ``ERR_COUNT`` counts every other
+one. Up to four reports wait in a bank, and a report that finds them full is lost to the log
+(the ECC counters still count it). The syndrome field of a bank's report is zero.
 
 Latency and bandwidth
 ---------------------
@@ -915,8 +953,8 @@ read back as written. W1C bits clear when written with one.
      - ERR_COUNT
      - RW
      - 0x0
-     - [15:0] errors after the first, [31] overflow. Any write clears the whole log, so this
-       register reads zero afterwards
+     - [15:0] errors after the first, [31] overflow. Any write clears the whole log (see Error
+       log)
    * - 0x0A0
      - PRED_INDEX
      - RW
@@ -997,7 +1035,8 @@ cycles after the event.
    * - 3
      - write hits in MRAM
    * - 4
-     - demand misses (a memory read for a request)
+     - demand misses (a request that misses in the L2 and reads memory; the refetch of a clean
+       line with uncorrectable data is not counted)
    * - 5
      - WriteBacks received
    * - 6
@@ -1069,6 +1108,54 @@ The four PERF counters are 32 bits wide, count over all banks or cores, and rais
    * - 3
      - prefetch requests dropped for lack of resources
 
+Error log
+~~~~~~~~~
+
+Each bank reports at most one ECC error per cycle. The log keeps the first error after a clear
+in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
+
+* When several banks report in one cycle and the log is empty, the report of the lowest-numbered
+  bank is logged and the others are counted. One cycle can therefore add up to four to the count.
+* The count stops at 0xFFFF. A report that finds it there sets the overflow bit instead.
+* Any write to ERR_COUNT clears ERR_ADDR, ERR_INFO and ERR_COUNT. A report at the edge of that
+  write goes into the cleared log.
+* Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set by
+   * - 0
+     - ecc_corrected
+     - an error report of type corrected, or a corrected data error (counter 12)
+   * - 1
+     - ecc_uncorrectable
+     - an error report of type uncorrectable, or an uncorrectable data error (counter 13)
+   * - 2
+     - ecc_fatal
+     - an error report of type fatal
+   * - 3
+     - axi_write_error
+     - a BRESP error
+   * - 4
+     - restore_error
+     - a set that was not restored from the checkpoint
+   * - 5
+     - maint_done
+     - the end of a maintenance operation
+   * - 6
+     - counter_overflow
+     - a wrap of an event counter
+
+A source sets its bit whatever INT_ENABLE holds. Writing one to a bit clears it, and an event at
+the edge of that write keeps the bit set. ``irq`` is registered, so it is high from the cycle
+after ``INT_STATUS & INT_ENABLE`` becomes non-zero until the cycle after it becomes zero.
+
 Maintenance
 -----------
 
@@ -1079,6 +1166,20 @@ set, operation 1 is applied to every set and way of every bank. Start reads one 
 write-back the operation caused has its write response; then ``INT_STATUS.maint_done`` is set.
 A clean writes a dirty L2 copy to memory and leaves it clean. A by-address operation also snoops
 the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop the cores.
+A by-address operation on a line that is being filled, evicted, written to memory,
+back-invalidated or waited for by a request starts only when that has finished, and the same
+holds for a set/way operation on the line in its way.
+
+* A set/way operation goes to the bank in MAINT_ADDR_HI[9:8]. Set bits above the bank's set
+  count are ignored.
+* A by-address operation goes to the bank of its line, by the bank hash.
+* Flush all ignores the operation field and runs in the four banks at once.
+* Operations 5 to 7 are reserved. They reach no bank and end at once with ``maint_done``.
+* A MAINT_CMD write while start reads one is ignored, operation and flush-all fields included.
+* Start reads one from the cycle after the write that started the operation, and
+  ``maint_done`` is set one cycle after start returns to zero.
+* A power-down request is denied in the cycle a start is written, as well as while start reads
+  one. MAINT_CMD must not be written while a power-down runs.
 
 Power
 -----

@@ -25,7 +25,12 @@ module bt_bank_decision
     input logic            [      NUM_WAYS-1:0]                     tag_uncorrectable,
     input way_state_t      [      NUM_WAYS-1:0]                     state,
     input logic            [      NUM_WAYS-1:0][         WAY_W-1:0] age,
+    input logic            [      NUM_WAYS-1:0]                     way_match,
     input logic            [      NUM_WAYS-1:0]                     way_held,
+    input logic            [      NUM_WAYS-1:0]                     way_backinv,
+    input logic                                                     step_busy,
+    input logic                                                     scrub_found,
+    input logic            [         WAY_W-1:0]                     scrub_way,
     input logic            [       SF_WAYS-1:0]                     sf_valid,
     input logic            [       SF_WAYS-1:0]                     sf_exclusive,
     input logic            [       SF_WAYS-1:0][     NUM_CORES-1:0] sf_presence,
@@ -43,12 +48,6 @@ module bt_bank_decision
 
     // tables and resources
     input mshr_t    [          MSHRS-1:0]                    mshr,
-    input logic     [  EVICT_ENTRIES-1:0]                    evict_valid,
-    input logic     [  EVICT_ENTRIES-1:0][  LINE_ADDR_W-1:0] evict_line,
-    input logic     [    AWR_ENTRIES-1:0]                    await_valid,
-    input logic     [    AWR_ENTRIES-1:0][  LINE_ADDR_W-1:0] await_line,
-    input logic     [ REPLAY_ENTRIES-1:0]                    replay_valid,
-    input logic     [ REPLAY_ENTRIES-1:0][  LINE_ADDR_W-1:0] replay_line,
     input backinv_t [BACKINV_ENTRIES-1:0]                    backinv,
     input logic     [      NUM_CORES-1:0]                    egress_spare,
     input logic     [      NUM_CORES-1:0][EGRESS_SLOT_W-1:0] egress_next_slot,
@@ -83,6 +82,7 @@ module bt_bank_decision
     output logic          [    BACKINV_W-1:0]                  q_backinv_index,
     output logic          [  LINE_ADDR_W-1:0]                  q_backinv_line,
     output logic          [    NUM_CORES-1:0]                  q_backinv_pending,
+    output logic                                               q_backinv_clean,
     output logic                                               q_backinv_done,
     output egress_alloc_t [    NUM_CORES-1:0]                  q_egress_first,
     output egress_alloc_t [    NUM_CORES-1:0]                  q_egress_second,
@@ -124,6 +124,7 @@ module bt_bank_decision
   logic [BACKINV_W-1:0] d_backinv_index;
   logic [LINE_ADDR_W-1:0] d_backinv_line;
   logic [NUM_CORES-1:0] d_backinv_pending;
+  logic d_backinv_clean;
   logic d_backinv_done;
   egress_alloc_t [NUM_CORES-1:0] d_egress_first;
   egress_alloc_t [NUM_CORES-1:0] d_egress_second;
@@ -167,7 +168,12 @@ module bt_bank_decision
       .tag_uncorrectable    (tag_uncorrectable),
       .state                (state),
       .age                  (age),
+      .way_match            (way_match),
       .way_held             (way_held),
+      .way_backinv          (way_backinv),
+      .step_busy            (step_busy),
+      .scrub_found          (scrub_found),
+      .scrub_way            (scrub_way),
       .sf_valid             (sf_valid),
       .sf_exclusive         (sf_exclusive),
       .sf_presence          (sf_presence),
@@ -187,12 +193,6 @@ module bt_bank_decision
       .replay_match         (match.replay),
       .replay_older         (replay_older),
       .mshr                 (mshr),
-      .evict_valid          (evict_valid),
-      .evict_line           (evict_line),
-      .await_valid          (await_valid),
-      .await_line           (await_line),
-      .replay_valid         (replay_valid),
-      .replay_line          (replay_line),
       .mshr_free            (mshr_free),
       .backinv              (backinv),
       .backinv_free         (backinv_free),
@@ -219,6 +219,7 @@ module bt_bank_decision
       .backinv_alloc_index  (d_backinv_index),
       .backinv_alloc_line   (d_backinv_line),
       .backinv_alloc_pending(d_backinv_pending),
+      .backinv_alloc_clean  (d_backinv_clean),
       .backinv_done         (d_backinv_done),
       .egress_first         (d_egress_first),
       .egress_second        (d_egress_second),
@@ -293,6 +294,7 @@ module bt_bank_decision
     q_backinv_index <= d_backinv_index;
     q_backinv_line <= d_backinv_line;
     q_backinv_pending <= d_backinv_pending;
+    q_backinv_clean <= d_backinv_clean;
     q_mram_full <= d_mram_full;
     q_mram_way <= mram_read_way;
     q_event_data <= d_event_data;
