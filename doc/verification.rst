@@ -267,9 +267,9 @@ for an uncorrectable one. ERR_COUNT is checked against counters 12 and 13 since 
 of the log, minus the logged first error, because a demand read that finds an error may start a
 scrub that reads the line again.
 
-The specification does not say whether the memory read that refetches a clean line with an
-uncorrectable error counts in counter 4. ``top_errors_small`` checks the refetch on the AXI read
-channel and only prints counter 4.
+The memory read that refetches a clean line with an uncorrectable error is not a demand miss.
+``top_errors_small`` checks the refetch on the AXI read channel and requires counter 4 to stand
+still.
 
 Way masks
 ---------

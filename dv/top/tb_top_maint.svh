@@ -411,8 +411,8 @@ task automatic test_errors();
   soft_check(u_mem.reads_done - reads == 1, $sformatf(
              "clean line with an uncorrectable error read %0d times from memory, expected 1",
              u_mem.reads_done - reads));
-  $display("%s: refetch of a clean line counted %0d times in counter 4", test_name,
-           end_counts[4] - start_counts[4]);
+  soft_check(end_counts[4] == start_counts[4], $sformatf(
+             "refetch of a clean line counted %0d times in counter 4", end_counts[4] - start_counts[4]));
   expect_log(a, ERR_CORRECTED, ERR_STORE_MRAM_DATA, "second error");
   interrupt_cycle(INT_ECC_UNCORRECTABLE, "ecc_uncorrectable");
 
