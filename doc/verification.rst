@@ -452,27 +452,27 @@ words of the sampled entries matched the reference model.
    * - ``read_heavy``
      - 39,003,710
      - 49.11%
-     - 31,248,780
-     - 45.60%
-     - 19.9%
+     - 29,354,760
+     - 43.69%
+     - 24.7%
    * - ``write_heavy``
      - 48,039,280
      - 31.02%
-     - 41,378,150
-     - 29.14%
-     - 13.9% (target 15%, a known issue)
+     - 39,886,860
+     - 29.05%
+     - 17.0%
    * - ``mixed``
      - 48,472,830
      - 44.05%
-     - 38,510,820
-     - 41.24%
-     - 20.6%
+     - 36,462,010
+     - 40.30%
+     - 24.8%
    * - ``streaming``
      - 78,937,380
      - 86.51%
-     - 64,464,400
-     - 86.07%
-     - 18.3%
+     - 60,745,560
+     - 84.91%
+     - 23.0%
 
 Mutants
 -------
