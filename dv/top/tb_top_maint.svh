@@ -315,7 +315,10 @@ task automatic expect_log(input line_t line, input err_type_e kind, input err_st
   logic [31:0] count;
   int way;
   addr = addr_of(line);
-  wait_quiet();
+
+  // Scrub passes report tag reads all the time, so the block is never quiet while it runs.
+  wait_idle();
+  tick(400);
   read_counters_lo(values);
   count = values[12] - log_base[0] + values[13] - log_base[1];
   if (count != 0) count = count - 1;
