@@ -1413,6 +1413,8 @@ module tb_top;
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"
   `include "tb_top_power.svh"
+  `include "tb_top_place.svh"
+  `include "tb_top_maint.svh"
 
   // CLOCK GATING
   // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
@@ -1463,12 +1465,17 @@ module tb_top;
     if (!$value$plusargs("POOL=%d", pool_size)) pool_size = SETS_PER_BANK <= 64 ? 192 : 512;
     gated = $test$plusargs("CLOCK_GATE");
     if (gated) enable_clock_gating();
+    if ($test$plusargs("LEARNED")) set_learned();
     gate_from = cycle;
     foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
     build_pool(SETS_PER_BANK <= 64 || $test$plusargs("NARROW"), pool_size);
     random_traffic(test_ops);
     end_check();
     if (gated) report_clock_gating(gate_from);
+    if ($test$plusargs("LEARNED")) begin
+      wait_quiet();
+      check_pred_data(128);
+    end
   endtask
 
   task automatic finish_test();
@@ -1539,6 +1546,12 @@ module tb_top;
   `BT_TOP_TEST("power_reset", test_power_reset())
   `BT_TOP_TEST("power_mshr_scrub", test_power_mshr_scrub())
   `BT_TOP_TEST("power_measure", test_power_measure())
+  `BT_TOP_TEST("place", test_place())
+  `BT_TOP_TEST("prefetch", test_prefetch())
+  `BT_TOP_TEST("maint", test_maint())
+  `BT_TOP_TEST("errors", test_errors())
+  `BT_TOP_TEST("scrub", test_scrub())
+  `BT_TOP_TEST("err_overflow", test_err_overflow())
 
 `undef BT_TOP_TEST
 
