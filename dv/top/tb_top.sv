@@ -1409,6 +1409,13 @@ module tb_top;
     end_check();
   endtask
 
+  // REGISTERS SHARED BY THE TEST FILES
+  localparam logic [11:0] CTRL_ADDR = 12'h008;
+  localparam logic [11:0] ERR_INFO_ADDR = 12'h098;
+  localparam int INT_ECC_UNCORRECTABLE = 1;
+  localparam logic [11:0] SCRUB_INTERVAL_ADDR = 12'h024;
+  localparam logic [11:0] STATUS_ADDR = 12'h00C;
+
   `include "tb_top_events.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"

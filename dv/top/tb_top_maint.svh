@@ -1,15 +1,11 @@
 // MAINTENANCE
-localparam logic [11:0] STATUS_ADDR = 12'h00C;
-localparam logic [11:0] SCRUB_INTERVAL_ADDR = 12'h024;
 localparam logic [11:0] MAINT_CMD_ADDR = 12'h060;
 localparam logic [11:0] MAINT_ADDR_LO_ADDR = 12'h064;
 localparam logic [11:0] MAINT_ADDR_HI_ADDR = 12'h068;
 localparam logic [11:0] ERR_ADDR_LO_ADDR = 12'h090;
 localparam logic [11:0] ERR_ADDR_HI_ADDR = 12'h094;
-localparam logic [11:0] ERR_INFO_ADDR = 12'h098;
 localparam logic [11:0] ERR_COUNT_ADDR = 12'h09C;
 localparam int INT_ECC_CORRECTED = 0;
-localparam int INT_ECC_UNCORRECTABLE = 1;
 localparam int INT_ECC_FATAL = 2;
 localparam int INT_MAINT_DONE = 5;
 localparam int MAINT_TIMEOUT = 60_000;
@@ -261,7 +257,7 @@ task automatic flip_mram_set(input line_t line, input int bits, input int first_
 endtask
 
 // A clean line in MRAM that no L1 holds
-task automatic make_clean_mram(input line_t line);
+task automatic setup_clean_mram(input line_t line);
   result_t r;
   load(0, line, r);
   evict(0, line, r);
@@ -269,7 +265,7 @@ task automatic make_clean_mram(input line_t line);
 endtask
 
 // A dirty line in MRAM: the ReadShared fill goes to MRAM, the WriteBack hits it there
-task automatic make_dirty_mram(input line_t line);
+task automatic setup_dirty_mram(input line_t line);
   result_t r;
   load(0, line, r);
   store(0, line, r);
@@ -383,7 +379,7 @@ task automatic test_errors();
 
   // correctable MRAM error on a clean line: logged first
   a = make_line(1, 5, 64'h50_0001);
-  make_clean_mram(a);
+  setup_clean_mram(a);
   read_counters_lo(start_counts);
   flip_mram_set(a, 2, 17);
   load(1, a, r);
@@ -401,7 +397,7 @@ task automatic test_errors();
 
   // uncorrectable MRAM error on a clean line: refetched, counted after the first
   b = make_line(2, 6, 64'h50_0002);
-  make_clean_mram(b);
+  setup_clean_mram(b);
   read_counters_lo(start_counts);
   flip_mram_set(b, 3, 29);
   reads = u_mem.reads_done;
@@ -421,7 +417,7 @@ task automatic test_errors();
 
   // uncorrectable MRAM error on a dirty line: poison on the response and on WUSER
   c = make_line(3, 7, 64'h50_0003);
-  make_dirty_mram(c);
+  setup_dirty_mram(c);
   flip_mram_set(c, 3, 41);
   poisoned[c] = 1;
   load(1, c, r);
@@ -444,7 +440,7 @@ task automatic test_errors();
              log.addr_lo
              ));
   d = make_line(0, 9, 64'h50_0004);
-  make_clean_mram(d);
+  setup_clean_mram(d);
   flip_mram_set(d, 3, 53);
   load(2, d, r);
   evict(2, d, r);
@@ -483,9 +479,9 @@ task automatic test_scrub();
   a = make_line(1, 3, 64'h60_0001);
   b = make_line(2, 10, 64'h60_0002);
   c = make_line(3, 13, 64'h60_0003);
-  make_clean_mram(a);
-  make_clean_mram(b);
-  make_dirty_mram(c);
+  setup_clean_mram(a);
+  setup_clean_mram(b);
+  setup_dirty_mram(c);
   apb_write(INT_STATUS_ADDR, 32'h7F, error);
   clear_log();
   apb_write(SCRUB_INTERVAL_ADDR, 32'(interval), error);

@@ -2,7 +2,6 @@
 // The reference predictor takes the events the predictor accepts on the bank-to-predictor
 // interfaces inside bt_l2, in bank order within a cycle. Its configuration follows the APB
 // writes to WINDOW, INC and the energy weights.
-localparam logic [11:0] CTRL_ADDR = 12'h008;
 localparam logic [11:0] WINDOW_ADDR = 12'h018;
 localparam logic [11:0] INC_ADDR = 12'h028;
 localparam logic [11:0] PRED_INDEX_ADDR = 12'h0A0;

@@ -1,14 +1,9 @@
 // POWER REGISTERS
-localparam logic [11:0] CTRL_ADDR = 12'h008;
-localparam logic [11:0] STATUS_ADDR = 12'h00C;
 localparam logic [11:0] RETRY_LIMIT_ADDR = 12'h014;
-localparam logic [11:0] SCRUB_INTERVAL_ADDR = 12'h024;
 localparam logic [11:0] PAIR_GATE_ADDR = 12'h070;
 localparam logic [11:0] PAIR_STATUS_ADDR = 12'h074;
-localparam logic [11:0] ERR_INFO_ADDR = 12'h098;
 localparam int STATUS_RESTORED = 1;
 localparam int STATUS_PWR_BUSY = 3;
-localparam int INT_ECC_UNCORRECTABLE = 1;
 localparam int INT_RESTORE_ERROR = 4;
 localparam int EVENT_SRAM_READ_HITS = 0;
 localparam int EVENT_SRAM_WRITE_HITS = 2;
