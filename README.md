@@ -120,22 +120,21 @@ The figures are from one run of `.ci/run` on a clean clone. The checkpoint and r
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- `bank_o2_migrate` fails: migration (`bt_migrate`) is not built, so the swap half of review case O2 never happens. There are no MRAM write counters, swaps or demotions, MIGRATE_THRESHOLD is storage only and counter 10 never counts.
-- The maintenance sequencer is not built: MAINT_CMD and MAINT_ADDR are storage only, flush all does nothing and `INT_STATUS.maint_done` never sets. The banks take set/way operations on their maintenance port (bank test `bank_maint_ops`) but refuse by-address ones. Clean and invalidate by address work through the CleanShared and CleanInvalid requests.
-- Patrol scrub and the error-log feed are not built: ERR_ADDR, ERR_INFO and ERR_COUNT read zero and `INT_STATUS.ecc_fatal` never sets. Corrected and uncorrectable data errors are counted (counters 12 and 13). The interrupt sources `ecc_fatal`, `maint_done` and `restore_error` have no top-level test.
-- The bank has one refetch entry, so a second clean line with uncorrectable data found while it is busy is returned poisoned instead of refetched.
-- `energy_write_heavy` fails: on the write-heavy trace learned placement spends 13.9% less energy than the static rule, short of the 15% target (the other three traces save 18.3% to 20.6%). The traces run at 64 sets per bank with the working set scaled to match (`doc/verification.rst`), not at the full 4 MB.
-- Power-down is built and tested in the power sequencer's own testbench against a bank model, and the bank side of its hooks in the bank testbench. At the top level only `top_o5_power` runs it; power-down and wake with traffic, shadow bit flips, way-pair gating and reset in mid-checkpoint have no top-level test yet. The maintenance sequencer's busy input of the power sequencer is tied low. If both validity records of a bank become unreadable, the sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
-- No listed test runs with `CTRL.prefetch_en` set. The prefetcher was run enabled at the top only outside the test list. Its confidence counter only records that a stride repeated once, because any other difference resets it to 1.
+- Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
+- `top_power_pairs_small_s201` fails: with this seed, bank 0 pair 0 never finishes its drain while random traffic runs (PAIR_STATUS stays 0x54), and once the traffic stops, requests of every core wait for ever. Seeds 114, 202, 204 and 206 pass.
+- Timing at 480 MHz is not met. PAIR-TIMING
+- `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
+- Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
+- Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
+- In `top_prefetch`, 21 of the 80 prefetches asked for are dropped (PERF[3]) while the block is otherwise idle. The counts obey the specification's rule, which the test checks. The prefetcher's confidence counter only records that a stride repeated once, because any other difference resets it to 1.
 - A core's request port stops accepting when both of its request slots wait for credits.
 - The predictor's crossbar gives a slice to the lowest-numbered bank offering to it, so one busy bank can hold back the others for that slice. Events to different entries of one parity in one slice train at half rate (one event every two cycles). A PRED_INDEX write pauses event issue for a few cycles.
-- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Bandwidth with learned placement and prefetch on, and miss streams over dirty MRAM lines (review cases B1 and B4), are not measured.
-- Timing at 480 MHz is not known for the full design. Full-size synthesis of `bt_l2` with `make synth` has not completed. Two runs were killed when the shared machine ran out of memory, a third stopped at the flow's memory-size check (now set for the flip-flop arrays below), and a fourth was stopped by hand after 47 minutes in Yosys's optimization passes, at 9.1 GB, to free memory for a test run. Synthesis of single units with `make synth SYNTH_TOP=...` gave a worst setup slack of -1,729 ps in `bt_bank_decision` (the P3 path from the back-invalidation matches to the MSHR command and egress registers, 54 cells) and -1,910 ps in `bt_bank_arrays` on an unbuffered input with 145 loads, before placement. These paths are not fixed, and P3 still holds the 16-way compare, the decision and the victim choice in one stage.
+- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Miss streams over dirty MRAM lines (review case B4) are not measured.
 - Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
 - The synthesis views of the RAM wrappers are not simulated. Read-first behaviour of a same-row read and write in `bt_ram_1r1w` holds only in the simulation model, and the MRAM stand-in of the synthesis view ties its verify-fail output low.
-- `rtl/bank/bt_bank.sv` has about 700 lines of logic, above the 600-line guideline for one file.
+- If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - `make coverage`, `make formal` and `make pnr` are not set up, so there are no coverage, proof or layout results.
-- The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run).
+- The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run), and they were not rerun after the scrub and maintenance changes.
 
 ## Builds and lists
 
