@@ -10,6 +10,12 @@ export VERILOG_FILES = $(shell cat $(SYNTH_DIR)/files.txt)
 export SDC_FILE = $(SYNTH_DIR)/constraints.sdc
 ifeq ($(SYNTH_TOP),bt_l2)
 export VERILOG_TOP_PARAMS = SETS_PER_BANK 1024
+# The four banks share one mapped body, see share_bank.tcl. SYNTH_SHARE_BANK=0 maps each bank
+# on its own, which needs about four times the memory.
+SYNTH_SHARE_BANK ?= 1
+ifeq ($(SYNTH_SHARE_BANK),1)
+export SYNTH_CANONICALIZE_TCL = $(SYNTH_DIR)/share_bank.tcl
+endif
 endif
 
 # FRONTEND
