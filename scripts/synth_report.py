@@ -21,6 +21,8 @@ CLOCK_LINES = (
     "data arrival time",
     "data required time",
 )
+BANK_INSTANCE = re.compile(r"^g_bank\[(\d+)\]\.u_bank$")
+SHOWN = 20
 
 
 def fail(message):
@@ -34,26 +36,69 @@ def read(path):
         return handle.read()
 
 
-def parse_stat(path, top):
-    text = read(path)
+# CELLS AND AREA
+def section_figures(lines, name):
     cells = None
     area = None
-    for line in text.splitlines():
+    for line in lines:
         match = re.match(r"^\s*(\d+)\s+" + NUMBER + r"\s+cells\s*$", line)
         if match and cells is None:
             cells = int(match.group(1))
         match = re.match(r"^\s*Number of cells:\s+(\d+)\s*$", line)
         if match and cells is None:
             cells = int(match.group(1))
-        match = re.match(r"^\s*Chip area for (?:top )?module '\\?" + re.escape(top) + r"':\s+(" + NUMBER + r")",
+        match = re.match(r"^\s*Chip area for (?:top )?module '\\?" + re.escape(name) + r"':\s+(" + NUMBER + r")",
                          line)
         if match:
             area = float(match.group(1))
+    return cells, area
+
+
+def parse_stat(path, top):
+    """Cells and area of the whole design, and the local figures of every kept module."""
+    text = read(path)
+    sections = OrderedDict()
+    name = None
+    for line in text.splitlines():
+        match = re.match(r"^=== \\?(.+) ===$", line.strip())
+        if match:
+            name = match.group(1)
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+    modules = OrderedDict()
+    for name, lines in sections.items():
+        if name == "design hierarchy":
+            continue
+        cells, area = section_figures(lines, name)
+        if area is None:
+            fail(f"no chip area for {name} in {path}")
+        # A module that holds nothing but submodules has no cells line.
+        modules[name] = (cells or 0, area)
+    if top not in modules:
+        fail(f"no section for {top} in {path}")
+    instances = OrderedDict()
+    if "design hierarchy" in sections:
+        lines = sections["design hierarchy"]
+        cells, area = section_figures(lines, top)
+        # The totals end with the submodule instances, one line per module below "submodules".
+        listing = False
+        for line in lines:
+            if re.match(r"^\s*\d+\s+" + NUMBER + r"\s+submodules\s*$", line):
+                listing = True
+                continue
+            match = re.match(r"^\s*(\d+)\s+" + NUMBER + r"\s+\\?(\S+)\s*$", line)
+            if listing and match and match.group(2) in modules:
+                instances[match.group(2)] = int(match.group(1))
+            elif listing:
+                listing = False
+    else:
+        cells, area = modules[top]
     if cells is None:
         fail(f"no cell count in {path}")
     if area is None:
         fail(f"no chip area for {top} in {path}")
-    return cells, area
+    return cells, area, modules, instances
 
 
 def parse_value(path, pattern):
@@ -64,19 +109,38 @@ def parse_value(path, pattern):
     return float(match.group(1))
 
 
+# NAMES
+def split_pin(name):
+    """Bank number (None outside the banks) and the name below the bank instance."""
+    name = name.replace("\\", "")
+    parts = name.split("/")
+    match = BANK_INSTANCE.match(parts[0])
+    if match and len(parts) > 1:
+        return int(match.group(1)), "/".join(parts[1:])
+    return None, name
+
+
 def unit_of(name):
-    # Flattened names keep the instance path, joined by dots. Instances are named u_*, so
-    # generate scopes and the final register name drop out.
-    parts = [part for part in re.split(r"\.", name) if part.startswith("u_")]
-    if not parts:
-        return "top"
-    return "/".join(re.sub(r"\[\d+\]$", "", part) for part in parts[:2])
+    # Instances are named u_*, so generate scopes and register names drop out. Flattened names
+    # are joined by dots and kept hierarchy by slashes.
+    bank, inner = split_pin(name)
+    parts = [part for part in re.split(r"[./]", inner) if part.startswith("u_")]
+    parts = [re.sub(r"\[\d+\]$", "", part) for part in parts[:2]]
+    if bank is not None:
+        return "/".join(["bank"] + parts[:1] + parts[1:2])
+    return "/".join(parts) if parts else "top"
+
+
+def folded(name):
+    bank, inner = split_pin(name)
+    return name.replace("\\", "") if bank is None else "g_bank[*].u_bank/" + inner
 
 
 def instance_of(pin):
     return pin.rsplit("/", 1)[0] if "/" in pin else None
 
 
+# PATHS
 def parse_paths(path):
     text = read(path)
     if "No paths found" in text:
@@ -140,9 +204,68 @@ def parse_paths(path):
                  if name not in (instance_of(item["start"]) or item["start"],
                                  instance_of(item["end"]) or item["end"])]
         item["depth"] = len(inner)
+        start_bank = None if "port" in item["start_kind"] else split_pin(item["start"])[0]
+        end_bank = None if "port" in item["end_kind"] else split_pin(item["end"])[0]
+        item["inside_bank"] = start_bank is not None and start_bank == end_bank
+        item["start_unit"] = "port" if "port" in item["start_kind"] else unit_of(item["start"])
+        item["end_unit"] = "port" if "port" in item["end_kind"] else unit_of(item["end"])
     if not paths:
         fail(f"{path} holds no paths")
     return paths
+
+
+def fold_banks(paths):
+    """One entry per path inside a bank, whichever of the four banks it was found in."""
+    kept = OrderedDict()
+    for item in sorted(paths, key=lambda entry: entry["slack"]):
+        if item["inside_bank"]:
+            key = (folded(item["start"]), folded(item["end"]))
+            if key in kept:
+                kept[key]["copies"] += 1
+                continue
+            item = dict(item, start=key[0], end=key[1], copies=1)
+        else:
+            key = (item["start"], item["end"])
+        kept.setdefault(key, dict(item, copies=item.get("copies", 1)))
+    return list(kept.values())
+
+
+def parse_endpoints(path):
+    """Violating setup endpoints from report_checks -format end."""
+    text = read(path)
+    endpoints = []
+    header = False
+    for number, line in enumerate(text.splitlines(), 1):
+        stripped = line.strip()
+        if (not stripped or re.fullmatch(r"-+", stripped) or stripped == "No paths found."
+                or re.match(r"^max_delay/setup group \S+$", stripped)
+                or stripped.split() == ["Required", "Actual"]):
+            continue
+        if stripped.split() == ["Endpoint", "Delay", "Delay", "Slack"]:
+            header = True
+            continue
+        match = re.fullmatch(r"(\S+) \((\S+)\)\s+(" + NUMBER + r")\s+(" + NUMBER + r")\s+(" + NUMBER +
+                             r") \((MET|VIOLATED)\)", stripped)
+        if not match or not header:
+            fail(f"{path}:{number}: cannot parse '{stripped}'")
+        kind = match.group(2)
+        unit = "port" if kind == "output" else unit_of(match.group(1))
+        endpoints.append((unit, float(match.group(5))))
+    return endpoints
+
+
+def print_paths(items):
+    groups = OrderedDict()
+    for item in items:
+        groups.setdefault(item["end_unit"], []).append(item)
+    for unit, members in groups.items():
+        print()
+        print(f"{unit}")
+        for item in members:
+            copies = f"  (in all {item['copies']} banks)" if item["inside_bank"] else ""
+            print(f"  slack {item['slack']:8.1f}  depth {item['depth']:3d}  "
+                  f"from {item['start']} ({item['start_unit']}){copies}")
+            print(f"  {'':30s}to   {item['end']}")
 
 
 def main():
@@ -153,19 +276,27 @@ def main():
     parser.add_argument("--time", help="/usr/bin/time -v output of the flow run")
     args = parser.parse_args()
 
-    cells, area = parse_stat(args.stat, args.top)
+    cells, area, modules, instances = parse_stat(args.stat, args.top)
     setup_wns = parse_value(os.path.join(args.sta, "setup_wns.txt"), r"worst slack max")
     setup_tns = parse_value(os.path.join(args.sta, "setup_tns.txt"), r"tns max")
     hold_wns = parse_value(os.path.join(args.sta, "hold_wns.txt"), r"worst slack min")
     hold_tns = parse_value(os.path.join(args.sta, "hold_tns.txt"), r"tns min")
     paths = parse_paths(os.path.join(args.sta, "setup_paths.txt"))
     parse_paths(os.path.join(args.sta, "hold_paths.txt"))
+    endpoints = parse_endpoints(os.path.join(args.sta, "setup_endpoints.txt"))
 
     print(f"{args.top} synthesis, ASAP7, clock 2083 ps, setup at WC, hold at BC, no wires")
     print(f"cells                  {cells}")
     print(f"area (um2)             {area:.1f}")
+    for name, count in instances.items():
+        local_cells, local_area = modules[name]
+        print(f"  {name} x{count:<14d}  {local_cells} cells and {local_area:.1f} um2 each")
+    if instances:
+        local_cells, local_area = modules[args.top]
+        print(f"  {args.top} outside them  {local_cells} cells and {local_area:.1f} um2")
     print(f"setup WNS (ps)         {setup_wns:.1f}")
     print(f"setup TNS (ps)         {setup_tns:.1f}")
+    print(f"setup violators        {len(endpoints)} endpoints")
     print(f"hold WNS (ps)          {hold_wns:.1f}")
     print(f"hold TNS (ps)          {hold_tns:.1f}")
     if args.time:
@@ -177,20 +308,27 @@ def main():
         print(f"flow wall time         {wall.group(1)}")
         print(f"flow peak memory (MB)  {int(peak.group(1)) // 1024}")
 
-    groups = OrderedDict()
-    for item in sorted(paths, key=lambda entry: entry["slack"]):
-        unit = "port" if "port" in item["end_kind"] else unit_of(item["end"])
-        groups.setdefault(unit, []).append(item)
+    units = OrderedDict()
+    for unit, slack in sorted(endpoints, key=lambda entry: entry[1]):
+        count, worst, total = units.get(unit, (0, slack, 0.0))
+        units[unit] = (count + 1, min(worst, slack), total + slack)
     print()
-    print(f"{len(paths)} worst setup paths, one per endpoint, grouped by the endpoint's unit")
-    for unit, items in groups.items():
-        print()
-        print(f"{unit}")
-        for item in items:
-            start_unit = "port" if "port" in item["start_kind"] else unit_of(item["start"])
-            print(f"  slack {item['slack']:8.1f}  depth {item['depth']:3d}  "
-                  f"from {item['start']} ({start_unit})")
-            print(f"  {'':30s}to   {item['end']}")
+    print("violating setup endpoints by unit (bank units summed over the four banks)")
+    for unit, (count, worst, total) in units.items():
+        print(f"  {unit:40s} {count:7d} endpoints  worst {worst:8.1f}  total {total:12.1f}")
+
+    distinct = fold_banks(paths)
+    print()
+    print(f"{SHOWN} worst setup paths, one per endpoint, grouped by the endpoint's unit, a path inside a bank "
+          f"shown once for the four banks")
+    print_paths(distinct[:SHOWN])
+    outside = [item for item in distinct if not item["inside_bank"]]
+    print()
+    print(f"{SHOWN} worst setup paths that start or end outside a bank body")
+    if outside:
+        print_paths(outside[:SHOWN])
+    else:
+        print(f"  none among the {len(paths)} paths of the path report")
 
 
 main()

@@ -9,7 +9,9 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(shell cat $(SYNTH_DIR)/files.txt)
 export SDC_FILE = $(SYNTH_DIR)/constraints.sdc
 ifeq ($(SYNTH_TOP),bt_l2)
-export VERILOG_TOP_PARAMS = SETS_PER_BANK 1024
+# SYNTH_SETS gives a reduced size for netlist simulation.
+SYNTH_SETS ?= 1024
+export VERILOG_TOP_PARAMS = SETS_PER_BANK $(SYNTH_SETS)
 # The four banks share one mapped body, see share_bank.tcl. SYNTH_SHARE_BANK=0 maps each bank
 # on its own, which needs about four times the memory.
 SYNTH_SHARE_BANK ?= 1
