@@ -322,13 +322,15 @@ def main():
     print(f"{SHOWN} worst setup paths, one per endpoint, grouped by the endpoint's unit, a path inside a bank "
           f"shown once for the four banks")
     print_paths(distinct[:SHOWN])
-    outside = [item for item in distinct if not item["inside_bank"]]
-    print()
-    print(f"{SHOWN} worst setup paths that start or end outside a bank body")
-    if outside:
-        print_paths(outside[:SHOWN])
-    else:
-        print(f"  none among the {len(paths)} paths of the path report")
+    # A top without banks has nothing to fold, so the list above is already the top's.
+    if any(split_pin(item["start"])[0] is not None or split_pin(item["end"])[0] is not None for item in paths):
+        outside = [item for item in distinct if not item["inside_bank"]]
+        print()
+        print(f"{SHOWN} worst setup paths that start or end outside a bank body")
+        if outside:
+            print_paths(outside[:SHOWN])
+        else:
+            print(f"  none among the {len(paths)} paths of the path report")
 
 
 main()
