@@ -2,9 +2,11 @@
 """Reset from X on a synthesized bt_l2 netlist in Icarus.
 
 Every flip-flop, latch and macro row starts unknown. The testbench holds rst_n low with every
-other input low, releases it and checks the control outputs in every cycle, until l2_ready has
-been high for a while. It fails on an unknown control output, on l2_ready never rising, and on
-any error of the tools.
+other input low, releases it and checks the control outputs at every falling edge from the first
+rising edge in reset on, until l2_ready has been high for a while. The readies that the
+specification holds low during reset are checked from the first cycle. It fails on an unknown
+control output, on l2_ready never rising, and on any error of the tools. Data outputs are only
+counted.
 """
 import argparse
 import os
@@ -80,9 +82,9 @@ def top_ports(netlist, top):
     return ports
 
 
-def testbench(ports, top, reset_cycles, cycles, settle):
+def testbench(ports, top, reset_cycles, cycles, settle, control, reset_low, ready):
     names = {name for _, _, name in ports}
-    for name in CONTROL:
+    for name in control + reset_low + ([ready] if ready else []):
         if name not in names:
             fail(f"control output {name} is not a port of {top}")
     lines = ["`timescale 1ns/1ps", "module tb_gate_reset;", "  reg clk = 1'b0;", "  reg rst_n;"]
@@ -98,12 +100,13 @@ def testbench(ports, top, reset_cycles, cycles, settle):
     lines += ["  integer cycle;", "  integer unknown_cycles;", "  integer ready_cycle;", ""]
     lines.append("  task check_control(input integer in_reset);")
     lines.append("    begin")
-    for name in CONTROL:
-        lines.append(f"      if (^{name} === 1'bx) begin")
+    # Valid outputs are only defined from the first edge in reset, readies from the first cycle.
+    for name in control:
+        lines.append(f"      if (cycle > 0 && ^{name} === 1'bx) begin")
         lines.append("        unknown_cycles = unknown_cycles + 1;")
         lines.append(f"        $display(\"cycle %0d: {name} is %b\", cycle, {name});")
         lines.append("      end")
-    for name in RESET_LOW:
+    for name in reset_low:
         lines.append(f"      if (in_reset && {name} !== 0) begin")
         lines.append("        unknown_cycles = unknown_cycles + 1;")
         lines.append(f"        $display(\"cycle %0d: {name} is %b in reset\", cycle, {name});")
@@ -113,10 +116,13 @@ def testbench(ports, top, reset_cycles, cycles, settle):
     lines.append("    integer bits;")
     lines.append("    begin")
     for direction, width, name in ports:
-        if direction == "output" and name not in CONTROL:
-            lines.append(f"      bits = 0;")
-            lines.append(f"      for (cycle = 0; cycle < {width}; cycle = cycle + 1) "
-                         f"if ({name}[cycle] === 1'bx) bits = bits + 1;")
+        if direction == "output" and name not in control:
+            lines.append("      bits = 0;")
+            if width == 1:
+                lines.append(f"      if ({name} === 1'bx) bits = 1;")
+            else:
+                lines.append(f"      for (cycle = 0; cycle < {width}; cycle = cycle + 1) "
+                             f"if ({name}[cycle] === 1'bx) bits = bits + 1;")
             lines.append(f"      if (bits != 0) $display(\"data output {name}: %0d of {width} bits unknown\", bits);")
     lines += ["    end", "  endtask", ""]
     lines += ["  initial begin", "    unknown_cycles = 0;", "    ready_cycle = -1;", "    rst_n = 1'b0;"]
@@ -137,11 +143,10 @@ def testbench(ports, top, reset_cycles, cycles, settle):
         "      @(negedge clk);",
         "      cycle = cycle + 1;",
         "      check_control(0);",
-        "      if (ready_cycle < 0 && l2_ready === 1'b1) ready_cycle = cycle;",
+        f"      if (ready_cycle < 0 && {ready or 'rst_n'} === 1'b1) ready_cycle = cycle;",
         "    end",
-        "    if (ready_cycle < 0) $display(\"FAIL: l2_ready did not rise within %0d cycles of reset\", "
-        f"{cycles});",
-        f"    else $display(\"l2_ready rose %0d cycles after the release of reset\", ready_cycle - {reset_cycles});",
+        f"    if (ready_cycle < 0) $display(\"FAIL: {ready} did not rise within %0d cycles of reset\", {cycles});",
+        f"    else $display(\"{ready or 'rst_n'} rose %0d cycles after the release of reset\", ready_cycle - {reset_cycles});",
         "    count_data;",
         "    if (unknown_cycles != 0) $display(\"FAIL: %0d unknown or wrong control outputs\", unknown_cycles);",
         "    if (ready_cycle >= 0 && unknown_cycles == 0) $display(\"PASS: every control output known\");",
@@ -169,6 +174,11 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=8)
     parser.add_argument("--cycles", type=int, default=3000, help="cycles after reset to wait for l2_ready")
     parser.add_argument("--settle", type=int, default=100, help="cycles checked after l2_ready rises")
+    parser.add_argument("--control", default=",".join(CONTROL), help="comma-separated control outputs")
+    parser.add_argument("--reset-low", default=",".join(RESET_LOW),
+                        help="comma-separated outputs that must be low in every cycle of reset")
+    parser.add_argument("--ready", default="l2_ready",
+                        help="output that marks the end of initialization, empty to check --settle cycles")
     parser.add_argument("--platform", default=os.path.join(os.environ.get("FLOW_HOME", "/opt/orfs/flow"),
                                                            "platforms/asap7"))
     args = parser.parse_args()
@@ -186,7 +196,8 @@ def main():
     with open(bench, "w") as handle:
         handle.write("// Written by dv/lib_tb/gate_reset.py.\n")
         handle.write(testbench(top_ports(args.netlist, args.top), args.top, args.reset_cycles, args.cycles,
-                               args.settle))
+                               args.settle, [name for name in args.control.split(",") if name],
+                               [name for name in args.reset_low.split(",") if name], args.ready))
 
     cells = [os.path.join(args.platform, "verilog/stdcell", name) for name in STDCELL_FILES]
     binary = os.path.join(args.build, "tb_gate_reset.vvp")
