@@ -66,7 +66,9 @@ Limits, errors and mode changes
        its ways, then walks.
      - unit tests ``pwr_pairs`` and ``pwr_gate`` against a bank model, with ``pair_busy`` held
        for 300 cycles, and bank test ``bank_pwr_pairs`` (allocation leaves the pair at once,
-       ``pair_busy`` while a fill names a way); no top-level test of way-pair gating yet
+       ``pair_busy`` while a fill names a way); top test ``top_power_pairs_small`` (fills
+       reserved before the gate request, under traffic); ``top_power_pairs_small_s201`` fails
+       (a drain that never ends, listed in the README)
    * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
        the other line over it.
      - high
@@ -82,17 +84,19 @@ Limits, errors and mode changes
        record with a sequence number is written last.
      - unit tests ``pwr_flips`` and ``pwr_small_flips`` (one, two and three flips and a change
        that only the CRC sees) and ``pwr_verify_fail`` and ``pwr_small_verify_fail`` (a word
-       failing past the retry limit) against a bank model
+       failing past the retry limit) against a bank model, and top test
+       ``top_power_shadow_small``
    * - L4. An uncorrectable clean hit needs an MSHR to refetch while all eight wait on snoops
        queued behind that hit's response.
      - medium
      - One reserved refetch entry per bank outside the eight.
-     - not yet written (error injection at the top is not built)
+     - bank test ``bank_refetch_busy`` (uncorrectable clean hits back to back); the case with
+       every MSHR waiting on snoops is not yet written
    * - L5. A set/way clean-invalidate races a swap in the same set, and the commit brings the
        flushed lines back.
      - medium
      - Set/way and flush passes wait while a migration in their set is in flight.
-     - not yet written (maintenance and migration are not built)
+     - not yet written (migration is not instantiated in the bank)
 
 Budgets
 -------
@@ -159,7 +163,8 @@ Second reading
      - Scrub holds a hazard on its line and way from the read until its rewrite, poison or
        invalidation commits. A demand read that finds an error starts such a scrub instead of
        rewriting its own data.
-     - not yet written (scrub is not built)
+     - bank test ``bank_scrub`` (a demand store waits for the scrub of its line, and a corrected
+       demand read is rewritten by scrub), top test ``top_scrub_small``
    * - R3. During 160 cycles of failing verify a second write of the same row takes a second
        entry. Retirement then moves the old data to memory and loses the new entry, or, after a
        swap, writes X's data to C's address.
@@ -176,7 +181,7 @@ Second reading
        port accepts a request or any tag or MRAM line changes.
      - unit tests ``pwr_deny`` (deny before quiesce, in the drain and in the checkpoint, and a
        request that falls after accept, each followed by a reset that must not restore) and
-       ``pwr_reset``
+       ``pwr_reset``, and top test ``top_power_deny_small``
    * - R5. A core whose SRAM mask names only a gated pair misses with an SRAM placement and waits
        for ever, because fallback happens only on an empty mask.
      - high
