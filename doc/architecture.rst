@@ -162,7 +162,10 @@ Bank pipeline
 One pass enters the pipeline per cycle. Sources, highest priority first: snoop responses and
 back-invalidation completions, MSHR fills, migration steps, power and maintenance steps, the
 replay buffer, core requests (round-robin over cores) and scrub. Prefetches from the ingress
-arrive in the input queue of the core that triggered them and are taken in its turn.
+arrive in the input queue of the core that triggered them and are taken in its turn. After a
+step pass, an awake replay request that can go is taken before the next step. A step refused for
+a line that a waiting request holds runs again at once and keeps its set busy, so without this
+turn the step and the request would wait on each other for ever.
 
 .. list-table::
    :header-rows: 1

@@ -1213,7 +1213,8 @@ off as follows:
 #. The pair leaves allocation, migration and demotion.
 #. When no fill, migration or allocating WriteBack names one of its ways any more, every line in
    the pair is cleaned and invalidated, one set and way at a time, so dirty lines are written to
-   memory. Set/way operations do not snoop the cores.
+   memory. Set/way operations do not snoop the cores. Requests for lines of the pair are served
+   during the drain, and a step of a line that a request waits for goes after that request.
 #. Once every write-back of the drain has its write response, the pair's ``sram_pair_pwr_en``
    bit falls and its PAIR_STATUS bit rises.
 

@@ -308,6 +308,21 @@ module bt_bank_select
     replay_clash = port_clash(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p4, tag_port_busy);
   end
 
+  // STEP YIELD
+  // After a step or maintenance pass, an awake replay request that can go is taken before the
+  // next one. A step whose line a waiting request holds commits nothing and runs again, and
+  // without the yield it would keep its set busy so the request could never replay.
+  logic step_yield;
+  logic replay_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_yield <= 1'b0;
+    else if (p0.pass.valid && p0.pass.source == SOURCE_STEP) step_yield <= 1'b1;
+    else if (replay_take || !replay_pick_valid) step_yield <= 1'b0;
+  end
+
+  assign replay_first = step_yield && replay_ok && !replay_clash;
+
   always_comb begin
     p0 = '0;
     head_pop = '0;
@@ -369,14 +384,14 @@ module bt_bank_select
         p0.pass.source = SOURCE_TAG;
         p0.pass.line   = tag_rd_line;
         tag_rd_take    = 1'b1;
-      end else if (step_ok && !step_clash) begin
+      end else if (step_ok && !step_clash && !replay_first) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_STEP;
         p0.pass.index = 4'(step_way);
         p0.pass.line = step_line;
         p0.pass.step_op = step_op;
         p0.evict = 1'b1;
-      end else if (maint_ok && !maint_clash) begin
+      end else if (maint_ok && !maint_clash && !replay_first) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_STEP;
         p0.pass.index = 4'(maint_way);
