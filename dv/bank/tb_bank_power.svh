@@ -191,6 +191,45 @@
     read_back('{x});
   endtask
 
+  // STEPS AGAINST AN AWAKE REPLAY REQUEST
+  // A step whose line a waiting request holds is refused and runs again. Once the blocker has
+  // gone, the woken request must still get into P0 between the step's attempts, or the step and
+  // the request wait on each other for ever (seen as a pair drain that never ended).
+  task automatic test_pwr_step_replay();
+    line_t x = make_line(5, 1901);
+    longint unsigned accepted;
+    longint unsigned released_at;
+    send_percent = 100;
+    do_op(0, OP_STORE, x);
+
+    // core 0 holds its snoop answer, so the store of core 2 waits behind the read of core 1
+    answer_hold[0] = 1'b1;
+    push_kind(1, OP_LOAD, x);
+    tick(40);
+    push_kind(2, OP_STORE, x);
+    tick(40);
+    expect_that(dut.replay_valid != '0, "pwr_step_replay: no request waits in the replay buffer");
+    fork
+      begin
+        tick(300);
+        answer_hold[0] = 1'b0;
+        released_at = cycle;
+      end
+    join_none
+    pwr_if.pair_off_req = 2'b01;
+    for (int way = 0; way < NUM_WAYS; way++)
+      run_step(MAINT_CLEAN_INV_SET_WAY, 5, way, accepted);
+    $display("pwr_step_replay: last step accepted %0d cycles after the snoop answer was let go",
+             accepted - released_at);
+    wait_all();
+    wait_steps_idle();
+    expect_that(dut.replay_valid == '0, "pwr_step_replay: a request still waits after the steps");
+    pwr_if.pair_off_req = '0;
+    tick(2);
+    evict_all();
+    read_back('{x});
+  endtask
+
   // QUIESCE
   // No core request enters P0 while quiesce_req is high, and quiesced rises once the rest has
   // finished.

@@ -968,6 +968,7 @@
       "write_hits": test_write_hits();
       "pwr_idle": test_pwr_idle();
       "pwr_pairs": test_pwr_pairs();
+      "pwr_step_replay": test_pwr_step_replay();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();
