@@ -66,9 +66,9 @@ Limits, errors and mode changes
        its ways, then walks.
      - unit tests ``pwr_pairs`` and ``pwr_gate`` against a bank model, with ``pair_busy`` held
        for 300 cycles, and bank test ``bank_pwr_pairs`` (allocation leaves the pair at once,
-       ``pair_busy`` while a fill names a way); top test ``top_power_pairs_small`` (fills
-       reserved before the gate request, under traffic); ``top_power_pairs_small_s201`` fails
-       (a drain that never ends, listed in the README)
+       ``pair_busy`` while a fill names a way); top tests ``top_power_pairs_small`` and
+       ``top_power_pairs_small_s201`` (fills reserved before the gate request, under traffic),
+       and bank test ``bank_pwr_step_replay`` (a drain step waiting for a request in replay)
    * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
        the other line over it.
      - high

@@ -121,7 +121,7 @@ The figures are from one run of `.ci/run` on a clean clone. The checkpoint and r
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
 - Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
-- `top_power_pairs_small_s201` fails: with this seed, bank 0 pair 0 never finishes its drain while random traffic runs (PAIR_STATUS stays 0x54), and once the traffic stops, requests of every core wait for ever. Seeds 114, 202, 204 and 206 pass.
+- A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
 - Timing at 480 MHz is not met. PAIR-TIMING
 - `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
 - Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
