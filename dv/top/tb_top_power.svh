@@ -498,8 +498,7 @@ task automatic test_power_shadow();
   power_cycle(1);
   wait_ready();
   expect_restored(1, "wake with failed shadow words");
-  expect_restore_error(1, "wake with failed shadow words");
-  interrupt_cycle(4, "restore_error");
+  interrupt_cycle(INT_RESTORE_ERROR, "wake with failed shadow words: restore_error");
   apb_write(RETRY_LIMIT_ADDR, 32'd3, error);
   begin
     line_t lines[$];
