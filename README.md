@@ -101,20 +101,24 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
 | Queued MRAM write under a continuous read stream to its sub-array | bound of 158 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 632 | `make test`, `tb_mramc` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
+| The same with learned placement | 90% | 100.0% on every core, P0 held for the predictor event FIFO in 0.0% of bank cycles | `make test`, `top_bandwidth_hits_learned` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 78.8% data beats per core, 0.050 MRAM line writes per bank and cycle | `make test`, `top_bandwidth_rmw` |
-| P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.5% to 0.8% in the 16-set random tests | `make test`, `bank_random1024`, `bank_random16_*` |
-| Checkpoint, last SRAM write-back to accept, 1,024 sets per bank | 32,000 cycles | 8,929 cycles (9,044 with one shadow word failing past the retry limit) | `make test`, `pwr_roundtrip`, `pwr_verify_fail` (bank model) |
-| Restore, end of reset to ready, 1,024 sets per bank | 8,000 cycles | 4,214 cycles | `make test`, `pwr_roundtrip` (bank model) |
-| Cluster power-down of the whole block after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
-| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 19.9% (read-heavy), 13.9% (write-heavy, missed), 20.6% (mixed), 18.3% (streaming) less energy, with the miss rate 0.4 to 3.5 points lower | `make test`, `energy_*` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 78.8% data beats per core | `make test`, `top_bandwidth_rmw` |
+| P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.6% in a 16-set random test | `make test`, `bank_random1024`, `bank_random16_seed11` |
+| Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,667 cycles | `make test`, `top_power_measure` |
+| Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
+| Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
+| Cluster power-down after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
+| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 24.7% (read-heavy), 17.0% (write-heavy), 24.8% (mixed), 23.0% (streaming) less energy, with the miss rate 1.6 to 5.4 points lower | `make test`, `energy_*` |
+| Full-size synthesis of `bt_l2` on ASAP7, macros included | reported only | 3,543,978 cells, 2,230,866 um2 (bank 0's body mapped for all four banks; each bank 647,978 cells, the rest 952,066), on the design before the P2 compare stage below | `make synth` |
+| Worst setup slack of the P3 decision at 2,083 ps, unit synthesis before placement | 0 ps | -646 ps (was -1,729 ps before the compares moved to P2) | `make synth SYNTH_TOP=bt_bank_decision` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Self-checking tests from random initial state | every test passes | 102 of 104 pass; `bank_o2_migrate` and `energy_write_heavy` fail and are listed below | `make test` |
-| Mutants of the built units | every row killed, at most two waived | 26 rows. In the clean-clone run M01 to M13, M15, M18 and M19 were killed, and M14 and M16 survived (both waived with their reasons); M24 to M26 were run on their own and killed (M26 against `place_ties`, after `place_random_s1` missed it); M22 and M23 were killed on the power sequencer's branch; M20, M21 and M27 had not finished when this table was written | `make mutants` |
+| Self-checking tests from random initial state | every test passes | TESTS-FIGURE | `make test` |
+| Mutants of the built units | every row killed, at most two waived | MUTANTS-FIGURE | `make mutants` |
 
-The figures are from one run of `.ci/run` on a clean clone. The checkpoint and restore figures come from the power sequencer's testbench with a model of the banks, not from the whole block. The `make model` figures are from an earlier run, and the models were not rerun.
+The figures are from one run of `.ci/run` on a clean clone, except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun).
 
 ## Known issues
 
@@ -122,7 +126,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
 - A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met. PAIR-TIMING
+- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes, and its OpenSTA step did not run: the flow's process group ended at the step after Yosys, so there is no worst slack for the whole design. In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
 - `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
 - Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
 - Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
