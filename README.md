@@ -112,6 +112,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Cluster power-down after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
 | Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 24.7% (read-heavy), 17.0% (write-heavy), 24.8% (mixed), 23.0% (streaming) less energy, with the miss rate 1.6 to 5.4 points lower | `make test`, `energy_*` |
 | Full-size synthesis of `bt_l2` on ASAP7, macros included | reported only | 3,543,978 cells, 2,230,866 um2 (bank 0's body mapped for all four banks; each bank 647,978 cells, the rest 952,066), on the design before the P2 compare stage below | `make synth` |
+| Worst setup slack at 2,083 ps, whole design, slow corner, before placement | 0 ps | -5,297.6 ps on the design before the P2 compare stage (timing step run by hand on the netlist) | `make synth` |
 | Worst setup slack of the P3 decision at 2,083 ps, unit synthesis before placement | 0 ps | -646 ps (was -1,729 ps before the compares moved to P2) | `make synth SYNTH_TOP=bt_bank_decision` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
@@ -126,7 +127,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
 - A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes, and its OpenSTA step did not run: the flow's process group ended at the step after Yosys, so there is no worst slack for the whole design. In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
+- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns. The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles, and from the write counter of the MRAM stand-in to its macros, both with unbuffered fanout before placement. In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
 - `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
 - Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
 - Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
