@@ -50,7 +50,11 @@ Testbenches
        precision, credit and handshake protocol, memory ordering, the review cases O1, O2, O4
        and O5, way masks, error responses, reset in mid-traffic, latency of an idle bank,
        prefetch passes, array-port stalls, write-hit events, and the power and maintenance
-       hooks (idle, pairs, quiesce, snoop-filter empty, steps, tag rows, set/way operations)
+       hooks (idle, pairs, quiesce, snoop-filter empty, steps, tag rows, set/way operations),
+       maintenance by address (``bank_maint_addr``), one ``op_done`` per operation with
+       operations back to back (``bank_maint_flush``), a refetch that waits for the busy entry
+       (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
+       request in replay (``bank_pwr_step_replay``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -77,6 +81,15 @@ Testbenches
        words, a shadow word failing past the retry limit, deny in each phase, reset in
        mid-checkpoint and mid-restore, pair gating with a busy pair, clock-gate enable, and the
        checkpoint and restore times
+   * - ``dv/maint/tb_maint.sv``
+     - ``bt_maint`` with four bank responders, 16 and 1,024 sets
+     - every (bank, set, way) of a flush offered exactly once, by-address operations reaching the
+       hashed bank, busy and done timing, refusal while busy, random ``op_ready`` stalls and
+       ``op_done`` delays
+   * - ``dv/migrate/tb_migrate.sv``
+     - ``bt_migrate`` with a model of four bank sets
+     - swaps and demotions with random step stalls, retries, cancels, uncorrectable lines,
+       threshold phases and retirements, against the testbench's own model of the buffers
    * - ``dv/energy/tb_energy.sv``
      - ``bt_l2`` at 64 sets
      - see Placement below
