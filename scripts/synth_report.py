@@ -262,7 +262,7 @@ def print_paths(items):
         print()
         print(f"{unit}")
         for item in members:
-            copies = f"  (in all {item['copies']} banks)" if item["inside_bank"] else ""
+            copies = f"  (found {item['copies']} times over the four banks)" if item["inside_bank"] else ""
             print(f"  slack {item['slack']:8.1f}  depth {item['depth']:3d}  "
                   f"from {item['start']} ({item['start_unit']}){copies}")
             print(f"  {'':30s}to   {item['end']}")
