@@ -127,7 +127,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
 - A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns. The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles, and from the write counter of the MRAM stand-in to its macros, both with unbuffered fanout before placement. In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
+- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
 - `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
 - Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
 - Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
