@@ -358,10 +358,14 @@ These cases are specified but have no test yet, because their unit is not built 
 not written.
 
 * Back-invalidation and snoops aimed at both lines of a forced swap (L2), and set/way
-  operations racing a swap in the same set (L5). Migration is not built.
+  operations racing a swap in the same set (L5). The bank does not instantiate ``bt_migrate``
+  yet.
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
-* A scrub correction racing a WriteBack of the same line (R2). Scrub is not built.
-* Streaming hits with prefetch on (B1), and miss streams over lines left dirty in MRAM (B4).
+* A scrub correction racing a WriteBack of the same line at the top (R2). The bank test
+  ``bank_scrub`` has a demand store waiting for the scrub of its line.
+* Streaming hits with prefetch on (B1 is measured with learned placement in
+  ``top_bandwidth_hits_learned``, not with prefetch), and miss streams over lines left dirty in
+  MRAM (B4).
 * SRAM data errors at the top. The SRAM macro model has no injection control, so SRAM data,
   tag and snoop-filter errors (and with them ``ecc_fatal``) are not injected at the top.
 
