@@ -116,10 +116,10 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Worst setup slack of the P3 decision at 2,083 ps, unit synthesis before placement | 0 ps | -646 ps (was -1,729 ps before the compares moved to P2) | `make synth SYNTH_TOP=bt_bank_decision` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Self-checking tests from random initial state | every test passes | 139 of 142 passed in the clean-clone run. `bank_o2_migrate` fails and is listed below. `top_power_pairs_small_s201` failed there (the pair-drain livelock) and `top_power_shadow_small` failed on a testbench slip; both were fixed afterwards and pass in a later `make test` run together with the new `bank_pwr_step_replay` (143 tests in the list now) | `make test` |
+| Self-checking tests from random initial state | every test passes | 142 of 143 pass; `bank_o2_migrate` fails and is listed below | `make test` |
 | Mutants of every unit, 30 rows | every row killed, at most two waived | 27 killed, M31 proved equivalent (`make equiv`), M14 and M16 survived and are the two waived rows | `make mutants`, `make equiv` |
 
-The figures are from one run of `.ci/run` on a clean clone (51 minutes on 8 cores with other work on the machine), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun). The way-pair drain fix and the two testbench fixes came after that run and were checked with the `make test` run named above, not with a second clean-clone run.
+The figures are from one run of `.ci/run` on a clean clone (51 minutes on 8 cores with other work on the machine), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun). The way-pair drain fix and two testbench fixes came after that run. `make test` was then run again alone on a clean clone of the final tree (23 minutes), and the test row gives that run; lint, elab and the mutants were not rerun on the final tree, and none of the mutated lines changed.
 
 ## Known issues
 
