@@ -119,7 +119,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Self-checking tests from random initial state | every test passes | 142 of 143 pass; `bank_o2_migrate` fails and is listed below | `make test` |
 | Mutants of every unit, 30 rows | every row killed, at most two waived | 27 killed, M31 proved equivalent (`make equiv`), M14 and M16 survived and are the two waived rows | `make mutants`, `make equiv` |
 
-The figures are from one run of `.ci/run` on a clean clone (51 minutes on 8 cores with other work on the machine), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun). The way-pair drain fix and two testbench fixes came after that run. `make test` was then run again alone on a clean clone of the final tree (23 minutes), and the test row gives that run; lint, elab and the mutants were not rerun on the final tree, and none of the mutated lines changed.
+The figures are from one run of `.ci/run` on a clean clone (51 minutes on 8 cores with other work on the machine), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun). The way-pair drain fix and two testbench fixes came after that run. `make test` was then run again alone on a clean clone of the final tree (23 minutes), and the test row gives that run; `make lint` and `make elab` were rerun on the final design in a working copy, the mutants were not, and no file with a mutant row changed after the clean-clone run.
 
 ## Known issues
 
