@@ -1042,7 +1042,7 @@ cycles after the event.
    * - 6
      - memory writes
    * - 7
-     - snoops sent
+     - snoops sent, one for each core snooped, back-invalidation snoops included
    * - 8
      - back-invalidations
    * - 9

@@ -559,9 +559,10 @@ module bt_bank
     events.mram_writes = 3'($countones(mram_event_write));
     events.array_stall = array_stall;
     events.place_stall = place_stall;
-    events.ecc_corrected = events.ecc_corrected || (p4.pass.valid && sram_corrected)
+    // The SRAM decoder keeps flagging the last line read, so only a pass that read it counts.
+    events.ecc_corrected = events.ecc_corrected || (sram_error.valid && sram_corrected)
         || p4_row_corrected || mram_event_corrected;
-    events.ecc_uncorrectable = events.ecc_uncorrectable || (p4.pass.valid && sram_uncorrectable)
+    events.ecc_uncorrectable = events.ecc_uncorrectable || (sram_error.valid && sram_uncorrectable)
         || p4_row_uncorrectable || mram_event_uncorrectable;
   end
 

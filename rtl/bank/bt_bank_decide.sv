@@ -742,7 +742,7 @@ module bt_bank_decide
       egress_first[c]  = reply[c].valid ? reply[c] : snoop_alloc;
       egress_second[c] = reply[c].valid ? snoop_alloc : '0;
     end
-    events.snoop_sent = |snoop_mask || |bi_mask;
+    events.snoop_sent = 3'($countones(snoop_mask | bi_mask));
 
     // OUTCOME
     // A request that cannot finish waits in the replay buffer, and any other pass that cannot
@@ -776,8 +776,10 @@ module bt_bank_decide
       events = '0;
       events.tag_read = pass.valid;
     end
+    // The tag decoder keeps flagging the last row read, so an empty slot must not rewrite it.
     if (!pass.valid) begin
       commit = 1'b0;
+      tag_write = '0;
       events.tag_read = 1'b0;
     end
     refetch_ok = commit && l2_hit && !hit_state.dirty && egress_first[pass.core].valid

@@ -212,7 +212,7 @@ package bt_pkg;
     logic demand_miss;
     logic write_back;
     logic mem_write;
-    logic snoop_sent;
+    logic [2:0] snoop_sent;  // snoops sent this cycle, one per core
     logic back_invalidation;
     logic [2:0] mram_writes;  // MRAM line writes finished this cycle, at most one per sub-array
     logic migration;
