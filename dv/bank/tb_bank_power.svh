@@ -134,7 +134,7 @@
 
   // WAY PAIRS
   // Pair 0 leaves allocation, a core whose SRAM mask names only that pair falls back to MRAM,
-  // and pair_busy follows the MSHRs that name a way of the pair.
+  // and pair_busy follows the MSHRs and the swaps in flight that name a way of the pair.
   int unsigned pair_allocations[SRAM_PAIRS];
   int unsigned pair_busy_cycles[SRAM_PAIRS];
 
@@ -148,8 +148,14 @@
       if (dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_ALLOC && dut.q_mshr_cmd.entry.hold_way
           && dut.q_mshr_cmd.entry.way < SRAM_WAYS)
         expected[dut.q_mshr_cmd.entry.way/2] = 1'b1;
+      for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
+        if (dut.u_pipe.u_migrate.u_engine.phase_q[b] != bt_migrate_pkg::PHASE_FREE
+            && !dut.u_pipe.u_migrate.u_engine.demote_q[b])
+          expected[dut.u_pipe.u_migrate.u_engine.sram_way_q[b][1]] = 1'b1;
+      end
       if (pwr_if.pair_busy != expected)
-        fail($sformatf("pair_busy %b, the MSHRs name pairs %b", pwr_if.pair_busy, expected));
+        fail($sformatf("pair_busy %b, the MSHRs and swaps name pairs %b", pwr_if.pair_busy,
+                       expected));
       for (int p = 0; p < SRAM_PAIRS; p++) if (pwr_if.pair_busy[p]) pair_busy_cycles[p]++;
       if (dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_ALLOC && dut.q_mshr_cmd.entry.allocate
           && dut.q_mshr_cmd.entry.way < SRAM_WAYS) begin

@@ -1,3 +1,4 @@
+-f rtl/migrate/migrate.f
 rtl/bank/bt_bank_pkg.sv
 rtl/bank/bt_bank_inq.sv
 rtl/bank/bt_bank_replay.sv
@@ -16,8 +17,10 @@ rtl/bank/bt_bank_victim.sv
 rtl/bank/bt_bank_step.sv
 rtl/bank/bt_bank_complete.sv
 rtl/bank/bt_bank_request.sv
+rtl/bank/bt_bank_migration.sv
 rtl/bank/bt_bank_decide.sv
 rtl/bank/bt_bank_decision.sv
+rtl/bank/bt_bank_migrate.sv
 rtl/bank/bt_bank_pipe.sv
 rtl/bank/bt_bank_errors.sv
 rtl/ecc/bt_ecc_scrub.sv

@@ -126,12 +126,15 @@ module bt_bank
   logic [EVENT_SPACE_W-1:0] event_free;
   release_t releases;
 
+  logic [MIGRATE_BUFFERS-1:0] migrate_released;
+
   always_comb begin
     releases.mshr = mshr_freed;
     releases.backinv = backinv_freed;
     releases.replay = '0;
     if (replay_free_event) releases.replay[replay_free_index] = 1'b1;
     releases.evict = evict_freed;
+    releases.migrate = migrate_released;
   end
 
   // MRAM CONTROLLER
@@ -192,6 +195,14 @@ module bt_bank
     tag_wr_row[MRAM_WAYS*TAG_W+:4*MRAM_WAYS] = {pwr_if.tag_wr_retired, pwr_if.tag_wr_poison,
                                                  pwr_if.tag_wr_dirty, pwr_if.tag_wr_line_valid};
   end
+
+  // MIGRATION STEP
+  logic migrate_valid;
+  migrate_step_t migrate_step;
+  logic [LINE_ADDR_W-1:0] migrate_line;
+  logic [CORE_W-1:0] migrate_core;
+  logic [LINE_W-1:0] migrate_step_data;
+  logic migrate_take;
 
   // P0 SOURCE SELECTION
   // A pass waits in P0 while any pass in P1-P4 has its snoop-filter set, and while P4 writes
@@ -268,6 +279,12 @@ module bt_bank
       .tag_wr_set       (pwr_if.tag_wr_set),
       .tag_wr_row       (tag_wr_row),
       .tag_wr_take      (pwr_if.tag_wr_ready),
+      .migrate_valid    (migrate_valid),
+      .migrate_step     (migrate_step),
+      .migrate_line     (migrate_line),
+      .migrate_core     (migrate_core),
+      .migrate_data     (migrate_step_data),
+      .migrate_take     (migrate_take),
       .bank_ready       (walk_done),
       .tag_port_busy    (p4_tag_write),
       .egress_free      (egress_free),
@@ -324,6 +341,14 @@ module bt_bank
   logic q_refetch_ok;
   logic [EGRESS_SLOT_W-1:0] q_reply_slot;
 
+  logic [LINE_W-1:0] mram_write_data;
+  logic migrate_idle;
+  logic migrate_event;
+  logic [SRAM_WAYS-1:0] migrate_sram_named;
+  logic [MIGRATE_BUFFERS-1:0] migrate_hot_valid;
+  logic [MIGRATE_BUFFERS-1:0] migrate_cold_valid;
+  logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_cold_key;
+
   assign p4_tag_write = |q_tag_write;
 
   bt_bank_pipe #(
@@ -361,6 +386,23 @@ module bt_bank
       .next_write_seq         (next_write_seq),
       .backinv                (backinv),
       .backinv_freed          (backinv_freed),
+      .mram_rsp_valid         (mram_if.rsp_valid),
+      .mram_rsp_tag           (mram_if.rsp_tag),
+      .mram_rsp_data          (mram_if.rsp_data),
+      .mram_rsp_status        (mram_if.rsp_status),
+      .migrate_valid          (migrate_valid),
+      .migrate_step           (migrate_step),
+      .migrate_line           (migrate_line),
+      .migrate_core           (migrate_core),
+      .migrate_data           (migrate_step_data),
+      .migrate_take           (migrate_take),
+      .migrate_released       (migrate_released),
+      .migrate_idle           (migrate_idle),
+      .migrate_event          (migrate_event),
+      .migrate_sram_named     (migrate_sram_named),
+      .migrate_hot_valid      (migrate_hot_valid),
+      .migrate_cold_valid     (migrate_cold_valid),
+      .migrate_cold_key       (migrate_cold_key),
       .place_if               (place_if),
       .event_free             (event_free),
       .mram_read              (mram_if.rd_valid),
@@ -382,6 +424,7 @@ module bt_bank
       .q_commit               (q_commit),
       .q_wait                 (q_wait),
       .q_blocker              (q_blocker),
+      .q_mram_data            (mram_write_data),
       .q_state                (q_state),
       .q_tag_write            (q_tag_write),
       .q_tag                  (q_tag),
@@ -439,7 +482,7 @@ module bt_bank
   assign mram_if.wr_valid = q_mram_write;
   assign mram_if.wr_set   = set_of(p4.pass.line);
   assign mram_if.wr_way   = q_mram_way;
-  assign mram_if.wr_data  = p4.pass.data;
+  assign mram_if.wr_data  = mram_write_data;
   assign mram_if.wr_full  = q_mram_full;
 
   // DATA SIDE
@@ -556,6 +599,7 @@ module bt_bank
 
   always_comb begin
     events = p4.pass.valid ? q_events : '0;
+    events.migration = migrate_event;
     events.mram_writes = 3'($countones(mram_event_write));
     events.array_stall = array_stall;
     events.place_stall = place_stall;
@@ -578,7 +622,7 @@ module bt_bank
     pipe_busy = p1.pass.valid || p2.pass.valid || p3.pass.valid || p4.pass.valid;
     tables_busy = evict_valid != '0 || await_valid != '0 || replay_valid != '0 || refetch_busy
         || refetch_drop || refetch_read || mram_write_pushed || mram_if.occupancy != '0
-        || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES);
+        || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES) || !migrate_idle;
     for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) tables_busy = 1'b1;
     for (int b = 0; b < BACKINV_ENTRIES; b++) if (backinv[b].valid) tables_busy = 1'b1;
     queues_busy = head_valid != '0 || srsp_head_valid || scrub_valid || report_pending
@@ -618,6 +662,7 @@ module bt_bank
       .mshr            (mshr),
       .p4_mshr_cmd     (q_mshr_cmd),
       .pair_busy       (pwr_if.pair_busy),
+      .pair_migrating  (migrate_sram_named),
       .sf_write        (p4.pass.valid),
       .sf_write_set    (sf_set_of(p4.pass.line)),
       .sf_write_valid  (sf_listed),

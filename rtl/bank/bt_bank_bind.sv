@@ -55,6 +55,11 @@ bind bt_bank bt_bank_checker #(
     .new_sf_valid       (q_sf_valid),
     .new_sf_exclusive   (q_sf_exclusive),
     .new_sf_presence    (q_sf_presence),
-    .new_sf_tag         (q_sf_tag)
+    .new_sf_tag         (q_sf_tag),
+    .p3_valid           (p3.pass.valid),
+    .sf_uncorrectable   (sf_uncorrectable),
+    .hot_valid          (migrate_hot_valid),
+    .cold_valid         (migrate_cold_valid),
+    .cold_key           (migrate_cold_key)
 );
 `endif

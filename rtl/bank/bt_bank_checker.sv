@@ -81,7 +81,16 @@ module bt_bank_checker
     input logic       [  SF_WAYS-1:0]                new_sf_valid,
     input logic       [  SF_WAYS-1:0]                new_sf_exclusive,
     input logic       [  SF_WAYS-1:0][NUM_CORES-1:0] new_sf_presence,
-    input logic       [  SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag
+    input logic       [  SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag,
+
+    // uncorrectable filter entry of the pass in P3
+    input logic p3_valid,
+    input logic sf_uncorrectable,
+
+    // migration buffers
+    input logic [MIGRATE_BUFFERS-1:0]                  hot_valid,
+    input logic [MIGRATE_BUFFERS-1:0]                  cold_valid,
+    input logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] cold_key
 );
 
   default clocking cb @(posedge clk);
@@ -233,6 +242,43 @@ module bt_bank_checker
   a_one_way_per_line :
   assert property (p4_pass.valid |-> !duplicate_way);
 
+  // Every row written in P4 holds each line in at most one valid way, and a demoted line that
+  // sits in a migration buffer in none, except in the commit that places it.
+  logic twice_in_row;
+  logic demoted_in_row;
+
+  always_comb begin
+    twice_in_row = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int v = w + 1; v < NUM_WAYS; v++) begin
+        if (new_state[w].state != MESI_I && new_state[v].state != MESI_I
+            && new_tag[v] == new_tag[w]) begin
+          twice_in_row = 1'b1;
+        end
+      end
+    end
+    demoted_in_row = 1'b0;
+    for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
+      if (cold_valid[b] && !hot_valid[b] && cold_key[b][SET_W-1:0] == p4_pass.line[2+:SET_W]
+          && !(p4_pass.source == SOURCE_MIGRATE && p4_pass.migrate.buffer == 1'(b)
+               && p4_commit)) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if (new_state[w].state != MESI_I && new_tag[w] == cold_key[b][SET_W+:TAG_W]) begin
+            demoted_in_row = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_line_in_one_way :
+  assert property (p4_pass.valid |-> !twice_in_row)
+  else $error("bank: a row written in P4 holds one line in two valid ways");
+
+  a_demoted_line_in_no_way :
+  assert property (p4_pass.valid |-> !demoted_in_row)
+  else $error("bank: a row written in P4 holds a line that sits in a migration buffer");
+
   // COHERENCE STATE
   // After a committed request that needed no MSHR, an E line has no filter holders and an
   // M line has exactly one exclusive holder.
@@ -268,10 +314,32 @@ module bt_bank_checker
       && mshr_cmd.cmd == MSHR_CMD_NONE && !p4_pass.opcode[3] && p4_pass.opcode != REQ_ATOMIC
       && !p4_pass.prefetch;
 
+  // A dropped uncorrectable filter entry loses its line's holders, and the ways keep their
+  // state, so the filter rules no longer hold for the lines of that filter set.
+  localparam int SF_SETS = SETS / SF_SETS_DIVISOR;
+
+  logic [SF_SETS-1:0] holders_lost;
+  logic p4_sf_uncorrectable;
+  logic filter_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holders_lost <= '0;
+      p4_sf_uncorrectable <= 1'b0;
+    end else begin
+      p4_sf_uncorrectable <= p3_valid && sf_uncorrectable;
+      if (p4_pass.valid && p4_sf_uncorrectable) holders_lost[p4_pass.line[2+:SF_SET_W]] <= 1'b1;
+    end
+  end
+
+  assign filter_known = !holders_lost[p4_pass.line[2+:SF_SET_W]] && !p4_sf_uncorrectable;
+
   a_exclusive_unlisted :
-  assert property (settled && line_in_l2 && line_state == MESI_E |-> !filter_listed);
+  assert property (settled && filter_known && line_in_l2 && line_state == MESI_E
+                   |-> !filter_listed);
   a_modified_one_owner :
-  assert property (settled && line_in_l2 && line_state == MESI_M |-> filter_exclusive_one);
+  assert property (settled && filter_known && line_in_l2 && line_state == MESI_M
+                   |-> filter_exclusive_one);
 
   // No core holds the line after an atomic has been performed.
   a_atomic_no_holder :

@@ -109,7 +109,7 @@ module bt_bank_complete
     access_write = 1'b0;
     access_way = hit_way;
     mram_full = 1'b0;
-    mram_tag = {1'b0, pass.core, egress_next_slot[pass.core]};
+    mram_tag = tag_egress(pass.core, egress_next_slot[pass.core]);
     write_hit = 1'b0;
     dirty_data = pass.snoop_rsp == SRSP_HIT_DIRTY;
     last = 1'b0;
@@ -217,7 +217,7 @@ module bt_bank_complete
       mshr_cmd.index = pass.index[MSHR_W-1:0];
       mshr_cmd.phase = hit_mram ? MSHR_FETCH : MSHR_READY;
       mshr_cmd.load_sram = !hit_mram;
-      mram_tag = {1'b1, 1'b1, pass.index[MSHR_W-1:0]};
+      mram_tag = tag_mshr(pass.index[MSHR_W-1:0]);
 
     end else begin
       mshr_cmd.cmd   = MSHR_CMD_FREE;
@@ -315,7 +315,7 @@ module bt_bank_complete
             if (!evict_spare) ok = 1'b0;
             evict_valid = 1'b1;
             evict_source = hit_source(hit_mram);
-            mram_tag = {1'b1, 1'b0, evict_next_index};
+            mram_tag = tag_evict(evict_next_index);
             access_read = 1'b1;
             new_state[hit_way].dirty = 1'b0;
           end

@@ -69,7 +69,7 @@ module bt_bank_data
   logic mram_poison;
 
   assign mram_to_evict = mram_rsp_valid && mram_rsp_tag[MRAM_TAG_EVICT]
-      && !mram_rsp_tag[MRAM_TAG_MSHR];
+      && !mram_rsp_tag[MRAM_TAG_MSHR] && !mram_rsp_tag[MRAM_TAG_MIGRATE];
   assign mram_to_mshr = mram_rsp_valid && mram_rsp_tag[MRAM_TAG_EVICT]
       && mram_rsp_tag[MRAM_TAG_MSHR];
   assign mram_to_egress = mram_rsp_valid && !mram_rsp_tag[MRAM_TAG_EVICT];

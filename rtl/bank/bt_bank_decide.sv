@@ -2,6 +2,7 @@
 module bt_bank_decide
   import bt_pkg::*;
   import bt_bank_pkg::*;
+  import bt_migrate_pkg::*;
 #(
     parameter int BANK = 0,
     parameter int SETS = 1024,
@@ -28,6 +29,7 @@ module bt_bank_decide
     input logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
     input logic       [NUM_WAYS-1:0]                  way_match,          // registered in P2
     input logic       [NUM_WAYS-1:0]                  way_held,
+    input logic       [NUM_WAYS-1:0]                  way_busy,           // named by a swap
     input logic       [NUM_WAYS-1:0]                  way_backinv,
     input logic                                       step_busy,
     input logic                                       scrub_found,
@@ -56,6 +58,10 @@ module bt_bank_decide
     input logic [BACKINV_ENTRIES-1:0]                     backinv_match,
     input logic [ REPLAY_ENTRIES-1:0]                     replay_match,
     input logic [ REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older,
+    input logic [MIGRATE_BUFFERS-1:0]                     migrate_line,
+    input logic [MIGRATE_BUFFERS-1:0]                     migrate_set,
+    input logic                                           migrate_data,
+    input logic                                           migrate_room,     // a buffer is free
 
     // tables and resources
     input mshr_t [MSHRS-1:0] mshr,
@@ -72,6 +78,11 @@ module bt_bank_decide
     output logic     commit,
     output logic     wait_replay,
     output blocker_t blocker,
+
+    // migration
+    output migrate_req_t       migrate_req,
+    output logic         [1:0] migrate_result,  // bt_migrate_pkg::result_e
+    output logic               cold_write,      // a swap commit writes its partner line to MRAM
 
     // row writes
     output way_state_t [NUM_WAYS-1:0]                  new_state,
@@ -181,6 +192,19 @@ module bt_bank_decide
   logic learned_dead;
   logic sram_region;
 
+  // A write hit in MRAM looks for its swap partner by victim choice in the SRAM region, and a
+  // demotion commit for its way in the MRAM region only.
+  logic migrate_pass;
+  logic demote_pass;
+  logic partner_choice;
+
+  assign migrate_pass = pass.source == SOURCE_MIGRATE;
+  assign demote_pass = migrate_pass && pass.migrate.kind == 2'(STEP_DEMOTE);
+  assign partner_choice = l2_hit && hit_mram
+      && (((pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY)
+           && pass.opcode == REQ_WRITE_BACK)
+          || (pass.source == SOURCE_MSHR && pass.opcode == REQ_ATOMIC));
+
   assign static_mram = pass.opcode == REQ_READ_SHARED
       || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
   assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
@@ -188,7 +212,8 @@ module bt_bank_decide
   bt_bank_victim u_victim (
       .core           (pass.core),
       .static_mram    (static_mram),
-      .force_sram     (move_to_sram),
+      .force_sram     (move_to_sram || partner_choice),
+      .mram_only      (demote_pass),
       .cfg            (cfg),
       .over_threshold (over_threshold),
       .pair_off       (pair_off),
@@ -197,7 +222,7 @@ module bt_bank_decide
       .state          (state),
       .age            (age),
       .way_valid      (way_valid),
-      .way_held       (way_held),
+      .way_held       (way_held | way_busy),
       .way_backinv    (way_backinv),
       .bypass         (bypass),
       .victim_found   (victim_found),
@@ -361,6 +386,18 @@ module bt_bank_decide
   logic r_bypass_tick;
   bank_events_t r_events;
   logic r_drop;
+  logic r_demote;
+  logic demote_ok;
+  logic [MRAM_WAYS-1:0] mram_usable;
+
+  // A demotion must be taken by the engine, so it needs a free buffer, none for this set, room
+  // in the write queue and an MRAM way that the core may use.
+  always_comb begin
+    for (int w = 0; w < MRAM_WAYS; w++) begin
+      mram_usable[w] = cfg.mram_way_mask[pass.core][w] && !state[SRAM_WAYS+w].retired;
+    end
+    demote_ok = migrate_room && migrate_set == '0 && !over_threshold && mram_usable != '0;
+  end
 
   bt_bank_request #(
       .BANK(BANK),
@@ -410,6 +447,10 @@ module bt_bank_decide
       .backinv_index        (backinv_index),
       .replay_blocked       (replay_blocked),
       .replay_block         (replay_block),
+      .migrate_line         (migrate_line != '0),
+      .migrate_buffer       (!migrate_line[0]),
+      .migrate_data         (migrate_data),
+      .demote_ok            (demote_ok),
       .mshr_free_found      (mshr_free_found),
       .mshr_index           (mshr_index),
       .bi_free_found        (bi_free_found),
@@ -445,7 +486,8 @@ module bt_bank_decide
       .event_data           (r_event_data),
       .bypass_tick          (r_bypass_tick),
       .events               (r_events),
-      .drop                 (r_drop)
+      .drop                 (r_drop),
+      .demote               (r_demote)
   );
 
   // POWER AND MAINTENANCE PASSES
@@ -509,6 +551,70 @@ module bt_bank_decide
       .rsp_retired     (tag_rsp_retired)
   );
 
+  // MIGRATION STEPS
+  logic m_ok;
+  result_e m_result;
+  way_state_t [NUM_WAYS-1:0] m_state;
+  logic [NUM_WAYS-1:0][WAY_W-1:0] m_age;
+  logic [NUM_WAYS-1:0] m_tag_write;
+  logic [NUM_WAYS-1:0][TAG_W-1:0] m_tag;
+  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] m_sig;
+  evict_alloc_t m_evict_alloc;
+  logic m_sram_valid;
+  logic m_sram_write;
+  logic [1:0] m_sram_way;
+  logic m_mram_read;
+  logic m_mram_write;
+  logic [MRAM_WAY_W-1:0] m_mram_way;
+  logic [MRAM_TAG_W-1:0] m_mram_tag;
+  logic m_event_push;
+  place_event_t m_event_data;
+  logic m_cold_write;
+
+  bt_bank_migration #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_migration (
+      .pass            (pass),
+      .cfg             (cfg),
+      .pair_off        (pair_off),
+      .tag             (tag),
+      .sig             (sig),
+      .state           (row_state),
+      .age             (age),
+      .way_valid       (way_valid),
+      .way_held        (way_held),
+      .way_backinv     (way_backinv),
+      .line_held       (mshr_match != '0 || backinv_match != '0 || write_match),
+      .no_mram_way     (bypass),
+      .victim_found    (victim_found),
+      .victim_way      (victim_way),
+      .victim_valid    (victim_valid),
+      .victim_dirty    (victim_dirty),
+      .sf_hit          (sf_hit),
+      .exclusive       (exclusive),
+      .presence        (presence),
+      .evict_next_index(evict_next_index),
+      .ok              (m_ok),
+      .result          (m_result),
+      .new_state       (m_state),
+      .new_age         (m_age),
+      .tag_write       (m_tag_write),
+      .new_tag         (m_tag),
+      .new_sig         (m_sig),
+      .evict_alloc     (m_evict_alloc),
+      .sram_valid      (m_sram_valid),
+      .sram_write      (m_sram_write),
+      .sram_way        (m_sram_way),
+      .mram_read       (m_mram_read),
+      .mram_write      (m_mram_write),
+      .mram_way        (m_mram_way),
+      .mram_tag        (m_mram_tag),
+      .event_push      (m_event_push),
+      .event_data      (m_event_data),
+      .cold_write      (m_cold_write)
+  );
+
   // DECISION
   logic ok;
   logic drop;
@@ -517,6 +623,10 @@ module bt_bank_decide
   logic [SNP_SLOT_W-1:0] snoop_slot;
   egress_alloc_t [NUM_CORES-1:0] reply;
   logic [NUM_CORES-1:0] bi_mask;
+  logic [1:0] write_count;
+  logic [MSHRS-1:0] own_mshr;
+
+  assign own_mshr = pass.source == SOURCE_MSHR ? MSHRS'(1) << pass.index[MSHR_W-1:0] : '0;
 
   always_comb begin
     // defaults: rewrite the row as read, corrected
@@ -560,7 +670,7 @@ module bt_bank_decide
     mram_write = 1'b0;
     mram_full = 1'b0;
     mram_way = MRAM_WAY_W'(hit_way - WAY_W'(SRAM_WAYS));
-    mram_tag = {1'b0, pass.core, egress_next_slot[pass.core]};
+    mram_tag = tag_egress(pass.core, egress_next_slot[pass.core]);
     event_push = '0;
     event_data = '0;
     bypass_tick = 1'b0;
@@ -644,7 +754,7 @@ module bt_bank_decide
               mshr_cmd.entry.phase = MSHR_FETCH;
               mram_read = 1'b1;
               mram_way = MRAM_WAY_W'(scrub_way - WAY_W'(SRAM_WAYS));
-              mram_tag = {1'b1, 1'b1, mshr_index};
+              mram_tag = tag_mshr(mshr_index);
             end else begin
               mshr_cmd.entry.phase = MSHR_READY;
               mshr_cmd.load_sram = 1'b1;
@@ -654,8 +764,34 @@ module bt_bank_decide
           end
         end
 
+        SOURCE_MIGRATE: begin
+          ok = m_ok;
+          new_state = m_state;
+          new_age = m_age;
+          tag_write = m_tag_write | tag_write;
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            if (m_tag_write[w]) begin
+              new_tag[w] = m_tag[w];
+              new_sig[w] = m_sig[w];
+            end
+          end
+          evict_alloc = m_evict_alloc;
+          sram_valid = m_sram_valid;
+          sram_write = m_sram_write;
+          sram_way = m_sram_way;
+          mram_read = m_mram_read;
+          mram_write = m_mram_write;
+          mram_full = 1'b1;
+          mram_way = m_mram_way;
+          mram_tag = m_mram_tag;
+          event_push[1] = m_event_push;
+          event_data[1] = m_event_data;
+        end
+
+        // Set/way and by-address steps of a set with a migration in flight change nothing and
+        // run again, so a flush or a pair drain waits for the migration.
         SOURCE_STEP, SOURCE_TAG: begin
-          ok = s_ok;
+          ok = s_ok && !(pass.source == SOURCE_STEP && migrate_set != '0);
           new_state = s_state;
           tag_write = s_tag_write | tag_write;
           for (int w = 0; w < NUM_WAYS; w++) begin
@@ -716,6 +852,34 @@ module bt_bank_decide
       endcase
     end
 
+    // WRITE COUNTS AND MIGRATION REQUESTS
+    // A write hit in MRAM counts, saturating, and past the threshold asks to swap its line with
+    // the SRAM partner that victim choice gives. Neither line may be in M or held.
+    migrate_req = '0;
+    migrate_req.mram_way = hit_way;
+    migrate_req.sram_way = victim_way;
+    migrate_req.cold_valid = victim_valid;
+    migrate_req.cold_line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+    migrate_req.cold_sig = sig[victim_way];
+    migrate_req.cold_state = row_state[victim_way];
+    write_count = hit_state.write_count;
+    if (partner_choice && ((pass.source == SOURCE_MSHR && c_write_hit) || r_mram_write)) begin
+      if (write_count != 2'd3) write_count = write_count + 2'd1;
+      new_state[hit_way].write_count = write_count;
+      migrate_req.valid = write_count >= cfg.migrate_threshold && !over_threshold
+          && victim_found && victim_way < WAY_W'(SRAM_WAYS)
+          && new_state[hit_way].state != MESI_M
+          && !(victim_valid && row_state[victim_way].state == MESI_M)
+          && migrate_set == '0 && backinv_match == '0 && !write_match
+          && (mshr_match & ~own_mshr) == '0;
+    end
+    if ((pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY) && r_demote) begin
+      migrate_req.valid  = 1'b1;
+      migrate_req.demote = 1'b1;
+    end
+    migrate_result = 2'(m_result);
+    cold_write = m_cold_write;
+
     // SNOOPS
     // Every snoop target needs two free entries, so that a P0 reservation in the same cycle fits.
     snoop_slot = SNP_SLOT_W'(mshr_index);
@@ -751,6 +915,7 @@ module bt_bank_decide
     drop = pass.prefetch && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY)
         && (!ok || r_drop);
     if (!ok || drop) begin
+      migrate_req.valid = 1'b0;
       commit = drop;
       wait_replay = !drop && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY);
       new_state = state;
@@ -777,6 +942,7 @@ module bt_bank_decide
       events.tag_read = pass.valid;
     end
     if (!pass.valid) begin
+      migrate_req.valid = 1'b0;
       commit = 1'b0;
       events.tag_read = 1'b0;
     end

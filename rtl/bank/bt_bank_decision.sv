@@ -27,6 +27,7 @@ module bt_bank_decision
     input logic            [      NUM_WAYS-1:0][         WAY_W-1:0] age,
     input logic            [      NUM_WAYS-1:0]                     way_match,
     input logic            [      NUM_WAYS-1:0]                     way_held,
+    input logic            [      NUM_WAYS-1:0]                     way_busy,
     input logic            [      NUM_WAYS-1:0]                     way_backinv,
     input logic                                                     step_busy,
     input logic                                                     scrub_found,
@@ -45,6 +46,7 @@ module bt_bank_decision
     input logic            [               3:0]                     bypass_count,
     input match_t                                                   match,
     input logic            [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older,
+    input logic                                                     migrate_room,
 
     // tables and resources
     input mshr_t    [          MSHRS-1:0]                    mshr,
@@ -67,6 +69,9 @@ module bt_bank_decision
     output logic                                               q_commit,
     output logic                                               q_wait,
     output blocker_t                                           q_blocker,
+    output migrate_req_t                                       q_migrate_req,
+    output logic          [              1:0]                  q_migrate_result,
+    output logic                                               q_cold_write,
     output way_state_t    [     NUM_WAYS-1:0]                  q_state,
     output logic          [     NUM_WAYS-1:0][      WAY_W-1:0] q_age,
     output logic          [     NUM_WAYS-1:0]                  q_tag_write,
@@ -109,6 +114,9 @@ module bt_bank_decision
   logic d_commit;
   logic d_wait;
   blocker_t d_blocker;
+  migrate_req_t d_migrate_req;
+  logic [1:0] d_migrate_result;
+  logic d_cold_write;
   way_state_t [NUM_WAYS-1:0] d_state;
   logic [NUM_WAYS-1:0][WAY_W-1:0] d_age;
   logic [NUM_WAYS-1:0] d_tag_write;
@@ -170,6 +178,7 @@ module bt_bank_decision
       .age                  (age),
       .way_match            (way_match),
       .way_held             (way_held),
+      .way_busy             (way_busy),
       .way_backinv          (way_backinv),
       .step_busy            (step_busy),
       .scrub_found          (scrub_found),
@@ -192,6 +201,10 @@ module bt_bank_decision
       .backinv_match        (match.backinv),
       .replay_match         (match.replay),
       .replay_older         (replay_older),
+      .migrate_line         (match.migrate_line),
+      .migrate_set          (match.migrate_set),
+      .migrate_data         (match.migrate_data),
+      .migrate_room         (migrate_room),
       .mshr                 (mshr),
       .mshr_free            (mshr_free),
       .backinv              (backinv),
@@ -204,6 +217,9 @@ module bt_bank_decision
       .commit               (d_commit),
       .wait_replay          (d_wait),
       .blocker              (d_blocker),
+      .migrate_req          (d_migrate_req),
+      .migrate_result       (d_migrate_result),
+      .cold_write           (d_cold_write),
       .new_state            (d_state),
       .new_age              (d_age),
       .tag_write            (d_tag_write),
@@ -262,6 +278,8 @@ module bt_bank_decision
       q_events <= '0;
       q_refetch_ok <= 1'b0;
       q_tag_rsp_valid <= 1'b0;
+      q_migrate_req <= '0;
+      q_cold_write <= 1'b0;
     end else begin
       q_commit <= d_commit;
       q_wait <= d_wait;
@@ -278,11 +296,14 @@ module bt_bank_decision
       q_events <= d_events;
       q_refetch_ok <= d_refetch_ok;
       q_tag_rsp_valid <= d_tag_rsp_valid;
+      q_migrate_req <= d_migrate_req;
+      q_cold_write <= d_cold_write;
     end
   end
 
   always_ff @(posedge clk) begin
     q_blocker <= d_blocker;
+    q_migrate_result <= d_migrate_result;
     q_state <= d_state;
     q_age <= d_age;
     q_tag <= d_tag;

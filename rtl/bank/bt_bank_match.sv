@@ -33,11 +33,18 @@ module bt_bank_match
     input logic     [ REPLAY_ENTRIES-1:0]                  replay_valid,
     input logic     [ REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
 
+    // migration buffers, looked up with the P1 line and the P2 set
+    input logic [MIGRATE_BUFFERS-1:0] migrate_line,
+    input logic [MIGRATE_BUFFERS-1:0] migrate_set,
+    input logic                       migrate_data,
+    input logic [       NUM_WAYS-1:0] migrate_ways,
+
     output match_t p1_match,
 
     // P3 registers
     output logic [NUM_WAYS-1:0] way_match,
     output logic [NUM_WAYS-1:0] way_held,
+    output logic [NUM_WAYS-1:0] way_busy,     // named by a swap of the set
     output logic [NUM_WAYS-1:0] way_backinv,  // line under back-invalidation
     output logic [ SF_WAYS-1:0] sf_held,
     output logic                step_busy,    // a table holds the line of a set/way step
@@ -74,6 +81,9 @@ module bt_bank_match
       p1_match.replay[i] = replay_valid[i] && replay_line[i] == p1_pass.line
           && !(p1_pass.source == SOURCE_REPLAY && p1_pass.index == 4'(i));
     end
+    p1_match.migrate_line = migrate_line;
+    p1_match.migrate_set  = migrate_set;
+    p1_match.migrate_data = migrate_data;
   end
 
   // P2 COMPARES
@@ -153,7 +163,8 @@ module bt_bank_match
       end
     end
 
-    d_step_busy = by_address ? (d_way_held & d_way_match) != '0 : d_way_held[line_way];
+    d_step_busy = by_address ? (d_way_held & d_way_match) != '0
+        : d_way_held[line_way] || migrate_ways[line_way];
     for (int m = 0; m < MSHRS; m++) begin
       if (mshr[m].valid && mshr[m].line == step_line) d_step_busy = 1'b1;
     end
@@ -174,6 +185,7 @@ module bt_bank_match
   always_ff @(posedge clk) begin
     way_match <= d_way_match;
     way_held <= d_way_held;
+    way_busy <= migrate_ways;
     way_backinv <= d_way_backinv;
     sf_held <= d_sf_held;
     step_busy <= d_step_busy;

@@ -52,6 +52,27 @@ module bt_bank_pipe
     output backinv_t [BACKINV_ENTRIES-1:0] backinv,
     output logic [BACKINV_ENTRIES-1:0] backinv_freed,
 
+    // MRAM read responses
+    input logic                         mram_rsp_valid,
+    input logic        [MRAM_TAG_W-1:0] mram_rsp_tag,
+    input logic        [    LINE_W-1:0] mram_rsp_data,
+    input ecc_status_e                  mram_rsp_status,
+
+    // migration engine: steps into P0 and its status
+    output logic migrate_valid,
+    output migrate_step_t migrate_step,
+    output logic [LINE_ADDR_W-1:0] migrate_line,
+    output logic [CORE_W-1:0] migrate_core,
+    output logic [LINE_W-1:0] migrate_data,
+    input logic migrate_take,
+    output logic [MIGRATE_BUFFERS-1:0] migrate_released,
+    output logic migrate_idle,
+    output logic migrate_event,
+    output logic [SRAM_WAYS-1:0] migrate_sram_named,
+    output logic [MIGRATE_BUFFERS-1:0] migrate_hot_valid,
+    output logic [MIGRATE_BUFFERS-1:0] migrate_cold_valid,
+    output logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_cold_key,
+
     // predictor
     bt_place_if.bank place_if,
     output logic [$clog2(EVENT_FIFO_DEPTH):0] event_free,
@@ -82,6 +103,7 @@ module bt_bank_pipe
     output logic q_commit,
     output logic q_wait,
     output blocker_t q_blocker,
+    output logic [LINE_W-1:0] q_mram_data,
     output way_state_t [NUM_WAYS-1:0] q_state,
     output logic [NUM_WAYS-1:0] q_tag_write,
     output logic [NUM_WAYS-1:0][TAG_W-1:0] q_tag,
@@ -134,6 +156,68 @@ module bt_bank_pipe
   assign p0_set = set_of(p0.pass.line);
   assign p0_sig = {p0.pass.core, p0.pass.pc[7:0] ^ {4'b0, p0.pass.pc[11:8]}};
 
+  // MIGRATION ENGINE
+  // The P1 line is looked up in the buffers, whose data goes into a ReadShared pass, and the
+  // ways that swaps of the P2 set name are registered for P3.
+  logic [MIGRATE_BUFFERS-1:0] lookup_line;
+  logic [MIGRATE_BUFFERS-1:0] lookup_set;
+  logic lookup_data_valid;
+  logic [LINE_W-1:0] lookup_data;
+  logic [NUM_WAYS-1:0] busy_ways;
+  logic [2*MIGRATE_BUFFERS-1:0] migrate_key_valid;
+  logic [2*MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_key;
+  logic migrate_room;
+  migrate_req_t q_migrate_req;
+  logic [1:0] q_migrate_result;
+  logic q_cold_write;
+  logic [LINE_W-1:0] cold_data;
+
+  bt_bank_migrate #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_migrate (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .over_threshold    (over_threshold),
+      .mram_rsp_valid    (mram_rsp_valid),
+      .mram_rsp_tag      (mram_rsp_tag),
+      .mram_rsp_data     (mram_rsp_data),
+      .mram_rsp_status   (mram_rsp_status),
+      .step_valid        (migrate_valid),
+      .step              (migrate_step),
+      .step_line         (migrate_line),
+      .step_core         (migrate_core),
+      .step_data         (migrate_data),
+      .step_take         (migrate_take),
+      .p1_line           (p1.pass.line),
+      .p2_line           (p2.pass.line),
+      .lookup_line       (lookup_line),
+      .lookup_set        (lookup_set),
+      .lookup_data_valid (lookup_data_valid),
+      .lookup_data       (lookup_data),
+      .busy_ways         (busy_ways),
+      .key_valid         (migrate_key_valid),
+      .key               (migrate_key),
+      .room              (migrate_room),
+      .p4_pass           (p4.pass),
+      .p4_commit         (q_commit),
+      .p4_request        (q_migrate_req),
+      .p4_result         (q_migrate_result),
+      .sram_line         (sram_line),
+      .sram_uncorrectable(sram_uncorrectable),
+      .cold_data         (cold_data),
+      .freed             (migrate_released),
+      .idle              (migrate_idle),
+      .migration         (migrate_event),
+      .sram_named        (migrate_sram_named),
+      .hot_valid         (migrate_hot_valid),
+      .cold_valid        (migrate_cold_valid),
+      .cold_key          (migrate_cold_key)
+  );
+
+  // A swap commit writes its partner line, which the engine holds, into the hot line's way.
+  assign q_mram_data = q_cold_write ? cold_data : p4.pass.data;
+
   // P1 ADDRESS MATCHES
   match_t p1_match;
   match_t p3_match;
@@ -141,6 +225,7 @@ module bt_bank_pipe
   logic [NUM_WAYS-1:0] lookup_valid;
   logic [NUM_WAYS-1:0] way_match;
   logic [NUM_WAYS-1:0] way_held;
+  logic [NUM_WAYS-1:0] way_busy;
   logic [NUM_WAYS-1:0] way_backinv;
   logic [SF_WAYS-1:0] sf_held;
   logic step_line_busy;
@@ -166,9 +251,14 @@ module bt_bank_pipe
       .backinv       (backinv),
       .replay_valid  (replay_valid),
       .replay_line   (replay_line),
+      .migrate_line  (lookup_line),
+      .migrate_set   (lookup_set),
+      .migrate_data  (lookup_data_valid),
+      .migrate_ways  (busy_ways),
       .p1_match      (p1_match),
       .way_match     (way_match),
       .way_held      (way_held),
+      .way_busy      (way_busy),
       .way_backinv   (way_backinv),
       .sf_held       (sf_held),
       .step_busy     (step_line_busy),
@@ -180,18 +270,19 @@ module bt_bank_pipe
 
   // STAGES
   bt_bank_stages u_stages (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .p0         (p0),
-      .p1_match   (p1_match),
-      .releases   (releases),
-      .p1         (p1),
-      .p2         (p2),
-      .p3         (p3),
-      .p4         (p4),
-      .p3_match   (p3_match),
-      .p3_amo_old (p3_amo_old),
-      .p4_released(p4_released)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .p0          (p0),
+      .p1_match    (p1_match),
+      .releases    (releases),
+      .migrate_data(lookup_data),
+      .p1          (p1),
+      .p2          (p2),
+      .p3          (p3),
+      .p4          (p4),
+      .p3_match    (p3_match),
+      .p3_amo_old  (p3_amo_old),
+      .p4_released (p4_released)
   );
 
   // ARRAYS
@@ -275,6 +366,8 @@ module bt_bank_pipe
       .read_set             (sf_set_of(p0.pass.line)),
       .lookup_line          (p2.pass.line),
       .held                 (sf_held),
+      .migrate_valid        (migrate_key_valid),
+      .migrate_key          (migrate_key),
       .entry_valid          (sf_valid),
       .entry_exclusive      (sf_exclusive),
       .entry_presence       (sf_presence),
@@ -347,6 +440,7 @@ module bt_bank_pipe
       .age                 (row_age),
       .way_match           (way_match),
       .way_held            (way_held),
+      .way_busy            (way_busy),
       .way_backinv         (way_backinv),
       .step_busy           (step_line_busy),
       .scrub_found         (p3_scrub_found),
@@ -365,6 +459,7 @@ module bt_bank_pipe
       .bypass_count        (bypass_count),
       .match               (p3_match),
       .replay_older        (replay_older),
+      .migrate_room        (migrate_room),
       .mshr                (mshr),
       .backinv             (backinv),
       .egress_spare        (egress_spare),
@@ -381,6 +476,9 @@ module bt_bank_pipe
       .q_commit            (q_commit),
       .q_wait              (q_wait),
       .q_blocker           (q_blocker),
+      .q_migrate_req       (q_migrate_req),
+      .q_migrate_result    (q_migrate_result),
+      .q_cold_write        (q_cold_write),
       .q_state             (q_state),
       .q_age               (q_age),
       .q_tag_write         (q_tag_write),
@@ -496,6 +594,10 @@ module bt_bank_pipe
       sram_error.line = q_evict_alloc.line;
     end else if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC && q_mshr_cmd.load_sram) begin
       sram_error.line = q_mshr_cmd.entry.line;
+    end else if (q_migrate_req.valid && q_migrate_req.demote) begin
+      sram_error.line = q_migrate_req.cold_line;
+    end else if (p4.pass.source == SOURCE_MIGRATE && p4.pass.migrate.cold_valid) begin
+      sram_error.line = p4.pass.migrate.cold_line;
     end
     sram_demand = p4.pass.source != SOURCE_SCRUB;
   end

@@ -9,7 +9,7 @@ package bt_bank_pkg;
   localparam int BACKINV_W = $clog2(BACKINV_ENTRIES);
   localparam int EGRESS_SLOT_W = $clog2(EGRESS_DEPTH);
   localparam int WRITE_SEQ_W = 6;  // outstanding writes stay below half of this range
-  localparam int MRAM_TAG_W = 5;  // read destination, see MRAM READ TAGS
+  localparam int MRAM_TAG_W = 6;  // read destination, see MRAM READ TAGS
   localparam int EVENT_FIFO_DEPTH = 16;
   localparam int SNOOP_FIFO_DEPTH = 2;
   localparam int BACKINV_SLOT_BASE = MSHRS;
@@ -24,8 +24,22 @@ package bt_bank_pkg;
     SOURCE_REFETCH   = 4'd5,  // drops a clean line whose data was uncorrectable
     SOURCE_STEP      = 4'd6,  // set/way step, index is the way
     SOURCE_TAG       = 4'd7,  // MRAM tag row, index 1 for a write with the row in the data
-    SOURCE_SCRUB     = 4'd8   // scrub read, index is the first way to look at
+    SOURCE_SCRUB     = 4'd8,  // scrub read, index is the first way to look at
+    SOURCE_MIGRATE   = 4'd9   // migration step, see migrate_step_t
   } source_e;
+
+  // A migration step carries its buffer's fields. The pass line is the hot line of a swap and
+  // the cold line of a demotion.
+  typedef struct packed {
+    logic [1:0]             kind;        // bt_migrate_pkg::step_e
+    logic                   buffer;
+    logic [WAY_W-1:0]       mram_way;
+    logic [WAY_W-1:0]       sram_way;
+    logic                   cold_valid;
+    logic [LINE_ADDR_W-1:0] cold_line;
+    logic [SIG_INDEX_W-1:0] cold_sig;
+    way_state_t             cold_state;
+  } migrate_step_t;
 
   typedef struct packed {
     logic                   valid;
@@ -46,6 +60,7 @@ package bt_bank_pkg;
     maint_op_e              step_op;
     logic                   step_maint;   // from the maintenance port, else from the sequencer
     logic                   scrub_exact;  // scrub of the line and way given, after a demand read
+    migrate_step_t          migrate;
     logic [LINE_W-1:0]      data;
   } pass_t;
 
@@ -55,6 +70,18 @@ package bt_bank_pkg;
     logic                 evict;   // reserved eviction entry
   } stage_t;
 
+  // Swap or demotion asked for by a pass in P4. The hot line is the pass line.
+  typedef struct packed {
+    logic                   valid;
+    logic                   demote;
+    logic [WAY_W-1:0]       mram_way;
+    logic [WAY_W-1:0]       sram_way;
+    logic                   cold_valid;
+    logic [LINE_ADDR_W-1:0] cold_line;
+    logic [SIG_INDEX_W-1:0] cold_sig;
+    way_state_t             cold_state;
+  } migrate_req_t;
+
   // P1 address matches of a pass
   typedef struct packed {
     logic [MSHRS-1:0]           mshr;
@@ -62,18 +89,22 @@ package bt_bank_pkg;
     logic [WRITE_SEQ_W-1:0]     write_seq;
     logic [BACKINV_ENTRIES-1:0] backinv;
     logic [REPLAY_ENTRIES-1:0]  replay;
+    logic [MIGRATE_BUFFERS-1:0] migrate_line;  // a migration buffer holds the line
+    logic [MIGRATE_BUFFERS-1:0] migrate_set;   // a migration buffer holds the set
+    logic                       migrate_data;  // the line's data came from its buffer
   } match_t;
 
   // WAITS
-  typedef enum logic [2:0] {
-    BLOCK_NONE        = 3'd0,
-    BLOCK_MSHR        = 3'd1,
-    BLOCK_WRITE       = 3'd2,
-    BLOCK_BACKINV     = 3'd3,
-    BLOCK_REPLAY      = 3'd4,
-    BLOCK_ANY_MSHR    = 3'd5,
-    BLOCK_ANY_EVICT   = 3'd6,
-    BLOCK_ANY_BACKINV = 3'd7
+  typedef enum logic [3:0] {
+    BLOCK_NONE        = 4'd0,
+    BLOCK_MSHR        = 4'd1,
+    BLOCK_WRITE       = 4'd2,
+    BLOCK_BACKINV     = 4'd3,
+    BLOCK_REPLAY      = 4'd4,
+    BLOCK_ANY_MSHR    = 4'd5,
+    BLOCK_ANY_EVICT   = 4'd6,
+    BLOCK_ANY_BACKINV = 4'd7,
+    BLOCK_MIGRATE     = 4'd8   // a busy migration buffer
   } block_e;
 
   typedef struct packed {
@@ -86,6 +117,7 @@ package bt_bank_pkg;
     logic [BACKINV_ENTRIES-1:0] backinv;
     logic [REPLAY_ENTRIES-1:0]  replay;
     logic                       evict;
+    logic [MIGRATE_BUFFERS-1:0] migrate;  // buffer became free
   } release_t;
 
   // A write with sequence number seq has its response once done_count has moved past it.
@@ -105,6 +137,7 @@ package bt_bank_pkg;
       BLOCK_ANY_MSHR: return |events.mshr;
       BLOCK_ANY_EVICT: return events.evict;
       BLOCK_ANY_BACKINV: return |events.backinv;
+      BLOCK_MIGRATE: return events.migrate[blocker.id[0]];
       BLOCK_WRITE: return 1'b0;  // compared with the write-response count instead
       default: return 1'b0;
     endcase
@@ -201,9 +234,28 @@ package bt_bank_pkg;
   } backinv_t;
 
   // MRAM READ TAGS
-  // {1, 0, eviction entry}, {1, 1, MSHR} or {0, core, egress slot}
+  // {1, 0, 0, eviction entry}, {1, 1, 0, MSHR}, {1, 0, 1, migration buffer} or
+  // {0, 0, core, egress slot}
   localparam int MRAM_TAG_EVICT = MRAM_TAG_W - 1;
   localparam int MRAM_TAG_MSHR = MRAM_TAG_W - 2;
+  localparam int MRAM_TAG_MIGRATE = MRAM_TAG_W - 3;
+
+  function automatic logic [MRAM_TAG_W-1:0] tag_egress(input logic [CORE_W-1:0] core,
+                                                       input logic [EGRESS_SLOT_W-1:0] slot);
+    return MRAM_TAG_W'({core, slot});
+  endfunction
+
+  function automatic logic [MRAM_TAG_W-1:0] tag_evict(input logic [EVICT_W-1:0] index);
+    return {3'b100, (MRAM_TAG_W - 3)'(index)};
+  endfunction
+
+  function automatic logic [MRAM_TAG_W-1:0] tag_mshr(input logic [MSHR_W-1:0] index);
+    return {3'b110, (MRAM_TAG_W - 3)'(index)};
+  endfunction
+
+  function automatic logic [MRAM_TAG_W-1:0] tag_migrate(input logic buffer);
+    return {3'b101, (MRAM_TAG_W - 3)'(buffer)};
+  endfunction
 
   // ROW HELPERS
   // A touched way becomes the youngest of its region.

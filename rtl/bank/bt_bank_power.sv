@@ -30,6 +30,7 @@ module bt_bank_power
     input  mshr_t     [     MSHRS-1:0] mshr,
     input  mshr_cmd_t                  p4_mshr_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [ SRAM_WAYS-1:0] pair_migrating,  // SRAM ways named by a swap
     output logic      [SRAM_PAIRS-1:0] pair_busy,
 
     // filter rows written in P4
@@ -61,7 +62,8 @@ module bt_bank_power
   assign quiesced  = quiesce_req && !pipe_busy && !tables_busy;
 
   // WAY PAIRS
-  // A pair is in use while an MSHR, or the one P4 is allocating, names one of its ways.
+  // A pair is in use while an MSHR, or the one P4 is allocating, or a swap names one of its
+  // ways.
   always_comb begin
     pair_busy = '0;
     for (int m = 0; m < MSHRS; m++) begin
@@ -73,6 +75,7 @@ module bt_bank_power
         && p4_mshr_cmd.entry.way < WAY_W'(SRAM_WAYS)) begin
       pair_busy[p4_mshr_cmd.entry.way[1]] = 1'b1;
     end
+    for (int w = 0; w < SRAM_WAYS; w++) if (pair_migrating[w]) pair_busy[w/2] = 1'b1;
   end
 
   // FILTER OCCUPANCY

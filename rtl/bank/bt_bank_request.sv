@@ -65,6 +65,10 @@ module bt_bank_request
     input logic [      BACKINV_W-1:0] backinv_index,
     input logic                       replay_blocked,
     input logic [       REPLAY_W-1:0] replay_block,
+    input logic                       migrate_line,     // the line is in a migration buffer
+    input logic                       migrate_buffer,
+    input logic                       migrate_data,     // and its data is in the pass
+    input logic                       demote_ok,        // a reused SRAM victim may be demoted
 
     // resources
     input logic                     mshr_free_found,
@@ -108,7 +112,8 @@ module bt_bank_request
     output place_event_t [1:0] event_data,
     output logic               bypass_tick,
     output bank_events_t       events,
-    output logic               drop          // a prefetch that would bring nothing in
+    output logic               drop,         // a prefetch that would bring nothing in
+    output logic               demote        // the victim goes to a migration buffer
 );
 
   always_comb begin
@@ -122,6 +127,7 @@ module bt_bank_request
     logic filter_touched;
     logic [SF_WAY_W-1:0] filter_way;
     logic moved;
+    logic from_buffer;
 
     ok = 1'b1;
     blocker = '0;
@@ -148,7 +154,7 @@ module bt_bank_request
     mram_read = 1'b0;
     mram_write = 1'b0;
     mram_way = MRAM_WAY_W'(hit_way - WAY_W'(SRAM_WAYS));
-    mram_tag = {1'b0, pass.core, egress_next_slot_core};
+    mram_tag = tag_egress(pass.core, egress_next_slot_core);
     event_push = '0;
     event_data = '0;
     bypass_tick = 1'b0;
@@ -157,6 +163,10 @@ module bt_bank_request
     filter_touched = 1'b0;
     filter_way = sf_hit_way;
     moved = 1'b0;
+    demote = 1'b0;
+    // A ReadShared that needs no snoop is answered from the migration buffer like a hit.
+    from_buffer = migrate_line && migrate_data && pass.opcode == REQ_READ_SHARED
+        && !pass.prefetch && !(exclusive && others != '0);
 
     alloc = '0;
     alloc.valid = 1'b1;
@@ -213,6 +223,11 @@ module bt_bank_request
     end else if (write_match) begin
       ok = 1'b0;
       blocker = '{kind: BLOCK_WRITE, id: write_match_seq};
+    end else if (migrate_line && pass.prefetch) begin
+      // A prefetch of a line in migration completes with no effect.
+    end else if (migrate_line && !from_buffer) begin
+      ok = 1'b0;
+      blocker = '{kind: BLOCK_MIGRATE, id: WRITE_SEQ_W'(migrate_buffer)};
     end else begin
       case (pass.opcode)
         REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
@@ -239,9 +254,9 @@ module bt_bank_request
             end
           end else begin
             alloc.with_data = pass.opcode == REQ_CLEAN_UNIQUE;
-            events.demand_miss = !l2_hit;
-            // access training
-            event_push[0] = 1'b1;
+            events.demand_miss = !l2_hit && !from_buffer;
+            // access training, none for a demoted line answered from its buffer
+            event_push[0] = l2_hit || !from_buffer;
             event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
             event_data[0].is_write = pass.opcode != REQ_READ_SHARED;
             event_data[0].reuse = (!l2_hit || hit_state.prefetch) ? REUSE_LONG
@@ -260,6 +275,19 @@ module bt_bank_request
               snoop_mask = others;
               snoop_op = SNP_INVALID;
               do_victim = !l2_hit;
+            end else if (from_buffer) begin
+              need_filter_entry = !sf_hit;
+              grant = others != '0 ? GRANT_S : GRANT_E;
+              reply[pass.core].valid = 1'b1;
+              reply[pass.core].msg = response(RSP_DATA, pass.id, grant, 1'b0);
+              reply[pass.core].msg.data = pass.data;
+              filter_touched = 1'b1;
+              if (l2_hit) begin
+                new_state[hit_way].state = grant == GRANT_E ? MESI_M : MESI_S;
+                new_state[hit_way].reused = 1'b1;
+                new_state[hit_way].prefetch = 1'b0;
+                new_age = touch(age, hit_way);
+              end
             end else if (l2_hit) begin
               need_filter_entry = !sf_hit;
               grant = (pass.opcode == REQ_READ_SHARED && others != '0) ? GRANT_S : GRANT_E;
@@ -408,7 +436,7 @@ module bt_bank_request
             end
             evict_alloc.valid = 1'b1;
             evict_alloc.source = hit_source(hit_mram);
-            mram_tag = {1'b1, 1'b0, evict_next_index};
+            mram_tag = tag_evict(evict_next_index);
             read_hit = 1'b1;
             new_state[hit_way].dirty = 1'b0;
           end else begin
@@ -440,7 +468,7 @@ module bt_bank_request
               end
               evict_alloc.valid = 1'b1;
               evict_alloc.source = hit_source(hit_mram);
-              mram_tag = {1'b1, 1'b0, evict_next_index};
+              mram_tag = tag_evict(evict_next_index);
               read_hit = 1'b1;
             end else begin
               reply[pass.core].valid = 1'b1;
@@ -467,7 +495,15 @@ module bt_bank_request
         alloc.allocate = 1'b1;
         alloc.hold_way = 1'b1;
         alloc.way = victim_way;
-        if (victim_valid) begin
+        // A live SRAM victim is handed to a migration buffer instead, with its data read here.
+        demote = victim_valid && victim_way < WAY_W'(SRAM_WAYS) && state[victim_way].reused
+            && state[victim_way].state != MESI_M && demote_ok;
+        if (demote) begin
+          new_state[victim_way] = '0;
+          new_state[victim_way].retired = state[victim_way].retired;
+          sram_valid = 1'b1;
+          sram_way = victim_way[1:0];
+        end else if (victim_valid) begin
           new_state[victim_way] = '0;
           new_state[victim_way].retired = state[victim_way].retired;
           event_push[1] = 1'b1;
@@ -483,7 +519,7 @@ module bt_bank_request
             evict_alloc.line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
             evict_alloc.poison = state[victim_way].poison;
             evict_alloc.source = victim_way >= WAY_W'(SRAM_WAYS) ? DATA_MRAM : DATA_SRAM;
-            mram_tag = {1'b1, 1'b0, evict_next_index};
+            mram_tag = tag_evict(evict_next_index);
             if (victim_way >= WAY_W'(SRAM_WAYS)) begin
               mram_read = 1'b1;
               mram_way  = MRAM_WAY_W'(victim_way - WAY_W'(SRAM_WAYS));

@@ -2,6 +2,7 @@
 module bt_bank_select
   import bt_pkg::*;
   import bt_bank_pkg::*;
+  import bt_migrate_pkg::*;
 #(
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
@@ -64,6 +65,14 @@ module bt_bank_select
     input  logic      [      SET_W-1:0] tag_wr_set,
     input  logic      [     LINE_W-1:0] tag_wr_row,
     output logic                        tag_wr_take,
+
+    // migration steps
+    input  logic                            migrate_valid,
+    input  migrate_step_t                   migrate_step,
+    input  logic          [LINE_ADDR_W-1:0] migrate_line,
+    input  logic          [     CORE_W-1:0] migrate_core,
+    input  logic          [     LINE_W-1:0] migrate_data,
+    output logic                            migrate_take,
 
     // resources
     input logic bank_ready,
@@ -256,7 +265,7 @@ module bt_bank_select
   end
 
   // SELECTION
-  // Snoop responses, MSHR completions, retirements, refetch drops, tag rows, steps, replay, then
+  // Snoop responses, MSHR completions, migration steps, retirements, refetch drops, tag rows, steps, replay, then
   // cores in turn.
   // A source whose array read would meet a P4 write waits, and a lower one may go instead.
   logic srsp_ok;
@@ -269,6 +278,8 @@ module bt_bank_select
   logic step_ok;
   logic maint_ok;
   logic scrub_ok;
+  logic migrate_ok;
+  logic migrate_clash;
   logic srsp_clash;
   logic mshr_clash;
   logic retire_clash;
@@ -287,6 +298,10 @@ module bt_bank_select
         !set_busy(mshr[mshr_pick].line, p1, p2, p3, p4);
     retire_ok = retire_valid && evict_room && !set_busy(retire_line, p1, p2, p3, p4);
     refetch_ok = refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4);
+    // A demotion commit or give-up may write its line back, so it reserves an eviction entry.
+    migrate_ok = migrate_valid && !set_busy(migrate_line, p1, p2, p3, p4) &&
+        (evict_room || migrate_step.kind == 2'(STEP_READ) || migrate_step.kind == 2'(STEP_SWAP));
+    migrate_clash = port_clash(migrate_line, p4, tag_port_busy);
     replay_ok = replay_pick_valid
         && (egress_room[replay_pick_req.core] || replay_pick_req.prefetch)
         && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
@@ -333,6 +348,7 @@ module bt_bank_select
     tag_rd_take = 1'b0;
     tag_wr_take = 1'b0;
     scrub_take = 1'b0;
+    migrate_take = 1'b0;
 
     if (resources_ok) begin
       if (srsp_ok && !srsp_clash) begin
@@ -360,6 +376,15 @@ module bt_bank_select
         p0.pass.poison = mshr[mshr_pick].poison;
         p0.pass.data = mshr_buffer[mshr_pick];
         p0.egress = mshr_need;
+      end else if (migrate_ok && !migrate_clash) begin
+        p0.pass.valid = 1'b1;
+        p0.pass.source = SOURCE_MIGRATE;
+        p0.pass.core = migrate_core;
+        p0.pass.line = migrate_line;
+        p0.pass.migrate = migrate_step;
+        p0.pass.data = migrate_data;
+        p0.evict = migrate_step.kind == 2'(STEP_DEMOTE) || migrate_step.kind == 2'(STEP_GIVE_UP);
+        migrate_take = 1'b1;
       end else if (retire_ok && !retire_clash) begin
         p0.pass.valid = 1'b1;
         p0.pass.source = SOURCE_RETIRE;
@@ -425,11 +450,12 @@ module bt_bank_select
     logic port_held;
     logic waiting;
     port_held = (srsp_ok && srsp_clash) || (mshr_ok && mshr_clash)
+        || (migrate_ok && migrate_clash)
         || (retire_ok && retire_clash) || (refetch_ok && refetch_clash)
         || (tag_wr_ok && tag_wr_clash) || (tag_rd_ok && tag_rd_clash)
         || (step_ok && step_clash) || (maint_ok && maint_clash)
         || (replay_ok && replay_clash) || (core_held && !quiesce_req);
-    waiting = srsp_ok || mshr_ok || retire_ok || refetch_ok || tag_wr_ok || tag_rd_ok || step_ok
+    waiting = srsp_ok || mshr_ok || migrate_ok || retire_ok || refetch_ok || tag_wr_ok || tag_rd_ok || step_ok
         || maint_ok || replay_ok || (core_waiting && !quiesce_req);
     array_stall = resources_ok && !p0.pass.valid && port_held;
     place_stall = queues_ok && !event_room && waiting;

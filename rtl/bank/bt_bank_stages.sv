@@ -6,9 +6,10 @@ module bt_bank_stages
     input logic clk,
     input logic rst_n,
 
-    input stage_t   p0,
-    input match_t   p1_match,
+    input stage_t p0,
+    input match_t p1_match,
     input release_t releases,
+    input logic [LINE_W-1:0] migrate_data,  // P1 line from a migration buffer
 
     output stage_t                p1,
     output stage_t                p2,
@@ -37,6 +38,13 @@ module bt_bank_stages
 
   assign p2_atomic = p2.pass.source == SOURCE_MSHR && p2.pass.opcode == REQ_ATOMIC;
 
+  // A ReadShared may be answered from a migration buffer, which can be released and taken
+  // again before the pass reaches P4, so the line is copied into the pass here.
+  logic p1_forward;
+
+  assign p1_forward = p1_match.migrate_data && p1.pass.opcode == REQ_READ_SHARED
+      && (p1.pass.source == SOURCE_CORE || p1.pass.source == SOURCE_REPLAY);
+
   // PIPELINE ADVANCE
   // P1-P4 never stall, so each stage register simply follows the one before it.
   always_ff @(posedge clk) begin
@@ -48,6 +56,7 @@ module bt_bank_stages
     end else begin
       p1 <= p0;
       p2 <= p1;
+      if (p1_forward) p2.pass.data <= migrate_data;
       p3 <= p2;
       if (p2_atomic) p3.pass.data <= amo_line;
       p4 <= p3;

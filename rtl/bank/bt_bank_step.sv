@@ -109,7 +109,7 @@ module bt_bank_step
     sram_way = way[1:0];
     mram_read = 1'b0;
     mram_way = MRAM_WAY_W'(way - WAY_W'(SRAM_WAYS));
-    mram_tag = {1'b1, 1'b0, evict_next_index};
+    mram_tag = tag_evict(evict_next_index);
     event_push = 1'b0;
     event_data = '0;
     event_data.sig_index = sig[way];

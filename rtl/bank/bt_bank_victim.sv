@@ -6,6 +6,7 @@ module bt_bank_victim
     input logic [CORE_W-1:0] core,
     input logic static_mram,  // the static rule places the line in MRAM
     input logic force_sram,  // moves an MRAM line into SRAM
+    input logic mram_only,  // a demoted line, which has no other place than MRAM
     // Only the fields for the placement and the way masks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input bank_cfg_t cfg,
@@ -58,6 +59,7 @@ module bt_bank_victim
     end
     if (preferred == REGION_MRAM && over_threshold) preferred = REGION_SRAM;
     if (force_sram) preferred = REGION_SRAM;
+    if (mram_only) preferred = REGION_MRAM;
 
     for (int w = 0; w < SRAM_WAYS; w++) begin
       sram_usable[w] = cfg.sram_way_mask[core][w] && !state[w].retired && !pair_off[w/2];
@@ -71,7 +73,7 @@ module bt_bank_victim
     if (preferred == REGION_SRAM && sram_usable == '0) begin
       region = (mram_usable != '0) ? REGION_MRAM : REGION_BYPASS;
     end else if (preferred == REGION_MRAM && mram_usable == '0) begin
-      region = (sram_usable != '0) ? REGION_SRAM : REGION_BYPASS;
+      region = (sram_usable != '0 && !mram_only) ? REGION_SRAM : REGION_BYPASS;
     end
   end
 

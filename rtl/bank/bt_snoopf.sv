@@ -25,6 +25,8 @@ module bt_snoopf
     input  logic [LINE_ADDR_W-1:0]                lookup_line,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    SF_WAYS-1:0]                held,  // registered in P2
+    input  logic [2*MIGRATE_BUFFERS-1:0]                  migrate_valid,  // lines in migration
+    input  logic [2*MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_key,
     output logic [    SF_WAYS-1:0]                entry_valid,
     output logic [    SF_WAYS-1:0]                entry_exclusive,
     output logic [    SF_WAYS-1:0][NUM_CORES-1:0] entry_presence,
@@ -156,12 +158,33 @@ module bt_snoopf
     end
   end
 
+  // An entry whose line is in a migration buffer is never a victim, so no back-invalidation
+  // starts for it.
+  logic [SF_WAYS-1:0] p2_migrating;
+  logic [SF_WAYS-1:0] migrating;
+  logic [SF_WAYS-1:0] victim_held;
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      p2_migrating[w] = 1'b0;
+      for (int k = 0; k < 2 * MIGRATE_BUFFERS; k++) begin
+        if (migrate_valid[k] && fixed[w][ENTRY_W-1] && !double[w]
+            && migrate_key[k] == {fixed[w][SF_TAG_W-1:0], lookup_line[2+:SF_SET_W]}) begin
+          p2_migrating[w] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     p3_fixed  <= fixed;
     p3_single <= single;
     p3_double <= double;
     match     <= p2_match;
+    migrating <= p2_migrating;
   end
+
+  assign victim_held = held | migrating;
 
   // P3 VIEW AND VICTIM
   logic [ SF_WAY_W-1:0] victim_start;
@@ -186,8 +209,8 @@ module bt_snoopf
         free_way   = SF_WAY_W'(w);
       end
     end
-    victim_doubled = {~held, ~held};
-    victim_found = |(~held);
+    victim_doubled = {~victim_held, ~victim_held};
+    victim_found = |(~victim_held);
     victim_way = '0;
     for (int i = 2 * SF_WAYS - 1; i >= 0; i--) begin
       if (i >= int'(victim_start) && victim_doubled[i]) victim_way = SF_WAY_W'(i);

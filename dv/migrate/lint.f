@@ -1,2 +1,0 @@
--f rtl/migrate/migrate.f
-dv/migrate/bt_migrate_flat.sv
