@@ -908,6 +908,7 @@ module tb_bank #(
   // DIRECTED TESTS
   `include "tb_bank_tests.svh"
   `include "tb_bank_power.svh"
+  `include "tb_bank_migrate.svh"
   `include "tb_bank_scrub.svh"
 
   // MAIN

@@ -195,6 +195,7 @@
     evict_all();
     read_back(footprint);
     read_back('{x});
+    pair_drain_during_swap();
   endtask
 
   // STEPS AGAINST AN AWAKE REPLAY REQUEST

@@ -966,6 +966,12 @@
       "prefetch": test_prefetch();
       "stalls": test_stalls();
       "write_hits": test_write_hits();
+      "migrate_swap": test_migrate_swap();
+      "migrate_demote": test_migrate_demote();
+      "migrate_snoop": test_migrate_snoop();
+      "migrate_verify": test_migrate_verify();
+      "migrate_retire": test_migrate_retire();
+      "migrate_setway": test_migrate_setway();
       "pwr_idle": test_pwr_idle();
       "pwr_pairs": test_pwr_pairs();
       "pwr_step_replay": test_pwr_step_replay();
