@@ -180,8 +180,9 @@ turn the step and the request would wait on each other for ever.
        buffers and replay buffer
    * - P2
      - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
-       compares; ways and filter entries held by MSHRs of the set, ways whose line is under
-       back-invalidation, and the table compare of a step's line, all registered for P3
+       compares; ways and filter entries held by MSHRs of the set, ways named by a swap of the
+       set, filter entries of lines in migration, ways whose line is under back-invalidation,
+       and the table compare of a step's line, all registered for P3
    * - P3
      - hazard resolution, decision and victim choice from the registered vectors, data read
        issue
@@ -505,8 +506,8 @@ A line that keeps being written in MRAM is moved to SRAM, and a live line pushed
 moved to MRAM instead of leaving the L2. Each bank has one migration engine (``bt_migrate``) with
 two migration buffers. An engine issues its steps into the bank pipeline as passes at the
 priority of migration steps, so every change a migration makes to its set happens inside one
-pass. ``bt_migrate`` is built and unit-tested (``dv/migrate``). The bank does not instantiate it
-yet, so no line migrates in the design today.
+pass. The bank decides the swap and demotion requests with the other P3 outcomes, and a step
+pass is decided in P3 by ``bt_bank_migration``.
 
 Write counts and requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,13 +638,18 @@ a buffer is busy:
   Snoops are only sent by requests, which wait, so no snoop of either line is sent either. A
   snoop or back-invalidation already outstanding when a swap would start makes its read step
   cancel.
-* Set/way steps of its set commit nothing and run again, so a flush or a pair drain waits
-  for the migration (review case L5).
+* Set/way steps of its set, and operations by address on any line of its set, commit nothing
+  and run again, so a flush or a pair drain waits for the migration (review case L5). A by-address
+  clean of a demoted line would otherwise find no copy in the ways and acknowledge a line whose
+  only dirty copy is in the buffer.
 * ``quiesced`` and ``bank_idle`` stay low. Quiesce stops requests, not migration steps, so every
   migration in flight finishes.
 
 Threshold and backoff
 ~~~~~~~~~~~~~~~~~~~~~
+
+P0 reserves an eviction entry for a demotion commit and a give-up, as it does for power and
+maintenance steps, so neither retries for want of one.
 
 The commit of a swap and of a demotion is offered only while the controller's
 ``over_threshold`` is low. A step already offered stays offered, so a commit can push one line
@@ -714,9 +720,10 @@ address above the two bank bits (``{tag, set}``).
      - ``lookup_key`` in, ``lookup_line``, ``lookup_set``, ``lookup_data_valid``, ``lookup_data``
        out
      - hazard, set/way wait and forwarding, combinational on the buffers
-   * - P3 busy ways
+   * - busy ways
      - ``busy_set`` in, ``busy_ways`` out
-     - ways to leave out of victim and partner choice
+     - ways to leave out of victim and partner choice, for the set of the pass in P2 and
+       registered for P3
    * - status
      - ``buffer_valid``, ``hot_valid``, ``hot_key``, ``cold_valid``, ``cold_key``,
        ``cold_data``, ``sram_named``, ``released``, ``idle``, ``migration``
@@ -744,9 +751,9 @@ migration event. At the end every line must be in at most one way with its lates
 memory with it. The tests are ``migrate_swaps``, ``migrate_demotions``, ``migrate_mixed``,
 ``migrate_backoff`` (long phases above the threshold), ``migrate_retire`` (the hot line's way
 retires while its swap is in flight, review case R3) and ``migrate_faults`` (frequent retries,
-cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and the
-hazard rules above are modelled in the testbench and not tested in RTL until the bank
-instantiates the engine.
+cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and
+the hazard rules above are tested with the engine in the bank testbench (``bank_migrate_*``,
+``bank_o2_migrate`` and ``bank_pwr_pairs``).
 
 ``bt_maint`` sits beside the banks on the ungated clock and offers operations on each bank's
 ``bt_maint_if``.

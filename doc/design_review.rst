@@ -32,7 +32,10 @@ Ordinary operation
      - high
      - Victim, swap-partner and snoop-filter-victim choice skip every way or entry that is held
        or reserved. No candidate means wait.
-     - bank test ``bank_o2`` (ways reserved by fills); ``bank_o2_migrate`` for the migration half fails until migration is built
+     - bank test ``bank_o2`` (ways reserved by fills); ``bank_o2_migrate`` (an MRAM line written
+       past the threshold while other cores fill and write back lines of its set, every line read
+       back) and ``bank_migrate_snoop`` (lines of the set and of its filter set filled during the
+       swap)
    * - O3. A core holding X in E issues an Atomic, only other holders are snooped, and the core
        later writes over the atomic result.
      - high
@@ -74,8 +77,11 @@ Limits, errors and mode changes
      - high
      - A swap starts only when neither line is in M or held. The commit swaps the entries as
        read in the commit pass.
-     - message model (migration as an atomic move); RTL test not yet written (migration is not
-       built)
+     - message model (migration as an atomic move); bank test ``bank_migrate_snoop`` (during a
+       swap the partner is read from the buffer and written, read for ownership while two cores
+       hold it, and listed while its filter set forces back-invalidations, with every core's data
+       checked). The requests wait for the swap, so the test does not produce a snoop that
+       returns dirty data in the middle of one
    * - L3. One flipped bit in a tag-shadow word fails the CRC of two sets and loses their dirty
        MRAM lines. The header did not fit and retries had little room.
      - high
@@ -96,7 +102,9 @@ Limits, errors and mode changes
        flushed lines back.
      - medium
      - Set/way and flush passes wait while a migration in their set is in flight.
-     - not yet written (migration is not instantiated in the bank)
+     - bank test ``bank_migrate_setway`` (clean steps for every way of the set offered during a
+       swap, none accepted before it ends, memory then holding the latest data of every dirty
+       line of the set), and ``bank_pwr_pairs`` (a pair drain of the set during a swap)
 
 Budgets
 -------
@@ -172,8 +180,10 @@ Second reading
      - One queue entry per row. A write to a started entry replaces its data and restarts the
        array write. Retirement pairs the current tag with the entry's current data.
      - ``tb_mramc`` (merges into started entries, retry and retirement); ``migrate_retire``
-       (retirement of a way mid-swap, engine against a bank model); a bank-level retirement test
-       is not yet written
+       (retirement of a way mid-swap, engine against a bank model); bank test
+       ``bank_migrate_retire`` (the write hit that starts a swap fails verify past the retry limit
+       while the core rewrites the line, then clean-invalidates find the newest data in memory),
+       which has not passed yet and is listed as a known issue
    * - R4. A power-down denied after its checkpoint leaves a valid checkpoint, and a reset in
        later traffic restores old tags over new data.
      - high

@@ -688,8 +688,7 @@ Migration
 
 A line can change region after its fill. A line written often in MRAM swaps ways with an SRAM
 line of its set, and a line that was hit in SRAM and is pushed out by a fill can move to MRAM
-instead of leaving the L2 (a demotion). Migration is built as a unit, but the banks do not run it
-yet (see the README).
+instead of leaving the L2 (a demotion).
 
 * A write hit in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one to the line's
   2-bit write count, which saturates at 3. A fill sets the count to 0 and a migration sets it to
@@ -714,8 +713,9 @@ write queue is at the threshold):
 * every other request for the line waits in the bank and is decided after the migration, in its
   order among the requests for that line;
 * no snoop or back-invalidation of the line starts;
-* set/way maintenance operations on its set, and the drain of a way pair that the migration
-  names, wait until the migration has finished.
+* set/way maintenance operations on its set, clean and clean-invalidate by address of any line
+  of its set, and the drain of a way pair that the migration names, wait until the migration has
+  finished.
 
 Prefetch
 --------
