@@ -310,10 +310,8 @@ module bt_bank_request
                 new_state[hit_way].frequency = hit_state.frequency + 2'd1;
               end
               new_age = touch(age, hit_way);
-              events.read_hit_sram = pass.opcode == REQ_READ_SHARED && !hit_mram;
-              events.read_hit_mram = pass.opcode == REQ_READ_SHARED && hit_mram;
-              events.write_hit_sram = pass.opcode != REQ_READ_SHARED && !hit_mram;
-              events.write_hit_mram = pass.opcode != REQ_READ_SHARED && hit_mram;
+              events.read_hit_sram = !hit_mram;
+              events.read_hit_mram = hit_mram;
             end else begin
               need_mshr = 1'b1;
               need_filter_entry = !sf_hit;
