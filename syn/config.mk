@@ -1,6 +1,6 @@
 # bt_l2 at full size (1,024 sets per bank) on ASAP7, synthesis only.
 # SYNTH_DIR is the run folder that make synth fills with the sources and this file list.
-# SYNTH_TOP picks another top with flat ports, such as bt_axi_read, for a quick run.
+# SYNTH_TOP picks another top, such as bt_axi_read, for a quick run.
 SYNTH_TOP ?= bt_l2
 export DESIGN_NAME = $(SYNTH_TOP)
 export DESIGN_NICKNAME = $(SYNTH_TOP)
@@ -18,6 +18,12 @@ SYNTH_SHARE_BANK ?= 1
 ifeq ($(SYNTH_SHARE_BANK),1)
 export SYNTH_CANONICALIZE_TCL = $(SYNTH_DIR)/share_bank.tcl
 endif
+else
+# A unit top keeps its interface ports, which become flat ports named after the interface
+# member. SYNTH_PARAMS sets its parameters as name and value pairs ("DEPTH 1024 WIDTH 576").
+SYNTH_PARAMS ?=
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
 endif
 
 # FRONTEND
