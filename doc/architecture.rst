@@ -426,12 +426,16 @@ placement in P1 without a shared port. The fixed-point rules are in doc/interfac
 Crossbar and order
 ~~~~~~~~~~~~~~~~~~
 
-Every bank offers the head of its event FIFO each cycle. A slice takes the offer of the
-lowest-numbered bank among those offering to it, and at most one per cycle, so four events can
-be taken in one cycle when they go to four slices. The order is fixed, so a bank that keeps
-offering to one slice at the slice's full rate holds back the higher-numbered banks that offer
-to the same slice. Banks send at most two events per pass and the passes of one core are spread
-over four banks, so we accept this.
+Every bank offers the head of its event FIFO each cycle. A slice takes at most one offer per
+cycle, so four events can be taken in one cycle when they go to four slices. Each slice has its
+own round-robin pointer over the banks (``bt_rr_arbiter``). It takes the first offering bank at
+or after the pointer, and the pointer then moves to the bank after the one taken. A bank that
+offers to a busy slice therefore waits for at most three events of other banks, and one bank
+that keeps offering at the slice's full rate cannot hold the others back. The events of one bank
+are still taken in FIFO order, and events taken in one cycle go to different slices and so to
+different entries, so the order in which an entry sees its events is the order the slice takes
+them. ``place_fair`` checks the rotation and the three-event bound with all four banks on one
+slice.
 
 Slice pipeline
 ~~~~~~~~~~~~~~

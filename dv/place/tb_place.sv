@@ -64,6 +64,9 @@ module tb_place;
   longint unsigned accepted[NUM_BANKS];
   longint unsigned slice_accepts[NUM_CORES];
   longint last_activity;
+  int rr_first[NUM_CORES];  // bank the slice looks at first
+  int passed_over[NUM_BANKS];  // events the bank's slice took from other banks while it waited
+  int worst_wait = 0;
 
   place_decision_t bank_copy[NUM_BANKS][PLACE_ENTRIES];
   logic [SIG_INDEX_W+2:0] update_log[NUM_BANKS][$];
@@ -90,6 +93,7 @@ module tb_place;
       foreach (bank_copy[b][i]) bank_copy[b][i] = '0;
     end
     foreach (slice_accepts[s]) slice_accepts[s] = 0;
+    foreach (passed_over[b]) passed_over[b] = 0;
     updates = 0;
   endfunction
 
@@ -109,6 +113,7 @@ module tb_place;
     cycle <= cycle + 1;
     if (!rst_n) begin
       for (int b = 0; b < NUM_BANKS; b++) offering[b] = 0;
+      foreach (rr_first[c]) rr_first[c] = 0;
       event_valid <= '0;
     end else begin
       bit [NUM_CORES-1:0] taken;
@@ -122,11 +127,14 @@ module tb_place;
           slice = slice_of(event_data[b]);
           bt_tb_pkg::check(!taken[slice], $sformatf(
                            "cycle %0d: two events accepted for slice %0d", cycle, slice));
-          for (int lower = 0; lower < b; lower++) begin
+          for (int step = 0; step < (b - rr_first[slice] + NUM_BANKS) % NUM_BANKS; step++) begin
+            int other;
+            other = (rr_first[slice] + step) % NUM_BANKS;
             bt_tb_pkg::check(
-                !(event_valid[lower] && slice_of(event_data[lower]) == slice), $sformatf(
-                "cycle %0d: slice %0d took bank %0d ahead of bank %0d", cycle, slice, b, lower));
+                !(event_valid[other] && slice_of(event_data[other]) == slice), $sformatf(
+                "cycle %0d: slice %0d took bank %0d ahead of bank %0d", cycle, slice, b, other));
           end
+          rr_first[slice] = (b + 1) % NUM_BANKS;
           taken[slice] = 1;
           model.apply(event_data[b], cfg);
           if (int'(event_data[b].sig_index) == trace_index) show_event(b, event_data[b]);
@@ -135,6 +143,19 @@ module tb_place;
           void'(bank_q[b].pop_front());
           offering[b]   = 0;
           last_activity = cycle;
+        end
+      end
+
+      // fairness
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (event_valid[b] && !event_ready[b]) begin
+          if (taken[slice_of(event_data[b])]) passed_over[b]++;
+          worst_wait = passed_over[b] > worst_wait ? passed_over[b] : worst_wait;
+          bt_tb_pkg::check(
+              passed_over[b] < NUM_BANKS, $sformatf(
+              "cycle %0d: bank %0d passed over %0d times by its slice", cycle, b, passed_over[b]));
+        end else begin
+          passed_over[b] = 0;
         end
       end
 
@@ -683,6 +704,20 @@ module tb_place;
     phase("window lowered to 5");
   endtask
 
+  // All four banks offer to one slice at once, so a slice that favoured one bank would pass
+  // over the others many times in a row
+  task automatic test_fair();
+    valid_percent = 100;
+    gen_same_slice(1500, 6);
+    phase("four banks on one slice");
+    bt_tb_pkg::check(
+        worst_wait == NUM_BANKS - 1, $sformatf(
+        "the longest wait was %0d events of other banks, %0d expected", worst_wait, NUM_BANKS - 1));
+    valid_percent = 60;
+    gen_same_slice(1500, 40);
+    phase("four banks on one slice with gaps");
+  endtask
+
   // A reset in the middle of traffic leaves every entry and every decision at zero
   task automatic test_reset();
     int pool[$];
@@ -724,10 +759,12 @@ module tb_place;
       "same_entry": test_same_entry();
       "window_lower": test_window_lower();
       "reset": test_reset();
+      "fair": test_fair();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
-    $display("%s: %0d cycles", test_name, cycle);
+    $display("%s: %0d cycles, longest wait %0d events of other banks", test_name, cycle,
+             worst_wait);
     bt_tb_pkg::report(test_name);
     $finish;
   end

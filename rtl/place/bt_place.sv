@@ -33,6 +33,8 @@ module bt_place
   place_event_t [NUM_CORES-1:0] slice_event;
 
   bt_place_xbar u_xbar (
+      .clk        (clk),
+      .rst_n      (rst_n),
       .bank_valid (bank_valid),
       .bank_ready (bank_ready),
       .bank_event (bank_event),

@@ -1,7 +1,9 @@
-// Event crossbar from the four banks to the four slices, lowest bank first for each slice.
+// Event crossbar from the four banks to the four slices, round robin over the banks per slice.
 module bt_place_xbar
   import bt_pkg::*;
 (
+    input  logic                         clk,
+    input  logic                         rst_n,
     input  logic         [NUM_BANKS-1:0] bank_valid,
     output logic         [NUM_BANKS-1:0] bank_ready,
     input  place_event_t [NUM_BANKS-1:0] bank_event,
@@ -11,7 +13,7 @@ module bt_place_xbar
     output place_event_t [NUM_CORES-1:0] slice_event
 );
 
-  // SELECTION
+  // OFFERS
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] offer;
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] chosen;
 
@@ -21,14 +23,31 @@ module bt_place_xbar
         offer[core][bank] = bank_valid[bank]
             && bank_event[bank].sig_index[SIG_INDEX_W-1-:CORE_W] == CORE_W'(core);
       end
-      chosen[core] = offer[core] & ~(offer[core] - 1'b1);
     end
+  end
+
+  // SELECTION
+  // The priority of a slice moves past the bank it took, so a bank that offers to the slice
+  // every cycle cannot hold the others back.
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
+    logic [$clog2(NUM_BANKS)-1:0] chosen_index_unused;
+
+    bt_rr_arbiter #(
+        .N(NUM_BANKS)
+    ) u_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (offer[core]),
+        .advance    (slice_ready[core]),
+        .grant      (chosen[core]),
+        .grant_index(chosen_index_unused),
+        .grant_valid(slice_valid[core])
+    );
   end
 
   // SLICE SIDE
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      slice_valid[core] = |offer[core];
       slice_event[core] = '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (chosen[core][bank]) slice_event[core] |= bank_event[bank];
