@@ -26,6 +26,10 @@ module bt_mram_sram
   localparam int COUNT_W = $clog2(WRITE_CYCLES + 1);
   localparam int ISSUE_STAGE = READ_LATENCY - 2;
 
+  if (READ_LATENCY < 3 || WRITE_CYCLES < 2) begin : g_timing_error
+    $error("bt_mram_sram: READ_LATENCY must be at least 3 and WRITE_CYCLES at least 2");
+  end
+
   logic                    accept;
   logic [       GAP_W-1:0] read_gap_q;
   logic [     COUNT_W-1:0] write_count_q;
@@ -33,9 +37,9 @@ module bt_mram_sram
   logic [  MRAM_ROW_W-1:0] write_data_q;
   logic [  MRAM_WEN_W-1:0] write_wen_q;
   logic [READ_LATENCY-1:0] read_valid_q;
-  logic [ ROW_INDEX_W-1:0] read_row_q    [ISSUE_STAGE+1];
-  logic                    read_issue;
-  logic                    write_commit;
+  logic [ ROW_INDEX_W-1:0] read_row_q        [ISSUE_STAGE];
+  logic                    read_issue_next;
+  logic                    write_commit_next;
 
   assign busy_o = !rst_n || read_gap_q != '0 || write_count_q != '0;
   assign accept = cmd_valid_i && !busy_o;
@@ -56,7 +60,7 @@ module bt_mram_sram
 
   always_ff @(posedge clk) begin
     read_row_q[0] <= cmd_row_i;
-    for (int i = 1; i <= ISSUE_STAGE; i++) read_row_q[i] <= read_row_q[i-1];
+    for (int i = 1; i < ISSUE_STAGE; i++) read_row_q[i] <= read_row_q[i-1];
   end
 
   always_ff @(posedge clk) begin
@@ -69,7 +73,7 @@ module bt_mram_sram
     end
   end
 
-  assign read_issue = read_valid_q[ISSUE_STAGE];
+  assign read_issue_next = read_valid_q[ISSUE_STAGE-1];
 
   // WRITE
   // The row is written in the last cycle of the write, as the array does.
@@ -95,7 +99,7 @@ module bt_mram_sram
     end
   end
 
-  assign write_commit = write_count_q == COUNT_W'(1);
+  assign write_commit_next = write_count_q == COUNT_W'(2);
 
   // RAMS
   // One RAM per write-enable group, the eight data words and the check bits, because the
@@ -104,14 +108,39 @@ module bt_mram_sram
     localparam int Lsb = g * WORD_W;
     localparam int Width = g < WORDS_PER_LINE ? WORD_W : MRAM_CHECK_W;
 
+    logic                   ram_en_next;
+    logic                   ram_en_q;
+    logic                   ram_we_q;
+    logic [ROW_INDEX_W-1:0] ram_row_q;
+
+    // Every group registers its own enable, write and row a cycle ahead, because one shared
+    // net to the macros of all groups is too slow. The group's write enable in the load
+    // condition keeps synthesis from merging the copies.
+    assign ram_en_next = read_issue_next || (write_commit_next && write_wen_q[g]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ram_en_q <= 1'b0;
+      end else begin
+        ram_en_q <= ram_en_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ram_en_next) begin
+        ram_we_q  <= write_commit_next;
+        ram_row_q <= write_commit_next ? write_row_q : read_row_q[ISSUE_STAGE-1];
+      end
+    end
+
     bt_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(Width)
     ) u_ram (
         .clk    (clk),
-        .en_i   (read_issue || (write_commit && write_wen_q[g])),
-        .we_i   (write_commit),
-        .addr_i (write_commit ? write_row_q : read_row_q[ISSUE_STAGE]),
+        .en_i   (ram_en_q),
+        .we_i   (ram_we_q),
+        .addr_i (ram_row_q),
         .wdata_i(write_data_q[Lsb+:Width]),
         .rdata_o(rd_data_o[Lsb+:Width])
     );

@@ -63,15 +63,35 @@ module bt_ram_sp #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic                          row_en;
+      logic                          row_we;
+      logic [        MacroAddrW-1:0] row_addr;
+      logic [Columns*MacroWidth-1:0] row_wdata;
+
+      // Each row gets its own copy of the inputs, gated by its enable, because a shared net
+      // into every tile is not buffered before placement and is far too slow. A macro ignores
+      // its inputs while its enable is low, so the gating changes nothing.
+      assign row_en = en_i && row == RowW'(r);
+
+      if (Rows > 1) begin : g_gated
+        assign row_we    = we_i && row_en;
+        assign row_addr  = macro_addr & {MacroAddrW{row_en}};
+        assign row_wdata = wide_wdata & {(Columns * MacroWidth) {row_we}};
+      end else begin : g_direct
+        assign row_we    = we_i;
+        assign row_addr  = macro_addr;
+        assign row_wdata = wide_wdata;
+      end
+
       for (genvar c = 0; c < Columns; c++) begin : g_column
         bt_ram_sp_macro #(
             .MACRO(Macro)
         ) u_tile (
             .clk    (clk),
-            .en_i   (en_i && row == RowW'(r)),
-            .we_i   (we_i),
-            .addr_i (macro_addr),
-            .wdata_i(wide_wdata[c*MacroWidth+:MacroWidth]),
+            .en_i   (row_en),
+            .we_i   (row_we),
+            .addr_i (row_addr),
+            .wdata_i(row_wdata[c*MacroWidth+:MacroWidth]),
             .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end
