@@ -859,24 +859,44 @@ We tile a wrapper onto the ASAP7 macros by these rules:
 - Rows of macros tile the depth and columns tile the width. The upper address bits enable one
   row, a register holds the row of the last read, and a multiplexer picks that row's output.
   Unused top bits of the last column are written as zero.
+- With more than one row, each row's write enable, address and write data are gated by the
+  row's enable. A macro ignores them while it is not enabled, so this changes no result, but
+  each input then drives one gate per row instead of every tile. Synthesis does not buffer a
+  net into macro pins before placement, and the shared net of the four data ways of a bank
+  (144 tiles) was the worst path of the full-size netlist.
 - The macros have no write mask, so a masked write is built from separate narrower RAMs, one per
   write-enable group. No wrapper does a read-modify-write.
 
 The fakeram macros return the old row on a write, so in the synthesis view a write into the row
-of the last read changes ``rdata_o``. Read data is therefore only defined in the cycle after its
-read, which is how the bank arrays and the AXI store take it. The register files are not specified for a read and a
-write of one row in the same cycle, so read-first holds only in the model.
+of the last read changes ``rdata_o``. Read data is therefore only defined from the cycle after
+its read until the next access, which is how the bank arrays and the AXI store take it. The
+register files are not specified for a read and a write of one row in the same cycle, so
+read-first holds only in the model and in the flip-flop view. The one 1R1W array of the design
+(the decision copy) is in flip-flops, so no design array depends on it.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
 model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
 raises ``wr_done_o`` at its end. The row of a read travels down the latency and reads the RAM one
 cycle before its data is due. The write is held in a register and written in its last cycle, so
 a late read never meets a write commit. There are nine RAMs per sub-array, one per write-enable
-group (eight 64-bit words and the 21 check bits). ``wr_fail_o`` is tied low and nothing is
-injected.
+group (eight 64-bit words and the 21 check bits). Each group registers its RAM enable, write
+and row one cycle ahead from the read delay line and the write counter, so the 114 tiles of a
+sub-array are not driven from the write counter through one shared net. ``wr_fail_o`` is tied
+low and nothing is injected. A reset in the middle of a write leaves the row unwritten, where
+the model damages the written words.
 
-At 1,024 sets per bank the wrappers map as follows (``bt_macro_pkg`` rule, counted from the
-elaborated design).
+``tb_ramsyn`` (``make test``, ``ramsyn`` and ``ramsyn_seed2``) runs the synthesis views beside
+the simulation models on random traffic and compares every read in the window the wrapper
+defines. It covers seven ``bt_ram_sp`` sizes (flip-flops, one macro row, several rows and
+columns, depths that are not a power of two, the bank data and MRAM check-bit arrays), four
+``bt_ram_1r1w`` sizes and the MRAM stand-in at 64, 193 and 3,072 rows, with a reset now and
+then. The macros are simulated by models that ``dv/ramsyn/gen_macro_models.py`` writes from the
+port views. A same-row read and write of a register-file view is counted and not compared, and
+after a reset in a write the MRAM testbench no longer compares the words of that write.
+
+At 1,024 sets per bank the wrappers map as follows. The ``bt_macro_pkg`` rule was applied to
+the sizes in the RTL, and the rows for ``bt_bank_rows``, the predictor and the tag shadow were
+not counted from an elaborated design.
 
 .. list-table::
    :header-rows: 1
@@ -901,30 +921,42 @@ elaborated design).
      - 16
      - 3,072 x 21
      - 6 x 3 fakeram_512x8
-   * - way states (``bt_bank_arrays``, 1R1W)
-     - 4
-     - 1,024 x 256
-     - 8 x 4 fakeregfile_128x64
-   * - ages (``bt_bank_arrays``, 1R1W)
-     - 4
-     - 1,024 x 64
-     - 8 x 1 fakeregfile_128x64
-   * - snoop-filter rows (``bt_snoopf``, 1R1W)
-     - 4
-     - 256 x 296
-     - 2 x 5 fakeregfile_128x64
+   * - way states, four per bank (``bt_bank_rows`` in ``bt_bank_arrays``)
+     - 16
+     - 256 x 256
+     - 1 x 1 fakeram7_256x256
+   * - ages, four per bank (``bt_bank_rows`` in ``bt_bank_arrays``)
+     - 16
+     - 256 x 64
+     - 1 x 1 fakeram_256x64
+   * - snoop-filter rows, four per bank (``bt_bank_rows`` in ``bt_snoopf``)
+     - 16
+     - 64 x 296
+     - 1 x 11 fakeram7_64x28
    * - placement decision copy (``bt_bank_place``, 1R1W)
      - 4
      - 1,024 x 3
+     - flip-flops
+   * - predictor entries, two per slice (``bt_place_slice``)
+     - 8
+     - 128 x 75
+     - 2 x 3 fakeram7_64x25
+   * - tag-shadow data words, eight per slot (``bt_mram_sram`` in ``bt_pwr_slot``)
+     - 128
+     - 193 x 64
+     - 1 x 1 fakeram_256x64
+   * - tag-shadow check bits, one per slot (``bt_mram_sram`` in ``bt_pwr_slot``)
+     - 16
+     - 193 x 21
      - flip-flops
    * - AXI read first beats (``bt_axi_read``)
      - 1
      - 64 x 257
      - 1 x 12 fakeram_64x22
 
-The way states, ages and snoop-filter rows are about 1.2 Mbit of register file over the four
-banks. They are the arrays that move to single-port RAMs, after which only small 1R1W arrays
-remain.
+The way states, ages and snoop-filter rows are interleaved over four single-port RAMs by the
+two low bits of the set (``bt_bank_rows``). The decision copy is the one 1R1W array left, and it
+is small enough for flip-flops.
 
 Flip-flop arrays
 ~~~~~~~~~~~~~~~~
