@@ -1020,7 +1020,7 @@ Budgets
    * - MRAM writes
      - 4 sub-arrays per bank at one line per 40 cycles, 0.1 lines per cycle per bank
    * - checkpoint, restore
-     - 8,929 of 32,000 after the last SRAM write-back and 4,214 of 8,000 from reset, at 1,024
+     - 8,929 of 32,000 after the last SRAM write-back and 4,181 of 8,000 from reset, at 1,024
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 

@@ -230,12 +230,13 @@ module bt_pwr_shadow
   logic [SET_W:0] group_base_q;  // first set of the group being read
   logic [JW:0] read_count_q;
   logic [JW:0] record_count_q;
-  logic [CountW-1:0] tag_outstanding_q;
+  logic [CountW-1:0] tag_outstanding_q;  // issued and not yet answered, queued ones included
   logic emitting_q;
   logic last_group;
-  logic tag_rd_valid_q;
-  logic [SET_W-1:0] tag_rd_set_q;
   logic issue_tag_read;
+  logic read_full;
+  logic read_head_valid;
+  logic rsp_seen_q;
 
   logic response_q;
   logic [JW-1:0] response_slot_q;
@@ -246,31 +247,36 @@ module bt_pwr_shadow
 
   assign last_group = group_base_q == (SET_W + 1)'(SETS - Records);
   assign issue_tag_read = state_q == SH_CHECKPOINT && !abort && !emitting_q &&
-                          read_count_q != (JW + 1)'(Records) && (!tag_rd_valid_q || tag_rd_ready);
+                          read_count_q != (JW + 1)'(Records) && !read_full;
+
+  // Tag reads leave through a two-entry queue and are counted when they are queued, so the
+  // bank's tag_rd_ready and tag_rsp_valid reach only the queue pointers and a registered
+  // decrement. The count can stay one high for a cycle, which only delays the drain.
+  bt_flop_fifo #(
+      .T    (logic [SET_W-1:0]),
+      .DEPTH(2)
+  ) u_tag_reads (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (issue_tag_read),
+      .push_data (group_base_q[SET_W-1:0] + SET_W'(read_count_q)),
+      .full      (read_full),
+      .pop       (read_head_valid && tag_rd_ready),
+      .head_valid(read_head_valid),
+      .head      (tag_rd_set)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_rd_valid_q <= 1'b0;
+      rsp_seen_q <= 1'b0;
       tag_outstanding_q <= '0;
     end else begin
-      if (issue_tag_read) begin
-        tag_rd_valid_q <= 1'b1;
-      end else if (tag_rd_ready) begin
-        tag_rd_valid_q <= 1'b0;
-      end
-      tag_outstanding_q <= tag_outstanding_q + CountW'(tag_rd_valid_q && tag_rd_ready) -
-                           CountW'(tag_rsp_valid);
+      rsp_seen_q <= tag_rsp_valid;
+      tag_outstanding_q <= tag_outstanding_q + CountW'(issue_tag_read) - CountW'(rsp_seen_q);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issue_tag_read) begin
-      tag_rd_set_q <= group_base_q[SET_W-1:0] + SET_W'(read_count_q);
-    end
-  end
-
-  assign tag_rd_valid = tag_rd_valid_q;
-  assign tag_rd_set   = tag_rd_set_q;
+  assign tag_rd_valid = read_head_valid;
 
   // responses are registered, then packed with their CRC into the group buffer
   always_ff @(posedge clk) begin
@@ -624,7 +630,6 @@ module bt_pwr_shadow
   logic record_good;
   logic [CRC_W-1:0] record_crc;
   logic [CountW-1:0] records_done_q;
-  logic tag_wr_valid_q;
   logic clear_failed;
   logic [1:0][Words-1:0] present_q;
   logic [1:0][Words-1:0] bad_q;  // word uncorrectable
@@ -705,37 +710,60 @@ module bt_pwr_shadow
 
   assign record_good = !record_bad_q && record_q[SeqLsb+:SEQ_W] == seq_q &&
                        record_q[CrcLsb+:CRC_W] == record_crc;
-  assign record_advance = record_valid_q && (!tag_wr_valid_q || tag_wr_ready);
+
+  // Tag writes leave through a two-entry queue, so the bank's tag_wr_ready moves only the
+  // queue pointers. Taken straight into the record stage it was too late for the unpack
+  // enables at full size.
+  typedef struct packed {
+    logic [SET_W-1:0]  set;
+    logic [SeqLsb-1:0] entries;
+  } tag_write_t;
+
+  logic       write_push;
+  logic       write_full;
+  logic       write_pop;
+  logic       write_head_valid;
+  tag_write_t write_head;
+
+  assign record_advance = record_valid_q && !write_full;
+  assign write_push = record_advance && record_good;
+  assign write_pop = write_head_valid && tag_wr_ready;
+
+  bt_flop_fifo #(
+      .T    (tag_write_t),
+      .DEPTH(2)
+  ) u_tag_writes (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (write_push),
+      .push_data ({record_set_q, record_q[SeqLsb-1:0]}),
+      .full      (write_full),
+      .pop       (write_pop),
+      .head_valid(write_head_valid),
+      .head      (write_head)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_wr_valid_q <= 1'b0;
       records_done_q <= '0;
       restored       <= 1'b0;
       restore_error  <= 1'b0;
     end else begin
       restore_error <= (record_advance && !record_good) || clear_failed;
       if (record_advance) records_done_q <= records_done_q + 1'b1;
-      if (record_advance && record_good) begin
-        tag_wr_valid_q <= 1'b1;
-      end else if (tag_wr_ready) begin
-        tag_wr_valid_q <= 1'b0;
-      end
-      if (tag_wr_valid_q && tag_wr_ready) restored <= 1'b1;
+      if (write_pop) restored <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (record_advance && record_good) begin
-      tag_wr_set <= record_set_q;
-      for (int i = 0; i < MRAM_WAYS; i++) begin
-        {tag_wr_retired[i], tag_wr_poison[i], tag_wr_dirty[i], tag_wr_line_valid[i],
-         tag_wr_tag[i]} <= record_q[i*EntryW+:EntryW];
-      end
+  always_comb begin
+    tag_wr_set = write_head.set;
+    for (int i = 0; i < MRAM_WAYS; i++) begin
+      {tag_wr_retired[i], tag_wr_poison[i], tag_wr_dirty[i], tag_wr_line_valid[i],
+       tag_wr_tag[i]} = write_head.entries[i*EntryW+:EntryW];
     end
   end
 
-  assign tag_wr_valid = tag_wr_valid_q;
+  assign tag_wr_valid = write_head_valid;
 
   // SEQUENCE
   assign clear_failed = state_q == SH_VALIDITY && validity_kind_q == VALIDITY_CLEAR &&
@@ -774,7 +802,7 @@ module bt_pwr_shadow
           end
         end
         SH_RESTORE: begin
-          if (records_done_q == CountW'(SETS) && !tag_wr_valid_q) begin
+          if (records_done_q == CountW'(SETS) && !write_head_valid) begin
             state_q           <= SH_VALIDITY;
             validity_kind_q   <= VALIDITY_CLEAR;
             validity_issued_q <= 1'b0;
@@ -835,7 +863,7 @@ module bt_pwr_shadow
           if (abort) state_q <= SH_DRAIN;
         end
         SH_DRAIN: begin
-          if (slots_free && tag_outstanding_q == '0 && !tag_rd_valid_q && !response_q) begin
+          if (slots_free && tag_outstanding_q == '0 && !response_q) begin
             if (touched_q) begin
               state_q           <= SH_VALIDITY;
               validity_kind_q   <= VALIDITY_CLEAR;

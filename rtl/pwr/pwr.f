@@ -1,3 +1,5 @@
+rtl/top/bt_flop_fifo.sv
+rtl/top/bt_flop_fifo_checker.sv
 rtl/pwr/bt_pwr_pkg.sv
 rtl/pwr/bt_pwr_crc32.sv
 rtl/pwr/bt_pwr_gate.sv
