@@ -5,6 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/model
 limit=300
+threads=2
 failed=0
 mkdir -p "$build/mutants"
 
@@ -15,7 +16,7 @@ check() {
   model=$2
   expect=$3
   log=$build/$name.log
-  if ! rumur --quiet --output "$build/$name.c" "$model"; then
+  if ! rumur --quiet --threads $threads --output "$build/$name.c" "$model"; then
     echo "FAIL $name: rumur"
     failed=1
     return
