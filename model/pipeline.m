@@ -4,10 +4,11 @@ const
   REQUESTERS: 2;
   LINES: 2;
   REPLAY_SLOTS: 2;
-  QUEUE_SLOTS: 2;                -- MRAM write queue
+  QUEUE_SLOTS: 1;                -- MRAM write queue
   READ_SLOTS: 1;                 -- MRAM reads waiting for the sub-array
   SCRUB: false;                  -- patrol scrub as a pass source
   BACK_INVALIDATION: false;      -- one-entry snoop filter with its back-invalidation
+  MIGRATION: true;               -- swaps and demotions
 
 -- TYPES
 
@@ -16,23 +17,26 @@ type
   Line: scalarset(LINES);
   Value: boolean;                -- data equals the latest write
   Way: 0..1;                     -- way 0 SRAM, way 1 MRAM
-  Placement: 0..2;               -- 0 SRAM, 1 MRAM, 2 bypass
+  Choice: 0..2;                  -- placement (SRAM, MRAM, bypass) or scrub outcome
   ReplaySlot: 0..REPLAY_SLOTS-1;
   QueueSlot: 0..QUEUE_SLOTS-1;
   QueueCount: 0..QUEUE_SLOTS;
   ReadSlot: 0..READ_SLOTS-1;
-  Stage: 0..4;                   -- 0 no pass in P1-P4
+  Stage: 0..2;                   -- 0 none, 1 P1, 2 P2 to P4
 
   Operation: enum {Read, Write};
   Progress: enum {Idle, Queued, Replaying, Outstanding};
   Blocker: enum {NoBlocker, ByMshr, ByEviction, ByAwaitingWrite,
-                 ByBackInvalidate, ByMigration, ByScrub, ByMramRead, ByReplay};
-  Source: enum {NoSource, FillSource, SnoopSource, MigrationCommitSource,
-                MigrationStartSource, ReplaySource, CoreSource, ScrubSource};
+                 ByBackInvalidate, ByMigration, ByMramRead, ByReplay};
+  Source: enum {NoSource, SnoopSource, FillSource, StepSource, ReplaySource,
+                CoreSource, ScrubSource};
   Purpose: enum {ForHit, ForEviction, ForMigration, ForScrub};
-  MshrState: enum {MshrFree, WaitAddress, ReadIssued, DataReady};
-  MigrationState: enum {MigrationIdle, MigrationWanted, MigrationReading, MigrationReady};
-  ScrubState: enum {ScrubIdle, ScrubWanted, ScrubReading, ScrubCorrecting};
+  MshrKind: enum {MissMshr, SnoopMshr, ScrubMshr};
+  MshrState: enum {MshrFree, WaitSnoop, SnoopAnswered, WaitAddress, ReadIssued,
+                   WaitMram, DataReady};
+  MigrationState: enum {MigrationIdle, SwapRead, SwapCommit, DemoteCommit,
+                        DemoteGiveUp, MigrationReleasing};
+  ScrubState: enum {ScrubIdle, ScrubWanted};
 
   RequestState: record
     progress: Progress;
@@ -48,6 +52,8 @@ type
     blocker: Blocker;
     blockerSlot: ReplaySlot;
     blockerGone: boolean;
+    fromBuffer: boolean;         -- ReadShared answered from a migration buffer
+    bufferData: Value;
   end;
 
   ReplayEntry: record
@@ -63,15 +69,18 @@ type
     reserved: boolean;
     line: Line;
     dirty: boolean;
+    exclusive: boolean;          -- way state M, a core holds the line exclusively
   end;
 
   Mshr: record
     state: MshrState;
+    kind: MshrKind;
     line: Line;
     requester: Requester;
     operation: Operation;
     way: Way;
     bypass: boolean;
+    grant: boolean;              -- E for a ReadShared
     data: Value;
   end;
 
@@ -106,16 +115,26 @@ type
     requester: Requester;
   end;
 
+  -- One buffer, since the model has one set and the engine takes one
+  -- migration per set. A swap moves H from way 1 to way 0 and C back.
   Migration: record
     state: MigrationState;
-    sramData: Value;
-    mramData: Value;
+    offered: boolean;            -- the next step is offered to P0
+    swap: boolean;
+    hotLine: Line;
+    hotIn: boolean;
+    hotData: Value;
+    readOwed: boolean;           -- MRAM read of H not yet answered
+    partner: boolean;
+    coldLine: Line;
+    coldIn: boolean;
+    coldData: Value;
+    coldDirty: boolean;
   end;
 
-  Scrub: record
-    state: ScrubState;
-    line: Line;
-    data: Value;
+  Exclusive: record
+    valid: boolean;
+    holder: Requester;
   end;
 
   BackInvalidation: record
@@ -140,7 +159,8 @@ var
   queue: WriteQueue;
   reads: array[ReadSlot] of MramRead;
   migration: Migration;
-  scrub: Scrub;
+  scrub: ScrubState;
+  exclusive: array[Line] of Exclusive;  -- snoop filter: exclusive holder
   filterValid: boolean;
   filterLine: Line;
   backInvalidation: BackInvalidation;
@@ -163,15 +183,23 @@ begin
   error "line not in the L2";
 end;
 
-function MigrationHolds(l: Line): boolean;
+function MigrationBusy(): boolean;
 begin
-  return (migration.state = MigrationReading | migration.state = MigrationReady)
-       & HasLine(l);
+  return migration.state != MigrationIdle;
 end;
 
-function ScrubHolds(l: Line): boolean;
+function MigrationHolds(l: Line): boolean;
 begin
-  return (scrub.state = ScrubReading | scrub.state = ScrubCorrecting) & scrub.line = l;
+  return MigrationBusy()
+       & ((migration.swap & migration.hotLine = l)
+          | ((!migration.swap | migration.partner) & migration.coldLine = l));
+end;
+
+-- A swap names both ways of the set. A demotion names its MRAM way only in
+-- its commit pass.
+function BusyWay(w: Way): boolean;
+begin
+  return MigrationBusy() & migration.swap;
 end;
 
 function MshrHolds(l: Line): boolean;
@@ -206,7 +234,12 @@ end;
 function Held(l: Line): boolean;
 begin
   return MshrHolds(l) | EvictionHolds(l) | BackInvalidationHolds(l)
-       | MigrationHolds(l) | ScrubHolds(l) | ReadHolds(l);
+       | MigrationHolds(l) | ReadHolds(l);
+end;
+
+function OwnedByOther(l: Line; r: Requester): boolean;
+begin
+  return exclusive[l].valid & exclusive[l].holder != r;
 end;
 
 function ReadSlotFree(): boolean;
@@ -221,6 +254,29 @@ begin
     return true;
   endif;
   return queue.count < QUEUE_SLOTS;
+end;
+
+-- The buffer's copy of a line, once it is there (lookup_data_valid).
+function BufferHasData(l: Line): boolean;
+begin
+  if !MigrationBusy() then
+    return false;
+  endif;
+  if migration.swap & migration.hotLine = l then
+    return migration.hotIn;
+  endif;
+  if (!migration.swap | migration.partner) & migration.coldLine = l then
+    return migration.coldIn;
+  endif;
+  return false;
+end;
+
+function BufferData(l: Line): Value;
+begin
+  if migration.swap & migration.hotLine = l then
+    return migration.hotData;
+  endif;
+  return migration.coldData;
 end;
 
 -- RELEASES
@@ -333,16 +389,13 @@ begin
   if mshr.state = DataReady & mshr.line = l then
     mshr.data := false;
   endif;
-  if migration.state = MigrationReading | migration.state = MigrationReady then
-    if ways[0].line = l then
-      migration.sramData := false;
+  if MigrationBusy() then
+    if migration.swap & migration.hotLine = l & migration.hotIn then
+      migration.hotData := false;
     endif;
-    if migration.state = MigrationReady & ways[1].line = l then
-      migration.mramData := false;
+    if (!migration.swap | migration.partner) & migration.coldLine = l & migration.coldIn then
+      migration.coldData := false;
     endif;
-  endif;
-  if scrub.state = ScrubCorrecting & scrub.line = l then
-    scrub.data := false;
   endif;
   memory[l] := false;
 end;
@@ -376,6 +429,27 @@ begin
   request[r].progress := Idle;
 end;
 
+-- The grant of a ReadShared goes to the filter and to the way state of the line.
+procedure Grant(l: Line; r: Requester; e: boolean);
+begin
+  if e then
+    exclusive[l].valid := true;
+    exclusive[l].holder := r;
+  endif;
+  if HasLine(l) then
+    ways[WayOf(l)].exclusive := exclusive[l].valid;
+  endif;
+end;
+
+procedure ClearExclusive(l: Line);
+begin
+  undefine exclusive[l];
+  exclusive[l].valid := false;
+  if HasLine(l) then
+    ways[WayOf(l)].exclusive := false;
+  endif;
+end;
+
 -- A dirty victim moves to the eviction entry, reading MRAM first if needed.
 procedure EvictVictim(w: Way);
 begin
@@ -397,9 +471,9 @@ begin
   ways[w].reserved := true;
 end;
 
-function VictimAllowed(w: Way): boolean;
+function VictimAllowed(w: Way; demote: boolean): boolean;
 begin
-  if ways[w].reserved | migration.state != MigrationIdle & migration.state != MigrationWanted then
+  if ways[w].reserved | BusyWay(w) then
     return false;
   endif;
   if !ways[w].valid then
@@ -408,7 +482,7 @@ begin
   if Held(ways[w].line) then
     return false;
   endif;
-  if ways[w].dirty then
+  if ways[w].dirty & !demote then
     return !eviction.valid & (w = 0 | ReadSlotFree());
   endif;
   return true;
@@ -420,6 +494,7 @@ begin
        | (!backInvalidation.valid & !Held(filterLine));
 end;
 
+-- A back-invalidated line is no longer listed, so it has no exclusive holder.
 procedure ListLine(l: Line);
 begin
   if !BACK_INVALIDATION then
@@ -429,16 +504,70 @@ begin
     backInvalidation.valid := true;
     backInvalidation.line := filterLine;
     backInvalidation.answered := false;
+    undefine exclusive[filterLine];
+    exclusive[filterLine].valid := false;
   endif;
   filterValid := true;
   filterLine := l;
+end;
+
+-- MIGRATION REQUESTS
+
+-- A write hit in MRAM asks to swap H with the SRAM way that victim choice gives.
+function SwapAllowed(h: Line): boolean;
+begin
+  return !MigrationBusy()
+       & !MshrHolds(h) & !EvictionHolds(h) & !BackInvalidationHolds(h)
+       & VictimAllowed(0, true)
+       & (!ways[0].valid
+          | (!ways[0].exclusive & !MshrHolds(ways[0].line)
+             & !EvictionHolds(ways[0].line) & !BackInvalidationHolds(ways[0].line)));
+end;
+
+procedure RequestSwap(h: Line);
+begin
+  undefine migration;
+  migration.state := SwapRead;
+  migration.offered := true;
+  migration.swap := true;
+  migration.hotLine := h;
+  migration.hotIn := false;
+  migration.readOwed := false;
+  migration.partner := ways[0].valid;
+  if ways[0].valid then
+    migration.coldLine := ways[0].line;
+  endif;
+  migration.coldIn := false;
+end;
+
+-- An allocating pass hands a live SRAM victim to the engine instead of evicting it.
+function DemoteAllowed(place: Choice): boolean;
+begin
+  return place = 0 & !MigrationBusy()
+       & ways[0].valid & !ways[0].exclusive & VictimAllowed(0, true);
+end;
+
+procedure Demote();
+begin
+  undefine migration;
+  migration.state := DemoteCommit;
+  migration.offered := false;
+  migration.swap := false;
+  migration.readOwed := false;
+  migration.coldLine := ways[0].line;
+  migration.coldIn := true;
+  migration.coldData := sramData;
+  migration.coldDirty := ways[0].dirty;
+  undefine sramData;
+  ClearWay(0);
+  ways[0].reserved := true;
 end;
 
 -- P1 ADDRESS CAMS
 
 -- An earlier waiting request for the line is checked first, so that
 -- requests for one line replay in arrival order.
-function FindBlocker(l: Line; self: Requester; fromReplay: boolean): Blocker;
+function FindBlocker(l: Line; fromReplay: boolean): Blocker;
 begin
   if !fromReplay
      & exists s: ReplaySlot do
@@ -451,7 +580,6 @@ begin
   if AwaitingHolds(l) then return ByAwaitingWrite; endif;
   if BackInvalidationHolds(l) then return ByBackInvalidate; endif;
   if MigrationHolds(l) then return ByMigration; endif;
-  if ScrubHolds(l) then return ByScrub; endif;
   if ReadHolds(l) then return ByMramRead; endif;
   return NoBlocker;
 end;
@@ -470,37 +598,99 @@ end;
 
 -- Resources are checked before anything is written, so a pass that cannot
 -- commit leaves no trace and its request stays where it was.
-function RequestCanCommit(r: Requester; place: Placement): boolean;
+function RequestCanCommit(r: Requester; place: Choice; ask: boolean): boolean;
 var l: Line;
 begin
   l := request[r].line;
+  if request[r].operation = Read then
+    if !FilterAllowed(l) then
+      return false;
+    endif;
+    if pass.fromBuffer then
+      return place = 0;
+    endif;
+    if OwnedByOther(l, r) then
+      return place = 0 & mshr.state = MshrFree;
+    endif;
+  elsif OwnedByOther(l, r) then
+    return place = 0;
+  endif;
   if HasLine(l) then
     if request[r].operation = Read then
-      return place = 0 & FilterAllowed(l) & (WayOf(l) = 0 | ReadSlotFree());
+      return place = 0 & (WayOf(l) = 0 | ReadSlotFree());
     else
       return place = 0 & (WayOf(l) = 0 | QueueHasRoom(l));
     endif;
-  endif;
-  if request[r].operation = Read & !FilterAllowed(l) then
-    return false;
   endif;
   if place = 2 then
     return request[r].operation = Write & !eviction.valid
          | request[r].operation = Read & mshr.state = MshrFree;
   endif;
-  return mshr.state = MshrFree & VictimAllowed(place);
+  return mshr.state = MshrFree & VictimAllowed(place, ask & DemoteAllowed(place));
 end;
 
-procedure CommitRequest(r: Requester; place: Placement);
+-- Whether the free choice of a swap or demotion request changes anything.
+function AskMatters(r: Requester; place: Choice): boolean;
+var l: Line;
+begin
+  l := request[r].line;
+  if !MIGRATION | pass.fromBuffer | pass.blocker != NoBlocker | OwnedByOther(l, r) then
+    return false;
+  endif;
+  if HasLine(l) then
+    return request[r].operation = Write & WayOf(l) = 1 & SwapAllowed(l);
+  endif;
+  return place != 2 & DemoteAllowed(place);
+end;
+
+function GrantMatters(r: Requester): boolean;
+begin
+  return request[r].operation = Read & pass.blocker = NoBlocker
+       & !OwnedByOther(request[r].line, r);
+end;
+
+procedure Allocate(r: Requester; place: Choice; demote: boolean);
+var l: Line;
+begin
+  l := request[r].line;
+  undefine mshr;
+  mshr.kind := MissMshr;
+  mshr.line := l;
+  mshr.requester := r;
+  mshr.operation := request[r].operation;
+  mshr.bypass := place = 2;
+  if place != 2 then
+    mshr.way := place;
+    if demote then
+      Demote();
+    else
+      EvictVictim(place);
+    endif;
+  endif;
+end;
+
+procedure CommitRequest(r: Requester; place: Choice; ask: boolean; grant: boolean);
 var
   l: Line;
   w: Way;
-  v: Value;
+  demote: boolean;
 begin
   l := request[r].line;
+  assert !MigrationHolds(l) "a request is decided on a line in migration";
+  demote := ask & !HasLine(l) & DemoteAllowed(place);
+
   if request[r].operation = Read then
     ListLine(l);
-    if HasLine(l) then
+    if OwnedByOther(l, r) then
+      undefine mshr;
+      mshr.state := WaitSnoop;
+      mshr.kind := SnoopMshr;
+      mshr.line := l;
+      mshr.requester := r;
+      mshr.operation := Read;
+      request[r].progress := Outstanding;
+    elsif HasLine(l) then
+      Grant(l, r, grant);
       w := WayOf(l);
       if w = 0 then
         Respond(r, sramData);
@@ -509,45 +699,40 @@ begin
         request[r].progress := Outstanding;
       endif;
     else
-      undefine mshr;
+      Allocate(r, place, demote);
       mshr.state := WaitAddress;
-      mshr.line := l;
-      mshr.requester := r;
-      mshr.operation := Read;
-      mshr.bypass := place = 2;
-      if place != 2 then
-        mshr.way := place;
-        EvictVictim(place);
-      endif;
+      mshr.grant := grant;
       request[r].progress := Outstanding;
     endif;
 
+  -- a WriteBack from a core that is not the exclusive holder is dropped
+  elsif OwnedByOther(l, r) then
+    Acknowledge(r);
+
   else
     Supersede(l);
-    v := true;
+    ClearExclusive(l);
     if HasLine(l) then
       w := WayOf(l);
       ways[w].dirty := true;
       if w = 0 then
-        sramData := v;
+        sramData := true;
       else
-        QueueWrite(l, v);
+        QueueWrite(l, true);
+        if ask then
+          RequestSwap(l);
+        endif;
       endif;
     elsif place = 2 then
       eviction.valid := true;
       eviction.line := l;
       eviction.hasData := true;
-      eviction.data := v;
+      eviction.data := true;
     else
-      undefine mshr;
+      Allocate(r, place, demote);
       mshr.state := DataReady;
-      mshr.line := l;
-      mshr.requester := r;
-      mshr.operation := Write;
-      mshr.bypass := false;
-      mshr.way := place;
-      mshr.data := v;
-      EvictVictim(place);
+      mshr.grant := false;
+      mshr.data := true;
     endif;
     Acknowledge(r);
   endif;
@@ -560,7 +745,7 @@ begin
   Release(ByReplay, s);
 end;
 
-procedure RequestPass(place: Placement);
+procedure RequestPass(place: Choice; ask: boolean; grant: boolean);
 var
   r: Requester;
   s: ReplaySlot;
@@ -598,7 +783,7 @@ begin
   endif;
 
   -- commit
-  if !RequestCanCommit(r, place) then
+  if !RequestCanCommit(r, place, ask) then
     if pass.source = ReplaySource then
       replay[pass.slot].awake := true;
     endif;
@@ -607,17 +792,52 @@ begin
   if pass.source = ReplaySource then
     RemoveReplay(pass.slot);
   endif;
-  CommitRequest(r, place);
+
+  -- ReadShared answered from a migration buffer with the data taken in P1
+  if pass.fromBuffer then
+    ListLine(request[r].line);
+    Grant(request[r].line, r, grant);
+    Respond(r, pass.bufferData);
+    return;
+  endif;
+
+  CommitRequest(r, place, ask, grant);
 end;
 
-procedure FillPass();
+-- Fills, and the completion of a scrub read with its outcome.
+procedure FillPass(outcome: Choice);
 var
   r: Requester;
   l: Line;
 begin
-  r := mshr.requester;
   l := mshr.line;
+
+  if mshr.kind = ScrubMshr then
+    assert HasLine(l) & WayOf(l) = mshr.way "scrubbed line moved";
+    if outcome = 1 then
+      if mshr.way = 1 & !QueueHasRoom(l) then
+        return;
+      endif;
+      if mshr.way = 0 then
+        sramData := mshr.data;
+      else
+        QueueWrite(l, mshr.data);
+      endif;
+    elsif outcome = 2 & !ways[mshr.way].dirty then
+      if mshr.way = 0 then
+        undefine sramData;
+      endif;
+      ClearWay(mshr.way);
+    endif;
+    FreeMshr();
+    return;
+  endif;
+
+  r := mshr.requester;
   if mshr.bypass then
+    if mshr.operation = Read then
+      Grant(l, r, mshr.grant);
+    endif;
     Respond(r, mshr.data);
     FreeMshr();
     return;
@@ -629,63 +849,195 @@ begin
   ways[mshr.way].reserved := false;
   ways[mshr.way].line := l;
   ways[mshr.way].dirty := mshr.operation = Write;
+  ways[mshr.way].exclusive := false;
   if mshr.way = 0 then
     sramData := mshr.data;
   else
     QueueWrite(l, mshr.data);
   endif;
   if mshr.operation = Read then
+    Grant(l, r, mshr.grant);
     Respond(r, mshr.data);
   endif;
   FreeMshr();
 end;
 
-procedure MigrationStartPass();
+-- MIGRATION STEPS
+
+procedure Finish();
 begin
-  if !(ways[0].valid & ways[1].valid) | ways[0].reserved | ways[1].reserved
-     | Held(ways[0].line) | Held(ways[1].line) | !ReadSlotFree() then
-    migration.state := MigrationIdle;
-    return;
-  endif;
-  migration.state := MigrationReading;
-  migration.sramData := sramData;
-  IssueRead(ForMigration, ways[1].line);
+  migration.state := MigrationReleasing;
+  migration.offered := false;
 end;
 
--- The commit swaps the tag entries as this pass reads them.
-procedure MigrationCommitPass();
+-- A retried step is offered again some cycles later.
+procedure Retry();
+begin
+  migration.offered := false;
+end;
+
+-- Read step: C from the SRAM way with the result, H from MRAM later.
+procedure SwapReadStep();
+var h: Line;
+begin
+  h := migration.hotLine;
+  if !(ways[1].valid & ways[1].line = h)
+     | (migration.partner & !(ways[0].valid & ways[0].line = migration.coldLine))
+     | (!migration.partner & ways[0].valid)
+     | ways[1].exclusive | (migration.partner & ways[0].exclusive)
+     | MshrHolds(h) | EvictionHolds(h) | BackInvalidationHolds(h) | ReadHolds(h)
+     | (migration.partner
+        & (MshrHolds(migration.coldLine) | EvictionHolds(migration.coldLine)
+           | BackInvalidationHolds(migration.coldLine))) then
+    Finish();
+    return;
+  endif;
+  if !ReadSlotFree() then
+    Retry();
+    return;
+  endif;
+  if migration.partner then
+    migration.coldIn := true;
+    migration.coldData := sramData;
+  endif;
+  IssueRead(ForMigration, h);
+  migration.readOwed := true;
+  migration.state := SwapCommit;
+  migration.offered := false;
+end;
+
+-- The commit rewrites both tag entries as this pass reads them.
+procedure SwapCommitStep();
 var held: WayEntry;
 begin
-  if !QueueHasRoom(ways[0].line) then
+  if !(ways[1].valid & ways[1].line = migration.hotLine)
+     | (migration.partner & !(ways[0].valid & ways[0].line = migration.coldLine))
+     | (!migration.partner & ways[0].valid) then
+    Finish();
+    return;
+  endif;
+  if migration.partner & !QueueHasRoom(migration.coldLine) then
+    Retry();
     return;
   endif;
   held := ways[0];
   ways[0] := ways[1];
-  ways[1] := held;
-  sramData := migration.mramData;
-  QueueWrite(ways[1].line, migration.sramData);
-  undefine migration;
-  migration.state := MigrationIdle;
-  Release(ByMigration, 0);
+  if migration.partner then
+    ways[1] := held;
+    QueueWrite(migration.coldLine, migration.coldData);
+  else
+    ClearWay(1);
+  endif;
+  sramData := migration.hotData;
+  Finish();
 end;
 
-procedure ScrubPass();
+-- The MRAM victim W is evicted as in an allocating pass and V takes its way.
+-- V's way state comes from the filter as this pass reads it, because a
+-- ReadShared answered from the buffer may have granted E since the hand-over.
+procedure DemoteCommitStep();
+var v: Line;
 begin
-  if !ways[1].valid | Held(ways[1].line) | !ReadSlotFree() then
-    undefine scrub;
-    scrub.state := ScrubIdle;
+  v := migration.coldLine;
+  if !VictimAllowed(1, false) | !QueueHasRoom(v) then
+    Retry();
     return;
   endif;
-  scrub.state := ScrubReading;
-  scrub.line := ways[1].line;
-  IssueRead(ForScrub, ways[1].line);
+  EvictVictim(1);
+  ways[1].valid := true;
+  ways[1].reserved := false;
+  ways[1].line := v;
+  ways[1].dirty := migration.coldDirty;
+  ways[1].exclusive := exclusive[v].valid;
+  QueueWrite(v, migration.coldData);
+  Finish();
 end;
 
-procedure SnoopPass();
+procedure DemoteGiveUpStep();
 begin
-  undefine backInvalidation;
-  backInvalidation.valid := false;
-  Release(ByBackInvalidate, 0);
+  if migration.coldDirty then
+    if eviction.valid then
+      Retry();
+      return;
+    endif;
+    eviction.valid := true;
+    eviction.line := migration.coldLine;
+    eviction.hasData := true;
+    eviction.data := migration.coldData;
+  endif;
+  Finish();
+end;
+
+procedure StepPass();
+begin
+  if migration.state = SwapRead then
+    SwapReadStep();
+  elsif migration.state = SwapCommit then
+    SwapCommitStep();
+  elsif migration.state = DemoteCommit then
+    DemoteCommitStep();
+  else
+    DemoteGiveUpStep();
+  endif;
+end;
+
+-- SCRUB AND SNOOP PASSES
+
+-- The scrub reads one way into an MSHR, which holds the line until the outcome.
+procedure ScrubPass(w: Way);
+begin
+  scrub := ScrubIdle;
+  if !ways[w].valid | Held(ways[w].line) | BusyWay(w) | mshr.state != MshrFree
+     | (w = 1 & !ReadSlotFree()) then
+    return;
+  endif;
+  undefine mshr;
+  mshr.kind := ScrubMshr;
+  mshr.line := ways[w].line;
+  mshr.way := w;
+  if w = 0 then
+    mshr.data := sramData;
+    mshr.state := DataReady;
+  else
+    IssueRead(ForScrub, ways[w].line);
+    mshr.state := WaitMram;
+  endif;
+end;
+
+-- A snooped ReadShared is then answered like a hit, or from memory.
+procedure SnoopPass();
+var
+  l: Line;
+  r: Requester;
+begin
+  if backInvalidation.valid & backInvalidation.answered then
+    if HasLine(backInvalidation.line) then
+      ways[WayOf(backInvalidation.line)].exclusive := false;
+    endif;
+    undefine backInvalidation;
+    backInvalidation.valid := false;
+    Release(ByBackInvalidate, 0);
+    return;
+  endif;
+  l := mshr.line;
+  r := mshr.requester;
+  if HasLine(l) & WayOf(l) = 1 & !ReadSlotFree() then
+    return;
+  endif;
+  ClearExclusive(l);
+  if HasLine(l) then
+    if WayOf(l) = 0 then
+      Respond(r, sramData);
+    else
+      IssueHitRead(l, r);
+    endif;
+    FreeMshr();
+  else
+    mshr.state := WaitAddress;
+    mshr.kind := MissMshr;
+    mshr.bypass := true;
+    mshr.grant := false;
+  endif;
 end;
 
 -- P0 SOURCE SELECTION
@@ -705,17 +1057,24 @@ begin
   return exists s: ReplaySlot do replay[s].valid & replay[s].awake endexists;
 end;
 
+function StepOffered(): boolean;
+begin
+  return MigrationBusy() & migration.offered;
+end;
+
 function SelectSource(): Source;
 begin
-  if backInvalidation.valid & backInvalidation.answered then return SnoopSource; endif;
+  if backInvalidation.valid & backInvalidation.answered
+     | mshr.state = SnoopAnswered then
+    return SnoopSource;
+  endif;
   if mshr.state = DataReady then return FillSource; endif;
-  if migration.state = MigrationReady then return MigrationCommitSource; endif;
-  if migration.state = MigrationWanted then return MigrationStartSource; endif;
+  if StepOffered() then return StepSource; endif;
   if AnyAwake() then return ReplaySource; endif;
   if exists r: Requester do request[r].progress = Queued endexists then
     return CoreSource;
   endif;
-  if scrub.state = ScrubWanted then return ScrubSource; endif;
+  if scrub = ScrubWanted then return ScrubSource; endif;
   return NoSource;
 end;
 
@@ -753,8 +1112,11 @@ startstate
   end;
   undefine migration;
   migration.state := MigrationIdle;
-  undefine scrub;
-  scrub.state := ScrubIdle;
+  scrub := ScrubIdle;
+  for l: Line do
+    undefine exclusive[l];
+    exclusive[l].valid := false;
+  end;
   filterValid := false;
   undefine filterLine;
   undefine backInvalidation;
@@ -769,35 +1131,67 @@ end;
 -- One pass per set is in P1-P4 at a time, because every pass of this model
 -- has the same set and the stall rule holds P0 on a set match.
 
--- P4 actions of the pass, with the placement decision as a free choice
-procedure Execute(place: Placement);
+-- Which free choices of the P4 rule change anything for the pass in P4
+function ChoiceMatters(choice: Choice): boolean;
 begin
   if pass.source = CoreSource | pass.source = ReplaySource then
-    RequestPass(place);
+    return true;
+  endif;
+  if pass.source = FillSource then
+    return mshr.kind = ScrubMshr;
+  endif;
+  if pass.source = ScrubSource then
+    return choice <= 1;
+  endif;
+  return choice = 0;
+end;
+
+function AskAllowed(choice: Choice): boolean;
+begin
+  if pass.source = CoreSource | pass.source = ReplaySource then
+    return AskMatters(pass.requester, choice);
+  endif;
+  return false;
+end;
+
+function GrantAllowed(): boolean;
+begin
+  if pass.source = CoreSource | pass.source = ReplaySource then
+    return GrantMatters(pass.requester);
+  endif;
+  return false;
+end;
+
+procedure Execute(choice: Choice; ask: boolean; grant: boolean);
+begin
+  if pass.source = CoreSource | pass.source = ReplaySource then
+    RequestPass(choice, ask, grant);
   elsif pass.source = FillSource then
-    FillPass();
+    FillPass(choice);
   elsif pass.source = SnoopSource then
     SnoopPass();
-  elsif pass.source = MigrationStartSource then
-    MigrationStartPass();
-  elsif pass.source = MigrationCommitSource then
-    MigrationCommitPass();
+  elsif pass.source = StepSource then
+    StepPass();
   elsif pass.source = ScrubSource then
-    ScrubPass();
+    ScrubPass(choice);
   endif;
   undefine pass;
   pass.stage := 0;
 end;
 
--- P0 selection and the P1 address CAMs
+-- P0 selection and the P1 address CAMs. A ReadShared that needs no snoop
+-- takes the buffer's copy of its line in P1.
 procedure Enter(source: Source; r: Requester);
-var slot: ReplaySlot;
+var
+  slot: ReplaySlot;
+  l: Line;
 begin
   undefine pass;
   pass.stage := 1;
   pass.source := source;
   pass.blocker := NoBlocker;
   pass.blockerGone := false;
+  pass.fromBuffer := false;
   if source = CoreSource | source = ReplaySource then
     if source = ReplaySource then
       slot := FirstAwake();
@@ -807,28 +1201,36 @@ begin
     else
       pass.requester := r;
     endif;
-    pass.blocker := FindBlocker(request[pass.requester].line, pass.requester,
-                                source = ReplaySource);
+    l := request[pass.requester].line;
+    pass.blocker := FindBlocker(l, source = ReplaySource);
     if pass.blocker = ByReplay then
-      pass.blockerSlot := EarlierWaiter(request[pass.requester].line);
+      pass.blockerSlot := EarlierWaiter(l);
+    endif;
+    if pass.blocker = ByMigration & request[pass.requester].operation = Read
+       & !OwnedByOther(l, pass.requester) & BufferHasData(l) then
+      pass.blocker := NoBlocker;
+      pass.fromBuffer := true;
+      pass.bufferData := BufferData(l);
     endif;
   endif;
 end;
 
-rule "cycle, pass in P1 to P3"
-  pass.stage >= 1 & pass.stage <= 3
+rule "cycle, pass in P1"
+  pass.stage = 1
 ==>
 begin
-  pass.stage := pass.stage + 1;
+  pass.stage := 2;
 end;
 
-ruleset place: Placement do
+ruleset choice: Choice; ask: boolean; grant: boolean do
   rule "cycle, pass in P4"
-    pass.stage = 4
-    & (place = 0 | pass.source = CoreSource | pass.source = ReplaySource)
+    pass.stage = 2
+    & (choice = 0 | ChoiceMatters(choice))
+    & (!ask | AskAllowed(choice))
+    & (!grant | GrantAllowed())
   ==>
   begin
-    Execute(place);
+    Execute(choice, ask, grant);
   end;
 end;
 
@@ -852,9 +1254,13 @@ end;
 
 -- REQUESTERS
 
+-- A core reads a line it does not hold exclusively, and writes back a line
+-- that no other core holds exclusively.
 ruleset r: Requester; op: Operation; l: Line do
   rule "request arrives"
     request[r].progress = Idle
+    & (op = Read -> !(exclusive[l].valid & exclusive[l].holder = r))
+    & (op = Write -> !OwnedByOther(l, r))
   ==>
   begin
     request[r].progress := Queued;
@@ -863,18 +1269,46 @@ ruleset r: Requester; op: Operation; l: Line do
   end;
 end;
 
-rule "migration requested"
-  migration.state = MigrationIdle
+rule "scrub requested"
+  SCRUB & scrub = ScrubIdle
 ==>
 begin
-  migration.state := MigrationWanted;
+  scrub := ScrubWanted;
 end;
 
-rule "scrub requested"
-  SCRUB & scrub.state = ScrubIdle
+-- MIGRATION ENGINE
+
+-- A commit is offered once the MRAM line is in and the write queue is below
+-- its threshold, and a retried step after its gap.
+rule "migration step offered"
+  MigrationBusy() & migration.state != MigrationReleasing & !migration.offered
+  & !migration.readOwed
 ==>
 begin
-  scrub.state := ScrubWanted;
+  migration.offered := true;
+end;
+
+-- After the backoff a swap ends without a write and a demotion gives up.
+rule "migration backoff expires"
+  ((migration.state = SwapCommit & !migration.readOwed) | migration.state = DemoteCommit)
+  & !migration.offered
+==>
+begin
+  if migration.swap then
+    Finish();
+  else
+    migration.state := DemoteGiveUp;
+    migration.offered := true;
+  endif;
+end;
+
+rule "migration buffer released"
+  migration.state = MigrationReleasing
+==>
+begin
+  undefine migration;
+  migration.state := MigrationIdle;
+  Release(ByMigration, 0);
 end;
 
 -- AXI
@@ -916,13 +1350,20 @@ begin
   Release(ByAwaitingWrite, 0);
 end;
 
--- SNOOP RESPONSE
+-- SNOOP RESPONSES
 
 rule "back-invalidation answered"
   backInvalidation.valid & !backInvalidation.answered
 ==>
 begin
   backInvalidation.answered := true;
+end;
+
+rule "snoop answered"
+  mshr.state = WaitSnoop
+==>
+begin
+  mshr.state := SnoopAnswered;
 end;
 
 -- MRAM SUB-ARRAY
@@ -942,11 +1383,13 @@ ruleset s: ReadSlot do
       eviction.hasData := true;
       eviction.data := v;
     elsif reads[s].purpose = ForMigration then
-      migration.mramData := v;
-      migration.state := MigrationReady;
+      migration.hotData := v;
+      migration.hotIn := true;
+      migration.readOwed := false;
     else
-      scrub.data := v;
-      scrub.state := ScrubCorrecting;
+      assert mshr.kind = ScrubMshr & mshr.state = WaitMram "scrub read lost";
+      mshr.data := v;
+      mshr.state := DataReady;
     endif;
     undefine reads[s];
     reads[s].valid := false;
@@ -977,16 +1420,6 @@ begin
   queue.writing := false;
 end;
 
-rule "scrub correction queued"
-  scrub.state = ScrubCorrecting & QueueHasRoom(scrub.line)
-==>
-begin
-  QueueWrite(scrub.line, scrub.data);
-  undefine scrub;
-  scrub.state := ScrubIdle;
-  Release(ByScrub, 0);
-end;
-
 -- PROPERTIES
 
 function Settled(): boolean;
@@ -994,9 +1427,20 @@ begin
   return forall r: Requester do request[r].progress = Idle endforall;
 end;
 
+function Demoting(l: Line): boolean;
+begin
+  return (migration.state = DemoteCommit | migration.state = DemoteGiveUp)
+       & migration.coldLine = l;
+end;
+
 invariant "a line is in at most one way"
   forall l: Line do
     !(ways[0].valid & ways[1].valid & ways[0].line = l & ways[1].line = l)
+  endforall;
+
+invariant "a demoted line is in no way until its commit"
+  forall l: Line do
+    Demoting(l) -> !HasLine(l) & !MshrHolds(l) & !EvictionHolds(l)
   endforall;
 
 invariant "a line is in at most one of MSHR, eviction entry and write list"
@@ -1016,10 +1460,21 @@ invariant "written-back data is the latest write"
   & (awaiting.valid -> awaiting.data)
   & (mshr.state = DataReady -> mshr.data);
 
+invariant "a migration buffer holds the latest write"
+  MigrationBusy()
+  -> (migration.swap & migration.hotIn -> migration.hotData)
+     & ((!migration.swap | migration.partner) & migration.coldIn -> migration.coldData);
+
 invariant "memory holds the latest write of a line the bank does not hold"
   forall l: Line do
-    (!HasLine(l) & !EvictionHolds(l) & !AwaitingHolds(l) & !MshrHolds(l))
+    (!HasLine(l) & !EvictionHolds(l) & !AwaitingHolds(l) & !MshrHolds(l) & !Demoting(l))
     -> memory[l]
+  endforall;
+
+invariant "the way state agrees with the snoop filter"
+  forall w: Way do
+    (ways[w].valid & !BackInvalidationHolds(ways[w].line))
+    -> ways[w].exclusive = exclusive[ways[w].line].valid
   endforall;
 
 invariant "replay order per line"

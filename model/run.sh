@@ -1,13 +1,16 @@
 #!/bin/sh
 # Build and check every Murphi model, then check that each planted fault is found.
+# Names given as arguments run only those checks.
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=$root/build/model
 limit=300
 threads=2
+set_bytes=268435456
 failed=0
-mkdir -p "$build/mutants"
+only=" $* "
+mkdir -p "$build/mutants" "$build/variants"
 
 # CHECK ONE VERIFIER
 # $1 name, $2 model file, $3 "pass" or "fail" expected
@@ -16,7 +19,13 @@ check() {
   model=$2
   expect=$3
   log=$build/$name.log
-  if ! rumur --quiet --threads $threads --output "$build/$name.c" "$model"; then
+  case $only in
+    "  ") ;;
+    *" $name "*) ;;
+    *) return ;;
+  esac
+  if ! rumur --quiet --threads $threads --pack-state off --set-capacity $set_bytes \
+       --output "$build/$name.c" "$model"; then
     echo "FAIL $name: rumur"
     failed=1
     return
@@ -44,25 +53,64 @@ check() {
   fi
 }
 
+# COPY WITH REPLACEMENTS
+# $1 name, $2 folder, $3 model, then pairs of exact text and replacement
+edit() {
+  copy=$build/$2/$1.m
+  cp "$root/model/$3.m" "$copy" || return 1
+  shift 3
+  while [ $# -ge 2 ]; do
+    OLD=$1 NEW=$2 perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/ or die "text not found\n"' "$copy" \
+      || return 1
+    shift 2
+  done
+}
+
 # PLANTED FAULT
 # $1 name, $2 model, then pairs of exact text and replacement
 mutant() {
   name=$1
-  copy=$build/mutants/$name.m
-  cp "$root/model/$2.m" "$copy"
-  shift 2
-  while [ $# -ge 2 ]; do
-    OLD=$1 NEW=$2 perl -0pi -e 's/\Q$ENV{OLD}\E/$ENV{NEW}/ or die "text not found\n"' "$copy" \
-      || { echo "FAIL $name: text not found"; failed=1; return; }
-    shift 2
-  done
-  check "$name" "$copy" fail
+  shift
+  if ! edit "$name" mutants "$@"; then
+    echo "FAIL $name: text not found"
+    failed=1
+    return
+  fi
+  check "$name" "$build/mutants/$name.m" fail
+}
+
+# OTHER CONFIGURATION
+# $1 name, $2 model, then pairs of constant text and replacement
+variant() {
+  name=$1
+  shift
+  if ! edit "$name" variants "$@"; then
+    echo "FAIL $name: text not found"
+    failed=1
+    return
+  fi
+  check "$name" "$build/variants/$name.m" pass
 }
 
 # MODELS
 for model in "$root"/model/*.m; do
   check "$(basename "$model" .m)" "$model" pass
 done
+
+# PIPELINE CONFIGURATIONS
+variant pipeline_queue2 pipeline \
+  '  QUEUE_SLOTS: 1; ' '  QUEUE_SLOTS: 2; ' \
+  '  MIGRATION: true; ' '  MIGRATION: false;'
+variant pipeline_migration_scrub pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  SCRUB: false; ' '  SCRUB: true;  '
+variant pipeline_back_invalidation pipeline \
+  '  QUEUE_SLOTS: 1; ' '  QUEUE_SLOTS: 2; ' \
+  '  MIGRATION: true; ' '  MIGRATION: false;' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
+variant pipeline_migration_back_invalidation pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
 
 # REVIEW FINDINGS WITHOUT THEIR FIXES
 mutant o1_lost_wakeup pipeline \
@@ -95,10 +143,31 @@ mutant forward_by_row pipeline \
 mutant scrub_without_hazard pipeline \
   '  SCRUB: false;' \
   '  SCRUB: true; ' \
-  '  return (scrub.state = ScrubReading | scrub.state = ScrubCorrecting) & scrub.line = l;' \
-  '  return false;'
+  '  return mshr.state != MshrFree & mshr.line = l;' \
+  '  return mshr.state != MshrFree & mshr.line = l & mshr.kind != ScrubMshr;'
 mutant mram_hit_without_hazard pipeline \
   '           reads[s].valid & reads[s].purpose = ForHit & reads[s].line = l' \
   '           false'
+mutant demotion_state_from_buffer pipeline \
+  '  ways[1].exclusive := exclusive[v].valid;' \
+  '  ways[1].exclusive := false;'
+
+# DELIBERATE MIGRATION FAULTS
+mutant victim_in_busy_way pipeline \
+  '  if ways[w].reserved | BusyWay(w) then' \
+  '  if ways[w].reserved then'
+mutant swap_commit_from_start_copy pipeline \
+  '    coldDirty: boolean;
+' \
+  '    coldDirty: boolean;
+    start: array[Way] of WayEntry;
+' \
+  '  IssueRead(ForMigration, h);' \
+  '  migration.start := ways;
+  IssueRead(ForMigration, h);' \
+  '  held := ways[0];
+  ways[0] := ways[1];' \
+  '  held := migration.start[0];
+  ways[0] := migration.start[1];'
 
 exit $failed
