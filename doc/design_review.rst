@@ -74,8 +74,8 @@ Limits, errors and mode changes
      - high
      - A swap starts only when neither line is in M or held. The commit swaps the entries as
        read in the commit pass.
-     - message model (migration as an atomic move); RTL test not yet written (migration is not
-       built)
+     - message model (migration as an atomic move), pipeline model (swap steps, planted fault
+       ``swap_commit_from_start_copy``); RTL test not yet written (migration is not built)
    * - L3. One flipped bit in a tag-shadow word fails the CRC of two sets and loses their dirty
        MRAM lines. The header did not fit and retries had little room.
      - high

@@ -5,9 +5,11 @@ The coherence protocol and the bank pipeline's hazard rules are checked in Murph
 before their RTL is written. There are two models, both at the smallest size at which requests
 collide. ``model/coherence.m`` works at the level of messages between the cores and one bank.
 ``model/pipeline.m`` works cycle by cycle inside one bank, with its tables. ``model/run.sh``
-builds each model (rumur to C, gcc -O2 -mcx16), runs it, and fails on any error or on a run
-longer than five minutes. It then applies each planted fault listed below to a copy of its
-model in ``build/model/mutants`` and fails if that fault is not found.
+builds each model (rumur to C with two verifier threads and unpacked states, gcc -O2 -mcx16),
+runs it, and fails on any error or on a run longer than five minutes. It then checks the other
+configurations of the pipeline model, applies each planted fault listed below to a copy of its
+model in ``build/model/mutants`` and fails if that fault is not found. ``make model`` runs it,
+and names given to ``run.sh`` run only those checks.
 
 In both models data is kept as a single bit per copy that says whether the copy holds the
 latest write. A write marks every other copy of its line stale. Because every write makes a
@@ -78,48 +80,154 @@ Pipeline model
 
 The model has one set with one SRAM way and one MRAM way, two lines and two requesters. Every
 pass has the same set, so the set-conflict stall lets one pass at a time into P1 to P4. A pass
-is selected in P0 by the plan's source priority, samples the address CAMs in P1, moves through
-P2 and P3 one step per cycle, and decides and writes in P4. There are no bypasses. Requests
-are reads and full-line writes, as a WriteBack makes them.
+is selected in P0 by the plan's source priority, samples the address CAMs and the migration
+buffer in P1, and decides and writes in one further step that stands for P2 to P4. No event of
+the model is tied to a cycle count, so an event can fall between any two steps, and separate P2
+and P3 steps would reach the same orderings. P1 stays a step of its own, because a release in
+the P1 cycle is review case P1. There are no bypasses.
 
-The model contains one MSHR, one eviction entry, one awaiting-write-response entry, two replay
-slots, one migration buffer, an MRAM write queue of two entries and one MRAM read slot. Write
-data accepted, write responses, read data and MRAM service are events outside the pipeline and
-can fall in any cycle. Memory takes a write when its write response returns. The MRAM
-sub-array serves a waiting read before any write that has not started, and forwards from the
-write queue at service time. An entry leaves the queue only when its array write completes.
-A released blocker wakes its replay entries and marks the pass in P1 to P4 that waits on it,
-and that pass enters the replay buffer awake.
+Requests are ReadShared and full-line writes, as a WriteBack makes them. The snoop filter keeps
+the exclusive holder of each line, and the way state of a line in the L2 mirrors it (state M).
+The model does not track sharers, so a ReadShared is granted E or S as a free choice. A
+ReadShared of a line that another core holds exclusively takes the MSHR and snoops the holder,
+which stays a sharer, and the read is then answered like a hit, or from memory. A write from a
+core other than the exclusive holder is dropped, as a WriteBack from a core that is not listed
+exclusive would be. A core does not read a line it holds exclusively or write one that another
+core holds exclusively. L1 data is not modelled, so "latest write" means the latest write the
+bank has taken.
+
+The model contains one MSHR (for a miss, a snooped read or a scrub), one eviction entry, one
+awaiting-write-response entry, two replay slots, one migration buffer, an MRAM write queue of one
+entry and one MRAM read slot. Write data accepted, write responses, snoop answers, read data and
+MRAM service are events outside the pipeline and can fall in any cycle. Memory takes a write
+when its write response returns. The MRAM sub-array serves a waiting read before any write that
+has not started, and forwards from the write queue at service time. An entry leaves the queue
+only when its array write completes. A released blocker wakes its replay entries and marks the
+pass in P1 to P4 that waits on it, and that pass enters the replay buffer awake.
+
+Migration follows the "Migration" section of the architecture notes, with one buffer because
+the engine takes one migration per set.
+
+* A write hit in the MRAM way may ask to swap its line H with the line C of the SRAM way, or to
+  move H there when that way is empty. The ask is a free choice, standing for the write count
+  reaching ``MIGRATE_THRESHOLD`` with the write queue below ``WQ_THRESHOLD``. It is made only
+  when the SRAM way is a possible victim for the writer and neither line is in M or held by an
+  MSHR, eviction entry or back-invalidation.
+* An allocating pass whose SRAM victim V is valid and not in M may hand V to the engine instead
+  of evicting it (a free choice for the reused bit). V then has no eviction entry and is in no
+  way.
+* The steps are the read, the swap commit, the demotion commit and the give-up, with the P3
+  checks and work of the architecture's step table. A step that lacks a read slot, queue room,
+  an eviction entry or a victim is retried. A retried step, and every commit, is offered again
+  after a free delay, which stands for the retry gap and for the write queue at its threshold.
+  While a commit waits to be offered its backoff may expire, which ends a swap without a write
+  and turns a demotion into its give-up.
+* After its last result the buffer stays busy until a separate release event, which is compared
+  with the pass in P1 to P4 like every other release.
+* While the buffer is busy its lines are hazards in P1, and a ReadShared that needs no snoop
+  takes the buffer's copy in P1 once the copy is there and is answered in P4 with the grant
+  and filter update of a hit. A swap's ways are skipped by victim and partner choice, and its
+  lines by snoop-filter victim choice and the scrub.
+
+The patrol scrub reads either way into the MSHR, which holds the line until the completion pass.
+The outcome is a free choice: no error, a corrected rewrite of the data read, or an
+uncorrectable line, which is invalidated when clean and poisoned (no change in the model) when
+dirty.
 
 The properties are:
 
-* the L2 copy, the eviction entry, the awaiting-write-response entry and a filled MSHR each
-  hold the latest write of their line, and memory holds it for a line the bank does not hold;
-* every read response is the latest write;
-* a line is in at most one way, and in at most one of MSHR, eviction entry and the
+* the L2 copy, the eviction entry, the awaiting-write-response entry, a filled MSHR and a busy
+  migration buffer each hold the latest write of their line, and memory holds it for a line the
+  bank does not hold;
+* every read response is the latest write, including a ReadShared answered from the migration
+  buffer;
+* a line is in at most one way, a demoted line is in no way and in no MSHR or eviction entry
+  until its commit or give-up, and a line is in at most one of MSHR, eviction entry and the
   awaiting-write-response list;
+* no request is decided on a line in migration (an assertion in the deciding pass), except a
+  ReadShared answered from the buffer;
+* the way state of every line in the L2 agrees with the snoop filter's exclusive holder, except
+  for a line under back-invalidation;
 * two waiting requests for one line are chained in arrival order;
 * liveness: from every reachable state a state with no request outstanding can be reached.
   This finds a lost wake-up, which leaves a request asleep in the replay buffer for ever;
 * rumur's own deadlock check.
 
-The checked configuration leaves out the following.
+Configurations
+~~~~~~~~~~~~~~
 
-* The patrol scrub and the back-invalidation entry are in the model but switched off in the
-  checked run (constants ``SCRUB`` and ``BACK_INVALIDATION``). With either switched on the
-  liveness check did not finish within five minutes on the build machine. The safety
-  properties were checked by hand with each switched on (table below).
-* L1 states. Single writer or many readers is checked in the message model only.
-* A second set, so passes of different sets never overlap in P1 to P4.
-* The tag-port hold in P0, MRAM compare-before-write, verify failure and retirement, the
-  write-queue threshold, placement, ECC, power and maintenance passes.
+``model/pipeline.m`` is checked as written, and ``run.sh`` checks four more configurations of
+it, each a copy in ``build/model/variants`` with some constants changed. A run with two
+requesters and migration takes about 190 s. With the back-invalidation added it did not finish
+in five minutes, and the scrub did not even without migration, so both are checked with
+migration for one requester only (see Results).
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - requesters
+     - queue entries
+     - migration
+     - scrub
+     - back-invalidation
+   * - ``pipeline``
+     - 2
+     - 1
+     - on
+     - off
+     - off
+   * - ``pipeline_queue2``
+     - 2
+     - 2
+     - off
+     - off
+     - off
+   * - ``pipeline_migration_scrub``
+     - 1
+     - 1
+     - on
+     - on
+     - off
+   * - ``pipeline_back_invalidation``
+     - 2
+     - 2
+     - off
+     - off
+     - on
+   * - ``pipeline_migration_back_invalidation``
+     - 1
+     - 1
+     - on
+     - off
+     - on
+
+The model leaves out the following.
+
+* A second set, so passes of different sets never overlap in P1 to P4, and a second migration
+  buffer, which only ever holds another set.
+* Sharers, L1 data, silent stores and Evicts. Single writer or many readers is checked in the
+  message model only.
+* A third line, so a demotion commit never evicts a valid MRAM line, and with one MSHR it never
+  finds the MRAM way reserved.
+* A second queue entry in the runs with migration. Two entries of different lines, and a merge
+  into a second entry while the first is in its array write, are checked without migration
+  (``pipeline_queue2``).
+* Retirement, gated pairs and masks, so no step is cancelled for an unusable way, and a swap's
+  read and commit cancel only when a P3 check fails.
+* Maintenance passes and by-address operations, the replay turn after a step pass, the
+  tag-port hold in P0, the P2 registered
+  vectors (a release after P2 can only make them stale in the safe direction), MRAM
+  compare-before-write, verify failure, placement, ECC beyond the scrub outcome, power,
+  prefetch and the scrub of a corrected demand read.
 
 Results
 -------
 
-Both models ran on the build machine (eight threads, shared with other jobs at a load of
-about 25). Times are wall clock. A full ``run.sh``, with the nine planted faults, took about
-eight minutes.
+The figures below are from one ``make model`` run of the final models on the shared build
+machine (eight cores at a load of about 15 from other work), each verifier with two threads.
+Times are wall clock for the check alone, without the rumur and gcc builds. The whole run, with
+the twelve planted faults, took 15 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -128,38 +236,72 @@ eight minutes.
      - states
      - time
      - result
-   * - coherence.m
+   * - ``coherence``
      - 566,535
-     - 37 s
+     - 60 s
      - no error, liveness holds
-   * - pipeline.m
-     - 986,206
-     - 36 s
+   * - ``pipeline``
+     - 2,933,268
+     - 190 s
      - no error, liveness holds
-   * - pipeline.m with SCRUB
-     - over 6,100,000
+   * - ``pipeline_queue2``
+     - 612,491
+     - 32 s
+     - no error, liveness holds
+   * - ``pipeline_migration_scrub``
+     - 1,144,826
+     - 46 s
+     - no error, liveness holds
+   * - ``pipeline_back_invalidation``
+     - 2,072,912
+     - 126 s
+     - no error, liveness holds
+   * - ``pipeline_migration_back_invalidation``
+     - 568,628
+     - 22 s
+     - no error, liveness holds
+
+These runs were made once by hand with the same settings and are not part of ``run.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - states
+     - time
+     - result
+   * - two requesters, one queue entry, scrub on, migration off
+     - about 5,250,000
      - over 300 s
-     - stopped at five minutes in the liveness pass, not finished
-   * - pipeline.m with SCRUB, liveness removed
-     - 6,147,162
-     - 170 s
-     - no error
-   * - pipeline.m with BACK_INVALIDATION
-     - over 4,700,000
+     - search finished at 157 s, liveness not finished at five minutes
+   * - two requesters, two queue entries, scrub on, migration off
+     - over 10,000,000
      - over 300 s
-     - stopped at five minutes in the liveness pass, not finished
-   * - pipeline.m with BACK_INVALIDATION, liveness removed
-     - 4,700,304
-     - 137 s
+     - search not finished at five minutes
+   * - one requester, one queue entry, migration, scrub and back-invalidation on
+     - 4,414,892
+     - 207 s
+     - no error, liveness holds (left out of ``run.sh`` as too close to the limit)
+   * - ``pipeline`` with back-invalidation on (two requesters, migration)
+     - over 10,400,000
+     - over 300 s
+     - search not finished at five minutes
+   * - ``pipeline`` without the M checks of a swap (planted fault, see below)
+     - 2,964,786
+     - 166 s
      - no error
 
-The four runs with a switch on were made once by hand and are not part of ``run.sh``.
+The scrub is therefore checked with migration for one requester only, and no run with two
+requesters and the scrub finished, so freedom from a lost wake-up on a scrub release is shown
+for one requester. The run of ``pipeline`` with the scrub on was not made, since the same run
+without migration did not finish.
 
 Counterexamples
 ---------------
 
-Each planted fault below is a one-line change that removes one rule. ``run.sh`` applies it
-to a copy and expects rumur to report the property shown.
+Each planted fault below removes one rule from a copy of its model. ``run.sh`` applies it and
+expects rumur to report the property shown. The first group are review and model findings
+without their fixes, the second are deliberate faults in migration.
 
 .. list-table::
    :header-rows: 1
@@ -168,32 +310,53 @@ to a copy and expects rumur to report the property shown.
      - model
      - property that fails
    * - O1: a pass enters replay asleep although its blocker released in flight
+       (``o1_lost_wakeup``)
      - pipeline
-     - liveness
-   * - releases compared with P2 to P4 only, not P1
+     - rumur's deadlock check (every request asleep)
+   * - releases compared with P2 to P4 only, not P1 (``release_not_seen_in_p1``)
      - pipeline
-     - liveness
-   * - O3: an Atomic does not snoop its requester
+     - rumur's deadlock check
+   * - O3: an Atomic does not snoop its requester (``o3_atomic_keeps_requester``)
      - coherence
      - every copy holds the latest write
    * - O4: merged ReadShared targets granted E when no other core is listed
+       (``o4_merged_grant_e``)
      - coherence
      - an exclusive entry names one core
-   * - O5: a dropped WriteBack leaves the writer listed
+   * - O5: a dropped WriteBack leaves the writer listed (``o5_dropped_writeback_listed``)
      - coherence
      - the filter is exact at rest
-   * - L2: a swap starts while a line is held or owned
+   * - L2: a swap starts while a line is held or owned (``l2_swap_of_held_line``)
      - coherence
      - the home copy is the latest at rest
-   * - write-queue forwarding by row instead of by line
+   * - write-queue forwarding by row instead of by line (``forward_by_row``)
      - pipeline
      - written-back data is the latest write
-   * - a hit in MRAM does not hold its line
+   * - the scrub MSHR is not a hazard, run with SCRUB (``scrub_without_hazard``)
+     - pipeline
+     - written-back data is the latest write
+   * - a hit in MRAM does not hold its line (``mram_hit_without_hazard``)
      - pipeline
      - read returns a stale value
-   * - the scrub does not hold its line (run with SCRUB)
+   * - the demotion commit takes V's way state from the buffer
+       (``demotion_state_from_buffer``)
      - pipeline
-     - the L2 copy is the latest write
+     - the way state agrees with the snoop filter
+   * - victim choice does not skip a busy way (``victim_in_busy_way``)
+     - pipeline
+     - memory holds the latest write of a line the bank does not hold
+   * - the swap commit rewrites the entries from a copy taken at the read step
+       (``swap_commit_from_start_copy``)
+     - pipeline
+     - the way state agrees with the snoop filter
+
+A third deliberate fault, a swap started with a line in M (the M checks of the request and of
+the read step removed), is not found, and we do not expect the model to find it. A line can
+become M during a swap through a ReadShared answered from the buffer, and the commit accepts that because every
+write of the line waits until the release. A line that is in M when the swap starts is in the
+same position. The holder's WriteBack and any ReadShared that needs a snoop wait on the buffer,
+and no snoop or back-invalidation of the line can start. So the check is a defence that no
+modelled sequence needs, and the fault is not in ``run.sh``.
 
 The models found three faults in the plan as reviewed.
 
@@ -213,9 +376,14 @@ The models found three faults in the plan as reviewed.
 
 A fourth case was shown with the scrub switched on. A scrub reads X from the MRAM way, a core
 then writes X, which merges into the queued entry of X, and the scrub correction merges over it
-with the old data. The scrub holds its line as a hazard until its correction is queued. With
-the scrub switched on the fixed model passes every safety property, but its liveness check did
-not finish within five minutes, so freedom from a lost wake-up on a scrub release is not shown.
+with the old data. The scrub now holds its line through its MSHR until the completion pass.
+
+The migration model found a fifth. Core 1 misses on Y, and the SRAM victim X, which core 0 has
+read, is handed over for demotion. Core 0 reads X again, which is answered from the buffer with
+E, so the filter lists core 0 as exclusive holder. The demotion commit then writes X into the
+MRAM way with the state handed over (no exclusive holder), and the way state no longer agrees
+with the filter. The bank checker asserts that agreement at rest. The commit must take V's way
+state from the filter as its own pass reads it, as the swap commit does for both lines.
 
 Rules fixed by the models
 -------------------------
@@ -248,17 +416,28 @@ Coherence:
 
 Pipeline:
 
-* Releases (write data accepted, write response, MRAM read data, scrub correction queued) are
-  compared with passes in P1 to P4.
+* Releases (write data accepted, write response, MRAM read data, a freed MSHR, a released
+  migration buffer) are compared with passes in P1 to P4.
 * The P1 hazard check looks for an earlier waiting request for the line first, so a new
   request always waits behind it, and requests for one line replay in arrival order.
 * A pass that lacks a resource (MSHR, eviction entry, write-queue or MRAM read slot, or a
   victim that is not held) commits nothing. A core request stays in its input queue, and a
   replayed request stays in its slot, awake.
-* A hit in MRAM is a hazard until its response is queued. The scrub is a hazard from its pass
-  until its correction is queued.
+* A hit in MRAM is a hazard until its response is queued. The scrub holds its line through its
+  MSHR from the read until the completion pass.
 * A waiting MRAM read is served before any queued write that has not started, and forwarding
   matches the line address. A write merges only into the youngest entry of its line that has
   not started.
 * A miss issues no AR while its line is in an eviction entry or in the awaiting-write-response
   list, and memory is taken to hold a write only from its write response.
+
+Migration (the first three as the architecture notes have them, the last one new):
+
+* Victim choice skips both ways of a busy swap, including an empty SRAM way that the swap is
+  going to fill.
+* The swap commit rewrites both tag entries from the row as its own pass reads it.
+* A swap starts only when neither line is in M. The model finds nothing without this check
+  (see above), so it is kept as a defence and not as a fix.
+* The demotion commit writes V's way state from the snoop filter as its own pass reads it, not
+  from the state handed over with V. The architecture notes do not say which, and the state
+  handed over is wrong after a ReadShared answered from the buffer.

@@ -46,7 +46,7 @@ check() {
   elif [ "$expect" = pass ] && [ $rc -eq 0 ] && grep -q "No error found" "$log"; then
     echo "PASS $name: $states states, $seconds s"
   elif [ "$expect" = fail ] && [ $rc -ne 0 ] && grep -q "error(s) found" "$log"; then
-    echo "PASS $name: fault found ($(grep -m 1 -E 'failed|violated|Assertion' "$log" | sed 's/^[[:space:]]*//'))"
+    echo "PASS $name: fault found ($(grep -m 1 -E 'failed|violated|Assertion|deadlock' "$log" | sed 's/^[[:space:]]*//'))"
   else
     echo "FAIL $name: exit $rc, see $log"
     failed=1
