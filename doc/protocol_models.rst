@@ -352,11 +352,11 @@ without their fixes, the second are deliberate faults in migration.
 
 A third deliberate fault, a swap started with a line in M (the M checks of the request and of
 the read step removed), is not found, and we do not expect the model to find it. A line can
-become M during a swap through a ReadShared answered from the buffer, and the commit accepts that because every
-write of the line waits until the release. A line that is in M when the swap starts is in the
-same position. The holder's WriteBack and any ReadShared that needs a snoop wait on the buffer,
-and no snoop or back-invalidation of the line can start. So the check is a defence that no
-modelled sequence needs, and the fault is not in ``run.sh``.
+become M during a swap through a ReadShared answered from the buffer, and the commit accepts
+that because every write of the line waits until the release. A line that is in M when the swap
+starts is in the same position. The holder's WriteBack and any ReadShared that needs a snoop
+wait on the buffer, and no snoop or back-invalidation of the line can start. So the check is a
+defence that no modelled sequence needs, and the fault is not in ``run.sh``.
 
 The models found three faults in the plan as reviewed.
 
@@ -378,8 +378,8 @@ A fourth case was shown with the scrub switched on. A scrub reads X from the MRA
 then writes X, which merges into the queued entry of X, and the scrub correction merges over it
 with the old data. The scrub now holds its line through its MSHR until the completion pass.
 
-The migration model found a fifth. Core 1 misses on Y, and the SRAM victim X, which core 0 has
-read, is handed over for demotion. Core 0 reads X again, which is answered from the buffer with
+The migration model found a fifth. Core 1 misses on Y, and the SRAM victim X is handed over for
+demotion. A ReadShared of X from core 0, which holds no copy, is answered from the buffer with
 E, so the filter lists core 0 as exclusive holder. The demotion commit then writes X into the
 MRAM way with the state handed over (no exclusive holder), and the way state no longer agrees
 with the filter. The bank checker asserts that agreement at rest. The commit must take V's way
