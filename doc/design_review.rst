@@ -77,7 +77,8 @@ Limits, errors and mode changes
      - high
      - A swap starts only when neither line is in M or held. The commit swaps the entries as
        read in the commit pass.
-     - message model (migration as an atomic move); bank test ``bank_migrate_snoop`` (during a
+     - message model (migration as an atomic move), pipeline model (swap steps, planted fault
+       ``swap_commit_from_start_copy``); bank test ``bank_migrate_snoop`` (during a
        swap the partner is read from the buffer and written, read for ownership while two cores
        hold it, and listed while its filter set forces back-invalidations, with every core's data
        checked). The requests wait for the swap, so the test does not produce a snoop that
