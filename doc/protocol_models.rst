@@ -158,7 +158,7 @@ Configurations
 
 ``model/pipeline.m`` is checked as written, and ``run.sh`` checks four more configurations of
 it, each a copy in ``build/model/variants`` with some constants changed. A run with two
-requesters and migration takes about 190 s. With the back-invalidation added it did not finish
+requesters and migration takes 150 to 190 s. With the back-invalidation added it did not finish
 in five minutes, and the scrub did not even without migration, so both are checked with
 migration for one requester only (see Results).
 
@@ -227,7 +227,7 @@ Results
 The figures below are from one ``make model`` run of the final models on the shared build
 machine (eight cores at a load of about 15 from other work), each verifier with two threads.
 Times are wall clock for the check alone, without the rumur and gcc builds. The whole run, with
-the twelve planted faults, took 15 minutes.
+the twelve planted faults, took 14 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -238,15 +238,15 @@ the twelve planted faults, took 15 minutes.
      - result
    * - ``coherence``
      - 566,535
-     - 60 s
+     - 59 s
      - no error, liveness holds
    * - ``pipeline``
      - 2,933,268
-     - 190 s
+     - 148 s
      - no error, liveness holds
    * - ``pipeline_queue2``
      - 612,491
-     - 32 s
+     - 29 s
      - no error, liveness holds
    * - ``pipeline_migration_scrub``
      - 1,144,826
@@ -254,11 +254,11 @@ the twelve planted faults, took 15 minutes.
      - no error, liveness holds
    * - ``pipeline_back_invalidation``
      - 2,072,912
-     - 126 s
+     - 123 s
      - no error, liveness holds
    * - ``pipeline_migration_back_invalidation``
      - 568,628
-     - 22 s
+     - 21 s
      - no error, liveness holds
 
 These runs were made once by hand with the same settings and are not part of ``run.sh``:
@@ -300,7 +300,9 @@ Counterexamples
 ---------------
 
 Each planted fault below removes one rule from a copy of its model. ``run.sh`` applies it and
-expects rumur to report the property shown. The first group are review and model findings
+expects rumur to report an error. The table gives the property reported in the final run. With
+two threads the first error found can change from run to run (``l2_swap_of_held_line`` has
+also stopped on the assertion that CleanInvalid leaves memory latest). The first group are review and model findings
 without their fixes, the second are deliberate faults in migration.
 
 .. list-table::
@@ -328,7 +330,7 @@ without their fixes, the second are deliberate faults in migration.
      - the filter is exact at rest
    * - L2: a swap starts while a line is held or owned (``l2_swap_of_held_line``)
      - coherence
-     - the home copy is the latest at rest
+     - CleanInvalid left memory stale
    * - write-queue forwarding by row instead of by line (``forward_by_row``)
      - pipeline
      - written-back data is the latest write
