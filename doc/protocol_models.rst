@@ -302,7 +302,7 @@ Counterexamples
 Each planted fault below removes one rule from a copy of its model. ``run.sh`` applies it and
 expects rumur to report an error. The table gives the property reported in the final run. With
 two threads the first error found can change from run to run (``l2_swap_of_held_line`` has
-also stopped on the assertion that CleanInvalid leaves memory latest). The first group are review and model findings
+also stopped on the invariant that the home copy is the latest at rest). The first group are review and model findings
 without their fixes, the second are deliberate faults in migration.
 
 .. list-table::
