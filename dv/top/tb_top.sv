@@ -1559,7 +1559,12 @@ module tb_top;
   `BT_TOP_TEST("errors", test_errors())
   `BT_TOP_TEST("scrub", test_scrub())
   `BT_TOP_TEST("err_overflow", test_err_overflow())
+  `BT_TOP_TEST("ecc_sram", test_ecc_sram())
+  `BT_TOP_TEST("ecc_tag", test_ecc_tag())
+  `BT_TOP_TEST("ecc_filter", test_ecc_filter())
 
 `undef BT_TOP_TEST
+
+  `include "tb_top_ecc.svh"
 
 endmodule
