@@ -414,6 +414,35 @@ forwarding and engine start, and an extra start cycle. That reworks the merge an
 that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
 known deviation from the RAM rule.
 
+ECC and errors
+--------------
+
+Tag entries ({tag, signature index}), the way state of each way, snoop-filter entries ({valid,
+exclusive, presence, tag}) and each 64-bit SRAM word carry a Hsiao SECDED code and are stored as
+{check, data}. Data bit i takes the i-th column of odd weight three or more, in order of weight
+and then of value, and check bit j takes the column ``1 << j`` (``bt_ecc_pkg``). The syndrome is
+the check recomputed from the data XOR the stored check. A syndrome equal to a column corrects
+that bit, and any other non-zero syndrome is uncorrectable. MRAM lines use the DEC BCH code
+described under MRAM path, where S1 and S3 are the sums of ``alpha^p`` and ``alpha^3p`` over the
+flipped code positions p.
+
+Tag, way-state and filter rows are checked in P2, and their per-way flags and syndromes are
+registered into P3 (16 tag, 16 way-state and 8 filter syndromes per bank, 248 flip-flops of
+syndrome bits at 1,024 sets). ``bt_bank_pipe`` picks the entry to report in P3 and registers the
+row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P4,
+where the syndrome of the first word with the reported kind of error is picked. The MRAM decoder
+carries its syndrome bits down its pipeline with the line, and ``bt_bank_errors`` adds them to
+the report it builds from the response.
+
+The tag-shadow decoder in ``bt_pwr`` has the same syndrome output, which is not used because
+restore failures are not logged.
+
+Tests reach the stored rows through the RAM models. Each SRAM and register-file model instance
+registers its hierarchical name at time 0 in ``bt_sram_inject_pkg``, and a testbench finds the
+instance that holds a bank's tag, way-state, filter or data rows by parts of that name. It can
+flip bits of a stored row, flip bits of the next read only, and copy a row out. The controls
+start cleared, and the models do nothing with them until one is set.
+
 Placement
 ---------
 

@@ -523,6 +523,11 @@ Errors
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
 
+Every ECC error found is counted once, a corrected one in counter 12 and an uncorrectable or
+fatal one in counter 13. A dropped snoop-filter entry leaves the cores that held the line
+unlisted. They are not snooped for it again, and a WriteBack from a core that held it in M is
+dropped as from any writer that is not listed, so its dirty data is lost.
+
 Patrol scrub and error reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -554,12 +559,24 @@ interval while its clock runs, so a gated bank is not scrubbed. A value of 0 or 
 ``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank has no other pass.
 
 Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
-way and line address. A tag or filter error names the set (tag bits zero) unless it was corrected,
-and a way-state or filter error names way 0. A bank reports at most one error per cycle. Errors
-found in the same cycle are reported in the following cycles in the order tag, way state and
-filter, SRAM data, MRAM data, so the log keeps the first and ``ERR_COUNT`` counts every other
-one. Up to four reports wait in a bank, and a report that finds them full is lost to the log
-(the ECC counters still count it). The syndrome field of a bank's report is zero.
+way, line address and syndrome. A tag or way-state error names its way (0-15) and a filter error
+its filter way (0-7). A corrected tag or filter error names the line of its entry, and every
+other tag, way-state or filter error names the set (tag bits zero). When several entries of the
+row read by one pass fail, the pass reports one of them: an uncorrectable entry before a
+corrected one, then tag before way state before filter, then the lowest way.
+
+The syndrome of a tag, way-state or filter error is the SECDED syndrome of its entry, and that
+of an SRAM data error is the SECDED syndrome of the lowest 64-bit word of the line with the
+reported kind of error, both zero-extended to 16 bits. For MRAM data the syndrome is
+``{parity, S3[4:0], S1}`` of the line's BCH code, where S1 and S3 are the 10-bit syndromes and
+parity is the overall parity check, so only the low five bits of S3 are kept. A line without
+error has syndrome zero. The code matrices are given in ``doc/architecture.rst`` (ECC and
+errors).
+
+A bank reports at most one error per cycle. Errors found in the same cycle are reported in the
+following cycles in the order tag, way state and filter, SRAM data, MRAM data, so the log keeps
+the first and ``ERR_COUNT`` counts every other one. Up to four reports wait in a bank, and a
+report that finds them full is lost to the log (the ECC counters still count it).
 
 Latency and bandwidth
 ---------------------

@@ -1562,6 +1562,7 @@ module tb_top;
   `BT_TOP_TEST("ecc_sram", test_ecc_sram())
   `BT_TOP_TEST("ecc_tag", test_ecc_tag())
   `BT_TOP_TEST("ecc_filter", test_ecc_filter())
+  `BT_TOP_TEST("ecc_syndrome", test_ecc_syndrome())
 
 `undef BT_TOP_TEST
 

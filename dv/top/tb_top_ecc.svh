@@ -520,3 +520,204 @@ task automatic test_ecc_filter();
   end_check();
 endtask
 
+// SYNDROMES
+// The expected syndrome is worked out here from the flipped positions. A SECDED data bit i has
+// the i-th odd-weight column of weight three or more (by weight, then value) and check bit j
+// the column 1 << j. The MRAM report holds {parity, S3[4:0], S1} of the line's BCH code over
+// GF(2^10) with x^10 + x^3 + 1, where check bits 0-19 are code positions 0-19, data bit i is
+// position 20 + i and check bit 20 is the overall parity.
+function automatic int unsigned secded_column(input int data_w, input int index);
+  int check_w, count;
+  check_w = secded_check_w(data_w);
+  count   = 0;
+  for (int weight = 3; weight <= check_w; weight += 2) begin
+    for (int value = 0; value < (1 << check_w); value++) begin
+      if ($countones(value) == weight) begin
+        if (count == index) return value;
+        count++;
+      end
+    end
+  end
+  fail($sformatf("no SECDED column %0d for %0d data bits", index, data_w));
+  return 0;
+endfunction
+
+function automatic logic [15:0] secded_syndrome(input int data_w, input int positions[$]);
+  logic [15:0] syndrome;
+  syndrome = '0;
+  foreach (positions[i]) begin
+    if (positions[i] < data_w) syndrome ^= 16'(secded_column(data_w, positions[i]));
+    else syndrome ^= 16'(1) << (positions[i] - data_w);
+  end
+  return syndrome;
+endfunction
+
+function automatic logic [9:0] alpha_power(input int exponent);
+  logic [10:0] value;
+  value = 11'd1;
+  for (int i = 0; i < exponent % 1023; i++) begin
+    value = value << 1;
+    if (value[10]) value ^= 11'h409;
+  end
+  return value[9:0];
+endfunction
+
+// Positions are bits of the stored MRAM row: data 0-511, then check bits 0-20.
+function automatic logic [15:0] bch_syndrome(input int positions[$]);
+  logic [9:0] s1, s3;
+  logic parity;
+  s1 = '0;
+  s3 = '0;
+  parity = 0;
+  foreach (positions[i]) begin
+    int code;
+    parity = !parity;
+    if (positions[i] == LINE_W + 20) continue;
+    code = positions[i] < LINE_W ? positions[i] + 20 : positions[i] - LINE_W;
+    s1 ^= alpha_power(code);
+    s3 ^= alpha_power(3 * code);
+  end
+  return {parity, s3[4:0], s1};
+endfunction
+
+task automatic expect_syndrome(input string what, input logic [15:0] expected);
+  err_log_t log;
+  read_log(log);
+  soft_check(log.info[31:16] == expected, $sformatf(
+             "%s: ERR_INFO syndrome %h, expected %h", what, log.info[31:16], expected));
+endtask
+
+task automatic flip_mram_way(input line_t line, input int way, input int positions[$]);
+  logic [MRAM_ROW_W-1:0] mask;
+  int bank, set;
+  bank = bank_of_line(line);
+  set  = set_of_line(line);
+  mask = '0;
+  foreach (positions[i]) mask[positions[i]] = ~mask[positions[i]];
+  bt_mram_inject_pkg::flip_stored(bank * 8 + set % 4, (set / 4) * MRAM_WAYS + way - SRAM_WAYS,
+                                  mask);
+  tick(3);
+endtask
+
+task automatic syndrome_case_sram(input line_t line, input int first_word, input int first[$],
+                                  input int second_word, input int second[$], input err_type_e kind,
+                                  input int expected_word);
+  result_t r;
+  int way;
+  string what;
+  what = $sformatf("SRAM words %0d and %0d", first_word, second_word);
+  setup_clean_sram(line);
+  find_way(line, way);
+  clear_log();
+  flip_data_word(line, way, first_word, first);
+  if (second.size() != 0) flip_data_word(line, way, second_word, second);
+  load(2, line, r);
+  expect_report(what, line, kind, ERR_STORE_SRAM_DATA, way, -1);
+  if (expected_word == first_word) expect_syndrome(what, secded_syndrome(WORD_W, first));
+  else expect_syndrome(what, secded_syndrome(WORD_W, second));
+  evict(2, line, r);
+endtask
+
+task automatic test_ecc_syndrome();
+  line_t x;
+  result_t r;
+  bit error;
+  int way, positions[$];
+  ecc_start();
+
+  // SRAM data: one word, and the uncorrectable word named over a corrected one
+  syndrome_case_sram(make_line(0, 1, 64'h75_0001), 4, '{33}, 0, '{}, ERR_CORRECTED, 4);
+  syndrome_case_sram(make_line(1, 2, 64'h75_0002), 2, '{5, 66}, 0, '{}, ERR_UNCORRECTABLE, 2);
+  syndrome_case_sram(make_line(2, 3, 64'h75_0003), 1, '{7}, 3, '{12, 40}, ERR_UNCORRECTABLE, 3);
+
+  // tag entries
+  x = make_line(3, 4, 64'h75_0004);
+  setup_clean_mram(x);
+  find_way(x, way);
+  clear_log();
+  positions = '{ECC_TAG_ENTRY_W - 1};
+  flip_tag(x, way, positions);
+  load(1, x, r);
+  expect_report("corrected tag", x, ERR_CORRECTED, ERR_STORE_TAG, way, -1);
+  expect_syndrome("corrected tag", secded_syndrome(ECC_TAG_ENTRY_W, positions));
+  evict(1, x, r);
+  x = make_line(3, 12, 64'h75_0005);
+  setup_clean_mram(x);
+  find_way(x, way);
+  clear_log();
+  positions = '{0, ECC_TAG_ENTRY_W + 1};
+  flip_tag(x, way, positions);
+  load(1, x, r);
+  expect_report("uncorrectable tag", make_line(3, 12, 0), ERR_FATAL, ERR_STORE_TAG, way, -1);
+  expect_syndrome("uncorrectable tag", secded_syndrome(ECC_TAG_ENTRY_W, positions));
+  evict(1, x, r);
+
+  // way states, which name their way and the set
+  x = make_line(0, 5, 64'h75_0006);
+  setup_dirty_sram(x);
+  find_way(x, way);
+  clear_log();
+  positions = '{ECC_STATE_W + 2};
+  flip_state(x, way, positions);
+  load(3, x, r);
+  expect_report("corrected way state", make_line(0, 5, 0), ERR_CORRECTED, ERR_STORE_TAG, way, -1);
+  expect_syndrome("corrected way state", secded_syndrome(ECC_STATE_W, positions));
+  evict(3, x, r);
+  x = make_line(0, 13, 64'h75_0007);
+  setup_dirty_sram(x);
+  find_way(x, way);
+  clear_log();
+  positions = '{3, 9};
+  flip_state(x, way, positions);
+  lose_line(x);
+  load(3, x, r);
+  expect_report("uncorrectable way state", make_line(0, 13, 0), ERR_FATAL, ERR_STORE_TAG, way, -1);
+  expect_syndrome("uncorrectable way state", secded_syndrome(ECC_STATE_W, positions));
+  evict(3, x, r);
+
+  // filter entries, which name their filter way
+  x = make_line(1, 6, 64'h75_0008);
+  load(0, x, r);
+  wait_quiet();
+  find_filter_way(x, way);
+  clear_log();
+  positions = '{ECC_SF_ENTRY_W + 3};
+  flip_filter(x, way, positions);
+  load(1, x, r);
+  expect_report("corrected filter entry", x, ERR_CORRECTED, ERR_STORE_SNOOP, way, -1);
+  expect_syndrome("corrected filter entry", secded_syndrome(ECC_SF_ENTRY_W, positions));
+  evict(0, x, r);
+  evict(1, x, r);
+  x = make_line(1, 7, 64'h75_0009);
+  load(0, x, r);
+  wait_quiet();
+  find_filter_way(x, way);
+  clear_log();
+  positions = '{2, 20};
+  flip_filter(x, way, positions);
+  evict(0, x, r);
+  expect_report("uncorrectable filter entry", make_line(1, 7, 0), ERR_FATAL, ERR_STORE_SNOOP, way,
+                -1);
+  expect_syndrome("uncorrectable filter entry", secded_syndrome(ECC_SF_ENTRY_W, positions));
+
+  // MRAM data: one, two and three flipped bits of the line's own row
+  for (int count = 1; count <= 3; count++) begin
+    string what;
+    what = $sformatf("MRAM line with %0d flipped bits", count);
+    x = make_line(2, 6 + count, 64'h75_0010 + 64'(count));
+    setup_clean_mram(x);
+    find_way(x, way);
+    clear_log();
+    positions = '{100};
+    if (count > 1) positions.push_back(LINE_W + 7);
+    if (count > 2) positions.push_back(LINE_W + 20);
+    flip_mram_way(x, way, positions);
+    load(2, x, r);
+    expect_report(what, x, count < 3 ? ERR_CORRECTED : ERR_UNCORRECTABLE, ERR_STORE_MRAM_DATA, way,
+                  -1);
+    expect_syndrome(what, bch_syndrome(positions));
+    evict(2, x, r);
+  end
+  apb_write(INT_STATUS_ADDR, 32'h7F, error);
+  end_check();
+endtask

@@ -19,6 +19,7 @@ module bt_bank_errors
     input logic                          mram_rsp_valid,
     input logic        [ MRAM_TAG_W-1:0] mram_rsp_tag,
     input ecc_status_e                   mram_rsp_status,
+    input logic        [           15:0] mram_rsp_syndrome = '0,
 
     output err_report_t report,
     output logic        pending, // a report is queued or on the output
@@ -53,6 +54,7 @@ module bt_bank_errors
     mram_error.store = ERR_STORE_MRAM_DATA;
     mram_error.way = read_way[mram_rsp_tag];
     mram_error.line = read_line[mram_rsp_tag];
+    mram_error.syndrome = mram_rsp_syndrome;
   end
 
   // SCRUB TARGET
