@@ -525,8 +525,9 @@ Errors
 
 Every ECC error found is counted once, a corrected one in counter 12 and an uncorrectable or
 fatal one in counter 13. A dropped snoop-filter entry leaves the cores that held the line
-unlisted. They are not snooped for it again, and a WriteBack from a core that held it in M is
-dropped as from any writer that is not listed, so its dirty data is lost.
+unlisted, and the line's L2 way keeps its state. The cores are not snooped for the line again,
+and a WriteBack from a core that held it in M is dropped as from any writer that is not listed,
+so its dirty data is lost.
 
 Patrol scrub and error reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
