@@ -717,6 +717,7 @@ module bt_bank
       .mram_rsp_valid (mram_if.rsp_valid),
       .mram_rsp_tag   (mram_if.rsp_tag),
       .mram_rsp_status(mram_if.rsp_status),
+      .mram_rsp_syndrome(mram_if.rsp_syndrome),
       .report         (err_report),
       .pending        (report_pending),
       .scrub_valid    (scrub_target_valid),

@@ -25,9 +25,13 @@ module bt_bank_arrays
     output logic       [NUM_WAYS-1:0][SIG_INDEX_W-1:0] sig,
     output logic       [NUM_WAYS-1:0]                  tag_corrected,
     output logic       [NUM_WAYS-1:0]                  tag_uncorrectable,
+    output logic       [NUM_WAYS-1:0][           15:0] tag_syndrome,
     output way_state_t [NUM_WAYS-1:0]                  state,
     output logic                                       state_corrected,
     output logic                                       state_uncorrectable,
+    output logic       [NUM_WAYS-1:0]                  state_way_single,
+    output logic       [NUM_WAYS-1:0]                  state_way_double,
+    output logic       [NUM_WAYS-1:0][           15:0] state_syndrome,
     output logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
 
     // P3 data access
@@ -41,6 +45,7 @@ module bt_bank_arrays
     output logic [LINE_W-1:0] data_out,
     output logic              data_corrected,
     output logic              data_uncorrectable,
+    output logic [      15:0] data_syndrome,  // first word with the reported kind of error
 
     // P4 writes
     input logic       [NUM_WAYS-1:0]                  tag_write,
@@ -64,20 +69,16 @@ module bt_bank_arrays
   localparam int AGE_ROW_W = NUM_WAYS * WAY_W;
 
   // DECODER SIDE OUTPUTS
-  // Check bits and syndromes are not logged by the bank, so they only feed the reduction below.
+  // Corrected check bits are not used, so they only feed the reduction below.
   logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] tag_check_unused;
-  logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] tag_syndrome_unused;
   logic [NUM_WAYS-1:0][STATE_CHECK_W-1:0] state_check_unused;
-  logic [NUM_WAYS-1:0][STATE_CHECK_W-1:0] state_syndrome_unused;
   logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_check_unused;
-  logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_syndrome_unused;
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused;
   `pragma diagnostic pop
 
-  assign unused = ^{tag_check_unused, tag_syndrome_unused, state_check_unused,
-                    state_syndrome_unused, word_check_unused, word_syndrome_unused};
+  assign unused = ^{tag_check_unused, state_check_unused, word_check_unused};
 
   // TAG ARRAY
   // One single-port RAM per way, so that a fill writes only its own way.
@@ -86,6 +87,7 @@ module bt_bank_arrays
   logic [NUM_WAYS-1:0][TAG_ENTRY_W-1:0] tag_fixed;
   logic [NUM_WAYS-1:0] tag_single;
   logic [NUM_WAYS-1:0] tag_double;
+  logic [NUM_WAYS-1:0][TAG_CHECK_W-1:0] tag_syndrome_p2;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag
     logic [TAG_ENTRY_W-1:0] plain;
@@ -123,7 +125,7 @@ module bt_bank_arrays
         .check_o   (tag_check_unused[w]),
         .single_o  (tag_single[w]),
         .double_o  (tag_double[w]),
-        .syndrome_o(tag_syndrome_unused[w])
+        .syndrome_o(tag_syndrome_p2[w])
     );
   end
 
@@ -134,6 +136,7 @@ module bt_bank_arrays
   way_state_t [NUM_WAYS-1:0] state_fixed;
   logic [NUM_WAYS-1:0] state_single;
   logic [NUM_WAYS-1:0] state_double;
+  logic [NUM_WAYS-1:0][STATE_CHECK_W-1:0] state_syndrome_p2;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_state
     way_state_t plain;
@@ -158,7 +161,7 @@ module bt_bank_arrays
         .check_o   (state_check_unused[w]),
         .single_o  (state_single[w]),
         .double_o  (state_double[w]),
-        .syndrome_o(state_syndrome_unused[w])
+        .syndrome_o(state_syndrome_p2[w])
     );
   end
 
@@ -215,8 +218,12 @@ module bt_bank_arrays
     tag_uncorrectable <= tag_double;
     state_corrected <= |state_single;
     state_uncorrectable <= |state_double;
+    state_way_single <= state_single;
+    state_way_double <= state_double;
     for (int w = 0; w < NUM_WAYS; w++) begin
       {tag[w], sig[w]} <= tag_fixed[w];
+      tag_syndrome[w] <= 16'(tag_syndrome_p2[w]);
+      state_syndrome[w] <= 16'(state_syndrome_p2[w]);
       state[w] <= state_fixed[w];
       // An uncorrectable way state drops the way.
       if (state_double[w]) state[w] <= '0;
@@ -241,6 +248,7 @@ module bt_bank_arrays
   logic [1:0] data_way_p4;
   logic [WORDS_PER_LINE-1:0] word_single;
   logic [WORDS_PER_LINE-1:0] word_double;
+  logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_syndrome;
 
   for (genvar i = 0; i < WORDS_PER_LINE; i++) begin : g_word
     logic [WORD_CHECK_W-1:0] check;
@@ -264,7 +272,7 @@ module bt_bank_arrays
         .check_o   (word_check_unused[i]),
         .single_o  (word_single[i]),
         .double_o  (word_double[i]),
-        .syndrome_o(word_syndrome_unused[i])
+        .syndrome_o(word_syndrome[i])
     );
   end
 
@@ -286,5 +294,14 @@ module bt_bank_arrays
 
   assign data_corrected = |word_single;
   assign data_uncorrectable = |word_double;
+
+  // An uncorrectable word makes the report uncorrectable, so its syndrome goes first.
+  always_comb begin
+    data_syndrome = '0;
+    for (int i = WORDS_PER_LINE - 1; i >= 0; i--) begin
+      if (word_single[i] && !data_uncorrectable) data_syndrome = 16'(word_syndrome[i]);
+      if (word_double[i]) data_syndrome = 16'(word_syndrome[i]);
+    end
+  end
 
 endmodule

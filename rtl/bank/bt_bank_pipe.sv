@@ -290,6 +290,11 @@ module bt_bank_pipe
   logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] row_sig;
   logic [NUM_WAYS-1:0] row_tag_corrected;
   logic [NUM_WAYS-1:0] row_tag_uncorrectable;
+  logic [NUM_WAYS-1:0][15:0] row_tag_syndrome;
+  logic [NUM_WAYS-1:0] row_state_way_corrected;
+  logic [NUM_WAYS-1:0] row_state_way_uncorrectable;
+  logic [NUM_WAYS-1:0][15:0] row_state_syndrome;
+  logic [15:0] sram_syndrome;
   way_state_t [NUM_WAYS-1:0] row_state;
   logic [NUM_WAYS-1:0][WAY_W-1:0] row_age;
 
@@ -323,9 +328,13 @@ module bt_bank_pipe
       .sig                (row_sig),
       .tag_corrected      (row_tag_corrected),
       .tag_uncorrectable  (row_tag_uncorrectable),
+      .tag_syndrome       (row_tag_syndrome),
       .state              (row_state),
       .state_corrected    (row_state_corrected),
       .state_uncorrectable(row_state_uncorrectable),
+      .state_way_single   (row_state_way_corrected),
+      .state_way_double   (row_state_way_uncorrectable),
+      .state_syndrome     (row_state_syndrome),
       .age                (row_age),
       .data_valid         (d_sram_valid),
       .data_write         (d_sram_write),
@@ -335,6 +344,7 @@ module bt_bank_pipe
       .data_out           (sram_line),
       .data_corrected     (sram_corrected),
       .data_uncorrectable (sram_uncorrectable),
+      .data_syndrome      (sram_syndrome),
       .tag_write          (q_tag_write),
       .write_set          (set_of(p4.pass.line)),
       .write_tag          (q_tag),
@@ -355,6 +365,9 @@ module bt_bank_pipe
   logic [SF_WAY_W-1:0] sf_free_way;
   logic sf_victim_found;
   logic [SF_WAY_W-1:0] sf_victim_way;
+  logic [SF_WAYS-1:0] sf_entry_corrected;
+  logic [SF_WAYS-1:0] sf_entry_uncorrectable;
+  logic [SF_WAYS-1:0][15:0] sf_entry_syndrome;
   bt_snoopf #(
       .SETS(SETS)
   ) u_snoopf (
@@ -380,6 +393,9 @@ module bt_bank_pipe
       .victim_way           (sf_victim_way),
       .corrected            (sf_corrected),
       .uncorrectable        (sf_uncorrectable),
+      .entry_corrected      (sf_entry_corrected),
+      .entry_uncorrectable  (sf_entry_uncorrectable),
+      .entry_syndrome       (sf_entry_syndrome),
       .write_valid          (p4.pass.valid),
       .write_set            (sf_set_of(p4.pass.line)),
       .write_entry_valid    (q_sf_valid),
@@ -516,14 +532,10 @@ module bt_bank_pipe
   );
 
   // ERRORS FOR THE LOG
-  // A tag error names its way and, when corrected, its line. Way-state and filter errors name
-  // the set only. Uncorrectable tag, way-state and filter entries are fatal.
-  logic [NUM_WAYS-1:0] p4_tag_corrected;
-  logic [NUM_WAYS-1:0] p4_tag_uncorrectable;
-  logic p4_state_corrected;
-  logic p4_state_uncorrectable;
-  logic p4_sf_corrected;
-  logic p4_sf_uncorrectable;
+  // The row report is built in P3 and registered. It names the first way or filter entry with
+  // an error and its syndrome, and a corrected tag or filter entry also names its line.
+  // Uncorrectable tag, way-state and filter entries are fatal.
+  err_report_t p3_row_error;
   logic p4_sram_read;
   logic [1:0] p4_sram_way;
 
@@ -531,22 +543,79 @@ module bt_bank_pipe
       {row_tag[SRAM_WAYS+int'(mram_read_way)], set_of(p3.pass.line)}, BANK_W'(BANK)
   );
 
+  always_comb begin
+    p3_row_error = '0;
+    p3_row_error.line = line_of({TAG_W'(0), set_of(p3.pass.line)}, BANK_W'(BANK));
+    if (row_tag_uncorrectable != '0 || row_state_way_uncorrectable != '0) begin
+      p3_row_error.valid = 1'b1;
+      p3_row_error.kind  = ERR_FATAL;
+      p3_row_error.store = ERR_STORE_TAG;
+      if (row_tag_uncorrectable != '0) begin
+        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+          if (row_tag_uncorrectable[w]) begin
+            p3_row_error.way = WAY_W'(w);
+            p3_row_error.syndrome = row_tag_syndrome[w];
+          end
+        end
+      end else begin
+        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+          if (row_state_way_uncorrectable[w]) begin
+            p3_row_error.way = WAY_W'(w);
+            p3_row_error.syndrome = row_state_syndrome[w];
+          end
+        end
+      end
+    end else if (sf_entry_uncorrectable != '0) begin
+      p3_row_error.valid = 1'b1;
+      p3_row_error.kind  = ERR_FATAL;
+      p3_row_error.store = ERR_STORE_SNOOP;
+      for (int w = SF_WAYS - 1; w >= 0; w--) begin
+        if (sf_entry_uncorrectable[w]) begin
+          p3_row_error.way = WAY_W'(w);
+          p3_row_error.syndrome = sf_entry_syndrome[w];
+        end
+      end
+    end else if (row_tag_corrected != '0) begin
+      p3_row_error.valid = 1'b1;
+      p3_row_error.kind  = ERR_CORRECTED;
+      p3_row_error.store = ERR_STORE_TAG;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (row_tag_corrected[w]) begin
+          p3_row_error.way = WAY_W'(w);
+          p3_row_error.line = line_of({row_tag[w], set_of(p3.pass.line)}, BANK_W'(BANK));
+          p3_row_error.syndrome = row_tag_syndrome[w];
+        end
+      end
+    end else if (row_state_way_corrected != '0) begin
+      p3_row_error.valid = 1'b1;
+      p3_row_error.kind  = ERR_CORRECTED;
+      p3_row_error.store = ERR_STORE_TAG;
+      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+        if (row_state_way_corrected[w]) begin
+          p3_row_error.way = WAY_W'(w);
+          p3_row_error.syndrome = row_state_syndrome[w];
+        end
+      end
+    end else if (sf_entry_corrected != '0) begin
+      p3_row_error.valid = 1'b1;
+      p3_row_error.kind  = ERR_CORRECTED;
+      p3_row_error.store = ERR_STORE_SNOOP;
+      for (int w = SF_WAYS - 1; w >= 0; w--) begin
+        if (sf_entry_corrected[w]) begin
+          p3_row_error.way = WAY_W'(w);
+          p3_row_error.line = line_of({sf_tag[w], sf_set_of(p3.pass.line)}, BANK_W'(BANK));
+          p3_row_error.syndrome = sf_entry_syndrome[w];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p4_tag_corrected <= '0;
-      p4_tag_uncorrectable <= '0;
-      p4_state_corrected <= 1'b0;
-      p4_state_uncorrectable <= 1'b0;
-      p4_sf_corrected <= 1'b0;
-      p4_sf_uncorrectable <= 1'b0;
+      row_error <= '0;
       p4_sram_read <= 1'b0;
     end else begin
-      p4_tag_corrected <= p3.pass.valid ? row_tag_corrected : '0;
-      p4_tag_uncorrectable <= p3.pass.valid ? row_tag_uncorrectable : '0;
-      p4_state_corrected <= p3.pass.valid && row_state_corrected;
-      p4_state_uncorrectable <= p3.pass.valid && row_state_uncorrectable;
-      p4_sf_corrected <= p3.pass.valid && sf_corrected;
-      p4_sf_uncorrectable <= p3.pass.valid && sf_uncorrectable;
+      row_error <= p3.pass.valid ? p3_row_error : '0;
       p4_sram_read <= d_sram_valid && !d_sram_write;
     end
   end
@@ -554,35 +623,6 @@ module bt_bank_pipe
   always_ff @(posedge clk) p4_sram_way <= d_sram_way;
 
   always_comb begin
-    row_error = '0;
-    row_error.line = line_of({TAG_W'(0), set_of(p4.pass.line)}, BANK_W'(BANK));
-    if (p4_tag_uncorrectable != '0 || p4_state_uncorrectable) begin
-      row_error.valid = 1'b1;
-      row_error.kind  = ERR_FATAL;
-      row_error.store = ERR_STORE_TAG;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-        if (p4_tag_uncorrectable[w]) row_error.way = WAY_W'(w);
-      end
-    end else if (p4_sf_uncorrectable) begin
-      row_error.valid = 1'b1;
-      row_error.kind  = ERR_FATAL;
-      row_error.store = ERR_STORE_SNOOP;
-    end else if (p4_tag_corrected != '0 || p4_state_corrected) begin
-      row_error.valid = 1'b1;
-      row_error.kind  = ERR_CORRECTED;
-      row_error.store = ERR_STORE_TAG;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-        if (p4_tag_corrected[w]) begin
-          row_error.way  = WAY_W'(w);
-          row_error.line = line_of({q_tag[w], set_of(p4.pass.line)}, BANK_W'(BANK));
-        end
-      end
-    end else if (p4_sf_corrected) begin
-      row_error.valid = 1'b1;
-      row_error.kind  = ERR_CORRECTED;
-      row_error.store = ERR_STORE_SNOOP;
-    end
-
     // The SRAM line read in P3 belongs to the pass, its victim or write-back, or a scrub.
     sram_error = '0;
     sram_error.valid = p4_sram_read && (sram_corrected || sram_uncorrectable);
@@ -590,6 +630,7 @@ module bt_bank_pipe
     sram_error.store = ERR_STORE_SRAM_DATA;
     sram_error.way = WAY_W'(p4_sram_way);
     sram_error.line = p4.pass.line;
+    sram_error.syndrome = sram_syndrome;
     if (q_evict_alloc.valid && q_evict_alloc.source == DATA_SRAM) begin
       sram_error.line = q_evict_alloc.line;
     end else if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC && q_mshr_cmd.load_sram) begin

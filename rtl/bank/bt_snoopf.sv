@@ -39,6 +39,9 @@ module bt_snoopf
     output logic [   SF_WAY_W-1:0]                victim_way,
     output logic                                  corrected,
     output logic                                  uncorrectable,
+    output logic [    SF_WAYS-1:0]                entry_corrected,
+    output logic [    SF_WAYS-1:0]                entry_uncorrectable,
+    output logic [    SF_WAYS-1:0][         15:0] entry_syndrome,
 
     // P4 row write
     input logic                               write_valid,
@@ -120,15 +123,15 @@ module bt_snoopf
   logic [SF_WAYS-1:0] p3_single;
   logic [SF_WAYS-1:0] p3_double;
 
-  // Check bits and syndromes are not logged by the bank, so they only feed this reduction.
+  // Corrected check bits are not used, so they only feed this reduction.
   logic [SF_WAYS-1:0][CHECK_W-1:0] check_unused;
-  logic [SF_WAYS-1:0][CHECK_W-1:0] syndrome_unused;
+  logic [SF_WAYS-1:0][CHECK_W-1:0] syndrome;
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused;
   `pragma diagnostic pop
 
-  assign unused = ^{check_unused, syndrome_unused};
+  assign unused = ^check_unused;
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_decode
     bt_ecc_secded_dec #(
@@ -140,7 +143,7 @@ module bt_snoopf
         .check_o   (check_unused[w]),
         .single_o  (single[w]),
         .double_o  (double[w]),
-        .syndrome_o(syndrome_unused[w])
+        .syndrome_o(syndrome[w])
     );
   end
 
@@ -182,6 +185,7 @@ module bt_snoopf
     p3_double <= double;
     match     <= p2_match;
     migrating <= p2_migrating;
+    for (int w = 0; w < SF_WAYS; w++) entry_syndrome[w] <= 16'(syndrome[w]);
   end
 
   assign victim_held = held | migrating;
@@ -192,6 +196,8 @@ module bt_snoopf
 
   assign corrected = |p3_single;
   assign uncorrectable = |p3_double;
+  assign entry_corrected = p3_single;
+  assign entry_uncorrectable = p3_double;
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin

@@ -3,7 +3,8 @@ module bt_ecc_bch_dec
   import bt_pkg::*;
   import bt_ecc_bch_tables_pkg::*;
 #(
-    parameter int TAG_W = 8
+    parameter int TAG_W = 8,
+    parameter int SYNDROME_W = 16
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -16,10 +17,13 @@ module bt_ecc_bch_dec
     output logic [       TAG_W-1:0] out_tag_o,
     output logic [      LINE_W-1:0] out_data_o,
     output logic [             1:0] out_status_o,
-    output logic [             1:0] out_errors_o
+    output logic [             1:0] out_errors_o,
+    output logic [  SYNDROME_W-1:0] out_syndrome_o  // {parity, S3[4:0], S1}, zero when clean
 );
 
   typedef logic [GF_M-1:0] gf_t;  // field element or its logarithm
+
+  localparam int S3_KEPT = SYNDROME_W - GF_M - 1;
 
   if (LINE_W != BCH_DATA_W || MRAM_CHECK_W != BCH_CHECK_W) begin : gen_width_check
     $error("bt_ecc_bch_dec: line widths differ from the BCH tables");
@@ -114,14 +118,15 @@ module bt_ecc_bch_dec
   end
 
   // STAGE 2: LOGARITHMS
-  logic              log_valid_q;
-  logic [ TAG_W-1:0] log_tag_q;
-  logic [LINE_W-1:0] log_data_q;
-  gf_t               log_s1_q;  // log S1
-  gf_t               log_ratio_q;  // log (S3 / S1^3)
-  logic              log_s1_zero_q;
-  logic              log_s3_zero_q;
-  logic              log_parity_q;
+  logic                  log_valid_q;
+  logic [     TAG_W-1:0] log_tag_q;
+  logic [    LINE_W-1:0] log_data_q;
+  gf_t                   log_s1_q;  // log S1
+  gf_t                   log_ratio_q;  // log (S3 / S1^3)
+  logic                  log_s1_zero_q;
+  logic                  log_s3_zero_q;
+  logic                  log_parity_q;
+  logic [SYNDROME_W-1:0] log_syndrome_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,13 +138,15 @@ module bt_ecc_bch_dec
 
   always_ff @(posedge clk) begin
     if (syn_valid_q) begin
-      log_tag_q     <= syn_tag_q;
-      log_data_q    <= syn_data_q;
-      log_s1_q      <= gf_log(syn_s1_q);
-      log_ratio_q   <= log_add(gf_log(syn_s3_q), ~gf_log_cube(syn_s1_q));
-      log_s1_zero_q <= syn_s1_q == '0;
-      log_s3_zero_q <= syn_s3_q == '0;
-      log_parity_q  <= syn_parity_q;
+      log_tag_q      <= syn_tag_q;
+      log_data_q     <= syn_data_q;
+      log_s1_q       <= gf_log(syn_s1_q);
+      log_ratio_q    <= log_add(gf_log(syn_s3_q), ~gf_log_cube(syn_s1_q));
+      log_s1_zero_q  <= syn_s1_q == '0;
+      log_s3_zero_q  <= syn_s3_q == '0;
+      log_parity_q   <= syn_parity_q;
+      // Only the low bits of S3 fit the report next to S1 and the parity.
+      log_syndrome_q <= {syn_parity_q, syn_s3_q[S3_KEPT-1:0], syn_s1_q};
     end
   end
 
@@ -198,14 +205,15 @@ module bt_ecc_bch_dec
     end
   end
 
-  logic        [ TAG_W-1:0] locate_tag_q;
-  logic        [LINE_W-1:0] locate_data_q;
-  gf_t                      locate_position_a_q;
-  gf_t                      locate_position_b_q;
-  logic                     locate_flip_a_q;
-  logic                     locate_flip_b_q;
-  ecc_status_e              locate_status_q;
-  logic        [       1:0] locate_errors_q;
+  logic        [     TAG_W-1:0] locate_tag_q;
+  logic        [    LINE_W-1:0] locate_data_q;
+  gf_t                          locate_position_a_q;
+  gf_t                          locate_position_b_q;
+  logic                         locate_flip_a_q;
+  logic                         locate_flip_b_q;
+  ecc_status_e                  locate_status_q;
+  logic        [           1:0] locate_errors_q;
+  logic        [SYNDROME_W-1:0] locate_syndrome_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -224,6 +232,7 @@ module bt_ecc_bch_dec
       locate_flip_a_q     <= flip_a;
       locate_flip_b_q     <= flip_b;
       locate_errors_q     <= error_count;
+      locate_syndrome_q   <= log_syndrome_q;
       if (uncorrectable) begin
         locate_status_q <= ECC_UNCORRECTABLE;
       end else if (error_count != 2'd0) begin
@@ -258,11 +267,13 @@ module bt_ecc_bch_dec
       out_data_o   <= locate_data_q ^ correct_mask;
       out_status_o <= locate_status_q;
       out_errors_o <= locate_errors_q;
+      out_syndrome_o <= locate_syndrome_q;
     end else if (accept) begin
       out_tag_o    <= in_tag_i;
       out_data_o   <= in_data_i;
       out_status_o <= ECC_CLEAN;
       out_errors_o <= 2'd0;
+      out_syndrome_o <= '0;
     end
   end
 

@@ -18,6 +18,7 @@ interface bt_mram_if #(
   logic [     TAG_W-1:0] rsp_tag;
   logic [    LINE_W-1:0] rsp_data;
   ecc_status_e           rsp_status;
+  logic [          15:0] rsp_syndrome;  // BCH syndrome bits of an error response
 
   // WRITES
   logic                  wr_valid;
@@ -51,6 +52,7 @@ interface bt_mram_if #(
       input rsp_tag,
       input rsp_data,
       input rsp_status,
+      input rsp_syndrome,
       output wr_valid,
       output wr_set,
       output wr_way,
@@ -78,6 +80,7 @@ interface bt_mram_if #(
       output rsp_tag,
       output rsp_data,
       output rsp_status,
+      output rsp_syndrome,
       input wr_valid,
       input wr_set,
       input wr_way,

@@ -466,6 +466,7 @@ module bt_mramc
   logic [    LINE_W-1:0] dec_out_data;
   logic [           1:0] dec_out_status;
   logic [           1:0] dec_out_errors;  // checked against the status by the bound checker
+  logic [          15:0] dec_out_syndrome;
 
   always_comb begin
     live_valid = 1'b0;
@@ -496,18 +497,19 @@ module bt_mramc
   bt_ecc_bch_dec #(
       .TAG_W(SLOT_W)
   ) u_decoder (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid_i  (dec_in_valid),
-      .in_ready_o  (dec_in_ready),
-      .in_tag_i    (dec_in_tag),
-      .in_data_i   (dec_in_row[LINE_W-1:0]),
-      .in_check_i  (dec_in_row[LINE_W+:MRAM_CHECK_W]),
-      .out_valid_o (dec_out_valid),
-      .out_tag_o   (dec_out_tag),
-      .out_data_o  (dec_out_data),
-      .out_status_o(dec_out_status),
-      .out_errors_o(dec_out_errors)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid_i    (dec_in_valid),
+      .in_ready_o    (dec_in_ready),
+      .in_tag_i      (dec_in_tag),
+      .in_data_i     (dec_in_row[LINE_W-1:0]),
+      .in_check_i    (dec_in_row[LINE_W+:MRAM_CHECK_W]),
+      .out_valid_o   (dec_out_valid),
+      .out_tag_o     (dec_out_tag),
+      .out_data_o    (dec_out_data),
+      .out_status_o  (dec_out_status),
+      .out_errors_o  (dec_out_errors),
+      .out_syndrome_o(dec_out_syndrome)
   );
 
   // RESPONSE
@@ -535,6 +537,7 @@ module bt_mramc
   assign mram_if.rsp_tag = slot_tag_q[rsp_slot];
   assign mram_if.rsp_data = dec_out_valid ? dec_out_data : slot_data_q[forward_slot][LINE_W-1:0];
   assign mram_if.rsp_status = dec_out_valid ? ecc_status_e'(dec_out_status) : ECC_CLEAN;
+  assign mram_if.rsp_syndrome = dec_out_valid ? dec_out_syndrome : '0;
 
   // SLOT UPDATE
   always_ff @(posedge clk) begin

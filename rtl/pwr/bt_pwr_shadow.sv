@@ -507,6 +507,13 @@ module bt_pwr_shadow
   logic [LINE_W-1:0] out_data;
   logic [1:0] out_status;
   logic [1:0] decode_errors;  // checked against the status by the bound checker
+  // Restore failures are not logged, so the syndrome has no reader.
+  /* verilator lint_off UNUSEDSIGNAL */
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [15:0] decode_syndrome;
+  `pragma diagnostic pop
+  /* verilator lint_on UNUSEDSIGNAL */
   logic decoded_word;
   logic decoded_buffer;
   logic [KW-1:0] decoded_k;
@@ -555,7 +562,8 @@ module bt_pwr_shadow
       .out_tag_o   (out_tag),
       .out_data_o  (out_data),
       .out_status_o(out_status),
-      .out_errors_o(decode_errors)
+      .out_errors_o(decode_errors),
+      .out_syndrome_o(decode_syndrome)
   );
 
   assign decoded_word   = out_valid && !out_tag[DecodeTagW-1];
