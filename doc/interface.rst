@@ -1053,8 +1053,10 @@ cycles after the event.
    * - 3
      - write hits in MRAM
    * - 4
-     - demand misses (a request that misses in the L2 and reads memory; the refetch of a clean
-       line with uncorrectable data is not counted)
+     - demand misses, counted as memory reads issued for requests that missed in the L2. One
+       read serves every request merged into it and counts once. A miss answered by a core's
+       snoop data reads no memory and is not counted, nor are reads for prefetches alone and the
+       refetch of a clean line with uncorrectable data
    * - 5
      - WriteBacks received
    * - 6

@@ -113,6 +113,7 @@ module bt_bank
   logic [WRITE_SEQ_W-1:0] write_done_count;
   logic [MSHRS-1:0] mshr_freed;
   logic evict_freed;
+  logic demand_read;
   backinv_t [BACKINV_ENTRIES-1:0] backinv;
   logic [BACKINV_ENTRIES-1:0] backinv_freed;
   logic [REPLAY_ENTRIES-1:0] replay_valid;
@@ -531,6 +532,7 @@ module bt_bank
       .write_done_count  (write_done_count),
       .mshr_freed        (mshr_freed),
       .evict_freed       (evict_freed),
+      .demand_read       (demand_read),
       .egress_free       (egress_free),
       .egress_next_slot  (egress_next_slot)
   );
@@ -601,6 +603,7 @@ module bt_bank
     events = p4.pass.valid ? q_events : '0;
     events.migration = migrate_event;
     events.mram_writes = 3'($countones(mram_event_write));
+    events.demand_miss = demand_read;
     events.array_stall = array_stall;
     events.place_stall = place_stall;
     // The SRAM decoder keeps flagging the last line read, so only a pass that read it counts.

@@ -57,6 +57,7 @@ module bt_bank_data
     output logic  [  WRITE_SEQ_W-1:0]                    write_done_count,
     output logic  [        MSHRS-1:0]                    mshr_freed,
     output logic                                         evict_freed,
+    output logic                                         demand_read,
     output logic  [    NUM_CORES-1:0][  EGRESS_SLOT_W:0] egress_free,
     output logic  [    NUM_CORES-1:0][EGRESS_SLOT_W-1:0] egress_next_slot
 );
@@ -172,7 +173,8 @@ module bt_bank_data
       .next_write_seq  (next_write_seq),
       .write_done_count(write_done_count),
       .mshr_freed      (mshr_freed),
-      .evict_freed     (evict_freed)
+      .evict_freed     (evict_freed),
+      .demand_read     (demand_read)
   );
 
   // EGRESS

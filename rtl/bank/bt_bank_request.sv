@@ -254,7 +254,6 @@ module bt_bank_request
             end
           end else begin
             alloc.with_data = pass.opcode == REQ_CLEAN_UNIQUE;
-            events.demand_miss = !l2_hit && !from_buffer;
             // access training, none for a demoted line answered from its buffer
             event_push[0] = l2_hit || !from_buffer;
             event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
@@ -325,7 +324,6 @@ module bt_bank_request
         REQ_ATOMIC: begin
           // Every holder is invalidated, the requester too, before the ALU runs.
           need_mshr = 1'b1;
-          events.demand_miss = !l2_hit;
           event_push[0] = 1'b1;
           event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
           event_data[0].is_write = 1'b1;

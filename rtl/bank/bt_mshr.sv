@@ -50,7 +50,10 @@ module bt_mshr
 
     // releases
     output logic [MSHRS-1:0] mshr_freed,
-    output logic             evict_freed
+    output logic             evict_freed,
+
+    // a memory read issued for a request that is not only prefetches
+    output logic demand_read
 );
 
   localparam int AWR_W = $clog2(AWR_ENTRIES);
@@ -207,9 +210,11 @@ module bt_mshr
     end
   end
 
-  assign refetch_issued  = read_valid && read_refetch && mem_if.rd_ready;
+  assign refetch_issued = read_valid && read_refetch && mem_if.rd_ready;
+  assign demand_read = read_valid && !read_refetch && mem_if.rd_ready
+      && (entry[read_index].target & ~entry[read_index].target_prefetch) != '0;
   assign mem_if.rd_valid = read_valid;
-  assign mem_if.rd_line  = read_refetch ? refetch_line : entry[read_index].line;
+  assign mem_if.rd_line = read_refetch ? refetch_line : entry[read_index].line;
   assign mem_if.rd_entry = read_refetch ? RD_ENTRY_W'(REFETCH_ENTRY) : RD_ENTRY_W'(read_index);
 
   // EVICTION ENTRIES
