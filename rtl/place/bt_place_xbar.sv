@@ -29,9 +29,9 @@ module bt_place_xbar
   // SELECTION
   // The priority of a slice moves past the bank it took, so a bank that offers to the slice
   // every cycle cannot hold the others back.
-  for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
-    logic [$clog2(NUM_BANKS)-1:0] chosen_index_unused;
+  logic [NUM_CORES-1:0][BANK_W-1:0] chosen_bank;
 
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_slice
     bt_rr_arbiter #(
         .N(NUM_BANKS)
     ) u_arbiter (
@@ -40,7 +40,7 @@ module bt_place_xbar
         .request    (offer[core]),
         .advance    (slice_ready[core]),
         .grant      (chosen[core]),
-        .grant_index(chosen_index_unused),
+        .grant_index(chosen_bank[core]),
         .grant_valid(slice_valid[core])
     );
   end
@@ -48,10 +48,7 @@ module bt_place_xbar
   // SLICE SIDE
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      slice_event[core] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (chosen[core][bank]) slice_event[core] |= bank_event[bank];
-      end
+      slice_event[core] = bank_event[chosen_bank[core]];
     end
   end
 
