@@ -1037,3 +1037,32 @@ the same stage. The worst paths end at the SRAM data enable and the MRAM read (`
 (about 33 cells from the pass source). Timing is therefore not closed in P3.
 ``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
 ``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
+
+The units outside the bank and the RAM views were synthesized on their own
+(``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
+period on every port). A unit with interface ports keeps them as flat ports, and
+``SYNTH_PARAMS`` sets a top's parameters. Slacks are the worst setup slack of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst setup slack
+     - worst path
+   * - ``bt_mram_sram`` (MRAM stand-in, 3,072 rows)
+     - +1,052.2 ps, was -4,210.4 ps
+     - row select of a group's tiles to ``rd_data_o``. Before the fix, the write counter to the
+       addresses of all 114 tiles through one shared net
+   * - ``bt_ram_sp``, 1,024 x 576 (one SRAM data way)
+     - +922.6 ps, was +590.0 ps
+     - ``addr_i`` to the tiles of one row
+   * - ``bt_regs``
+     - +461.8 ps
+     - ``paddr`` to ``maint_cmd``
+
+``bt_pwr``, ``bt_axi``, ``bt_mramc`` and ``bt_place`` have no unit figure yet. The ``bt_pwr``
+run was stopped in technology mapping after more than an hour on a loaded machine, and the
+others were not started. The tag-shadow engine sends its tag reads and writes to the banks
+through two-entry queues, so the banks' ``tag_rd_ready``, ``tag_wr_ready`` and ``tag_rsp_valid``
+reach only queue pointers and a registered count. In the full-size netlist the restore and
+tag-read registers behind them had -269 to -622 ps, and that netlist has not been rerun since.
