@@ -1073,3 +1073,37 @@ the same stage. The worst paths end at the SRAM data enable and the MRAM read (`
 (about 33 cells from the pass source). Timing is therefore not closed in P3.
 ``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
 ``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
+
+The units outside the bank and the RAM views were synthesized on their own
+(``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
+period on every port). A unit with interface ports keeps them as flat ports, and
+``SYNTH_PARAMS`` sets a top's parameters. Slacks are the worst setup slack of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst setup slack
+     - worst path
+   * - ``bt_mram_sram`` (MRAM stand-in, 3,072 rows)
+     - +1,052.2 ps, was -4,210.4 ps
+     - row select of a group's tiles to ``rd_data_o``. Before the fix, the write counter to the
+       addresses of all 114 tiles through one shared net
+   * - ``bt_ram_sp``, 1,024 x 576 (one SRAM data way)
+     - +922.6 ps, was +590.0 ps
+     - ``addr_i`` to the tiles of one row
+   * - ``bt_regs``
+     - +461.8 ps
+     - ``paddr`` to ``maint_cmd``
+   * - ``bt_pwr_shadow`` at 64 sets, before the tag queues
+     - +826.1 ps
+     - generation through the validity CRC and the BCH encoder into a slot's write data
+
+``bt_pwr``, ``bt_axi``, ``bt_mramc`` and ``bt_place`` have no unit figure yet. The ``bt_pwr``
+run and a full-size ``bt_pwr_shadow`` run were stopped in technology mapping after more than an
+hour and half an hour on a loaded machine, and the others were not started. The tag-shadow
+engine meets timing on its own, with its ports at 30% of the period. In the full-size netlist
+the restore and tag-read registers behind the banks' ``tag_rd_ready``, ``tag_wr_ready`` and
+``tag_rsp_valid`` had -269 to -622 ps, so the late part is in the banks. The engine now sends
+its tag reads and writes through two-entry queues, and those three signals reach only queue
+pointers and a registered count. The full-size netlist has not been rerun since.
