@@ -203,6 +203,20 @@ Top-level tests
    * - ``top_err_overflow``
      - streaming MRAM hits with one flipped bit on every MRAM read, until more than 65,536
        errors have been logged, then ERR_COUNT.overflow and the clear
+   * - ``top_stress_all_small_*``
+     - every feature at once (see Stress tests below): four cores with every request kind,
+       backpressure on every channel, held snoops, learned placement, prefetch, clock gating,
+       patrol scrub with flipped MRAM bits, MIGRATE_THRESHOLD 0 and maintenance over APB under
+       traffic, then flush all, memory of every touched line and the counter rules
+   * - ``top_stress_power_small_*``
+     - the same traffic with way-pair requests and power-down requests that must be denied,
+       and three power-down and restore cycles, each followed by a read of every touched line
+   * - ``top_stress_hotset_small_*``
+     - the same traffic on two sets per bank that share one snoop-filter set, 24 lines per set
+   * - ``top_stress_race_small_*``
+     - one request per core for one line in the same cycle, from a prepared holder state,
+       with fills of the line's set behind them and a clean-invalidate by address or by
+       set/way over APB; CleanUnique must be answered with Ack and with Data during the run
 
 Bandwidth
 ---------
@@ -350,6 +364,47 @@ reads them as follows, in line with the replacement rules of doc/architecture.rs
 * When both fields are empty, a fill is bypassed. The data is returned, nothing is allocated,
   counter 11 counts the fill, and a later read of the line is a demand miss. A WriteBack from
   such a core goes to memory.
+
+Stress tests
+------------
+
+The stress tests run at 16 sets per bank with every feature on: ``CTRL`` = 0xF (learned
+placement, prefetch, patrol scrub, clock gating with a GATE_IDLE of 4), a SCRUB_INTERVAL of 24
+or 8, MIGRATE_THRESHOLD 0, a random WQ_THRESHOLD from 2 to 12 and every interrupt enabled. The
+traffic is the pool of ``top_random_*`` with every opcode, reserved opcodes and refused
+atomics included, plus two stride streams per core that train the prefetcher. Pool PCs map to
+prefetcher streams 2 and 3 and stream PCs to 0 and 1, so pool loads do not break the strides.
+A core holds its snoop channel for 1 to 40 cycles at random, on top of the BFM's backpressure.
+
+One APB process runs beside the traffic. It starts maintenance operations of every kind and
+flush all, and it writes MAINT_CMD only after start has read zero. After each operation it
+requires ``INT_STATUS.maint_done`` and clears it. It also reads counters, which must never go
+back (counters 14 and 15 start just below a low-word wrap), reads STATUS and INT_STATUS, which
+must show no uncorrectable, fatal, write, restore or overflow error, and in
+``top_stress_power_small_*`` writes random PAIR_GATE values.
+
+Invalidate by set/way discards dirty data, so it only goes to sets that hold no pool line.
+Only stream lines live there, and they are never written. Correctable MRAM errors are single
+flipped bits in every MRAM row of a random set, and no row gets more than two flips in a test,
+so every error stays correctable whether the row was rewritten or not. At the end a fresh line
+is read into MRAM with static placement and clock gating off, its set gets one flip per row, and
+counter 12 must rise within four scrub walks.
+
+At a quiet point the counters are compared with what the ports saw since the last reset. These
+are our reading of the counter table:
+
+* counters 0 to 4 together count at most the ReadShared, ReadUnique, CleanUnique and WriteBack
+  requests and legal atomics;
+* counter 4 is at most the number of AXI reads, and the AXI reads are at most counter 4 plus
+  PERF[2] plus counter 13 (demand misses, prefetches sent and refetches);
+* counter 5 equals the WriteBacks accepted, counter 6 the AXI writes and counter 7 the snoops
+  the cores accepted, back-invalidations and maintenance by address included, and counter 8 is
+  at most counter 7;
+* counter 13 is zero, and PERF[2] plus PERF[3] equals the prefetches the prefetcher model asked
+  for.
+
+The event model comparison of ``top_counters`` and the PRED_DATA check of the learned tests
+run as well.
 
 Planned tests
 -------------

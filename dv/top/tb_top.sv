@@ -1560,6 +1560,14 @@ module tb_top;
   `BT_TOP_TEST("scrub", test_scrub())
   `BT_TOP_TEST("err_overflow", test_err_overflow())
 
+  // STRESS TESTS
+  `include "tb_top_stress.svh"
+  `BT_TOP_TEST("stress_all", test_stress_all())
+  `BT_TOP_TEST("stress_power", test_stress_power())
+  `BT_TOP_TEST("stress_hotset", test_stress_hotset())
+  `BT_TOP_TEST("stress_race", test_stress_race())
+  `BT_TOP_TEST("gate_scrub", test_gate_scrub())
+
 `undef BT_TOP_TEST
 
 endmodule
