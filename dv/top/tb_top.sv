@@ -1567,6 +1567,7 @@ module tb_top;
   `BT_TOP_TEST("stress_hotset", test_stress_hotset())
   `BT_TOP_TEST("stress_race", test_stress_race())
   `BT_TOP_TEST("gate_scrub", test_gate_scrub())
+  `BT_TOP_TEST("snoop_count", test_snoop_count())
 
 `undef BT_TOP_TEST
 

@@ -383,17 +383,39 @@ task automatic stress_pair_step();
   stress_pair_writes++;
 endtask
 
+// One mask in eight is empty in both regions, so that core's fills are bypassed for a while.
+int stress_mask_writes = 0;
+
+task automatic stress_mask_step();
+  logic [SRAM_WAYS-1:0] sram;
+  logic [MRAM_WAYS-1:0] mram;
+  sram = SRAM_WAYS'($urandom);
+  mram = MRAM_WAYS'($urandom);
+  if ($urandom_range(7) == 0) begin
+    sram = '0;
+    mram = '0;
+  end
+  set_way_mask($urandom_range(NUM_CORES - 1), sram, mram);
+  stress_mask_writes++;
+endtask
+
+task automatic stress_default_masks();
+  for (int c = 0; c < NUM_CORES; c++) set_way_mask(c, '1, '1);
+endtask
+
 task automatic stress_agent();
   while (stress_agent_on) begin
     int pick;
     pick = $urandom_range(99);
     if (pick < 45) stress_maint_step();
-    else if (pick < 75) stress_counter_step();
-    else if (pick < 90) stress_status_step();
+    else if (pick < 70) stress_counter_step();
+    else if (pick < 82) stress_status_step();
+    else if (pick < 90) stress_mask_step();
     else if (stress_pairs_on) stress_pair_step();
     tick($urandom_range(5, 60));
   end
   stress_maint_settle();
+  stress_default_masks();
 endtask
 
 // POWER-DOWN DENIALS
@@ -447,11 +469,11 @@ task automatic stress_run(input int ops, input bit deny_probes);
     stress_deny_probes();
   join
   $display(
-      "%s: traffic done at cycle %0d: maintenance %0d %0d %0d %0d %0d and %0d flush all, %0d busy reads, %0d counter reads, %0d pair writes, %0d flips, %0d denials",
+      "%s: traffic done at cycle %0d: maintenance %0d %0d %0d %0d %0d and %0d flush all, %0d busy reads, %0d counter reads, %0d mask writes, %0d pair writes, %0d flips, %0d denials",
       test_name, cycle, stress_maint_started[0], stress_maint_started[1], stress_maint_started[2],
       stress_maint_started[3], stress_maint_started[4], stress_maint_flushes,
-      stress_maint_busy_reads, stress_counter_reads, stress_pair_writes, stress_injected,
-      stress_denies);
+      stress_maint_busy_reads, stress_counter_reads, stress_mask_writes, stress_pair_writes,
+      stress_injected, stress_denies);
 endtask
 
 // Counters 14 and 15 start just below a low-word wrap, so the reads under traffic cross it.
@@ -841,8 +863,8 @@ task automatic test_gate_scrub();
     flipped[b] = make_line(b, 5, 64'h8000 + 64'(b));
     setup_clean_mram(flipped[b]);
   end
-  for (int i = 0; i < 8; i++) begin
-    local_lines.push_back(make_line(0, i, 64'h8100 + 64'(i)));
+  for (int i = 0; i < 16; i++) begin
+    local_lines.push_back(make_line(0, i % SETS_PER_BANK, 64'h8100 + 64'(i)));
     setup_clean_mram(local_lines[i]);
   end
   wake = make_line(1, 9, 64'h8200);
@@ -862,7 +884,7 @@ task automatic test_gate_scrub();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (cmd_q[c].size() < 2) begin
         line_t x;
-        x = local_lines[2*c+$urandom_range(1)];
+        x = local_lines[4*c+$urandom_range(3)];
         void'(push_cmd(c, new_cmd($urandom_range(1) ? CMD_LOAD : CMD_EVICT, x)));
       end
     end
@@ -932,4 +954,71 @@ endtask
 task automatic wait_quiet_scrubbing();
   wait_idle();
   tick(400);
+endtask
+
+// 6. COUNTER 7 AND 4 ON DIRECTED FLOWS
+// Each flow runs from a quiet block, and the counters must move as the ports did: counter 7 by
+// the snoops the cores accepted, counter 4 by the AXI reads of the flow.
+task automatic snoop_count_flow(input string what, input line_t x, input int kind);
+  logic [63:0] snoops_before, snoops_after, misses_before, misses_after;
+  longint port_snoops, port_reads, unused;
+  result_t r;
+  bit done;
+  case (kind)
+    0: begin
+      load(0, x, r);
+      load(1, x, r);
+      load(2, x, r);
+    end
+    1: load(0, x, r);
+    2: begin
+      load(0, x, r);
+      load(1, x, r);
+    end
+    default: begin
+      store(0, x, r);
+      wait_quiet();
+      maint_set(MAINT_CLEAN_INV_SET_WAY, x, {what, ": drop the L2 copy"}, done);
+    end
+  endcase
+  wait_quiet();
+  read_counter(7, snoops_before, unused);
+  read_counter(4, misses_before, unused);
+  port_snoops = stress_snoops;
+  port_reads  = stress_reads;
+  case (kind)
+    0: store(3, x, r);
+    1: load(3, x, r);
+    2: atomic(0, addr_of(x), AMO_ADD, 1, 64'd1, 0, r);
+    default: store(1, x, r);
+  endcase
+  wait_quiet();
+  read_counter(7, snoops_after, unused);
+  read_counter(4, misses_after, unused);
+  port_snoops = stress_snoops - port_snoops;
+  port_reads  = stress_reads - port_reads;
+  $display(
+      "%s: %s: %0d snoops at the ports, counter 7 moved by %0d; %0d AXI reads, counter 4 moved by %0d",
+      test_name, what, port_snoops, snoops_after - snoops_before, port_reads,
+      misses_after - misses_before);
+  soft_check(longint'(snoops_after - snoops_before) == port_snoops, $sformatf(
+             "%s: counter 7 moved by %0d, the cores accepted %0d snoops",
+             what,
+             snoops_after - snoops_before,
+             port_snoops
+             ));
+  soft_check(longint'(misses_after - misses_before) == port_reads, $sformatf(
+             "%s: counter 4 moved by %0d, the flow made %0d AXI reads",
+             what,
+             misses_after - misses_before,
+             port_reads
+             ));
+endtask
+
+task automatic test_snoop_count();
+  snoop_count_flow("ReadUnique with three S holders", fresh_line(), 0);
+  snoop_count_flow("ReadShared with an E holder", fresh_line(), 1);
+  snoop_count_flow("Atomic with the requester and another core in S", fresh_line(), 2);
+  snoop_count_flow("ReadUnique of a line only in another core's M copy", fresh_line(), 3);
+  end_check();
 endtask
