@@ -217,6 +217,15 @@ Top-level tests
      - one request per core for one line in the same cycle, from a prepared holder state,
        with fills of the line's set behind them and a clean-invalidate by address or by
        set/way over APB; CleanUnique must be answered with Ack and with Data during the run
+   * - ``top_gate_scrub_small``
+     - patrol scrub with clock gating: banks 1 to 3 hold flipped MRAM lines and are gated before
+       ``scrub_en`` is set, traffic goes to bank 0 only, and counter 12, the error log and a
+       demand read of each flipped line afterwards must show no scrub in the gated banks; one
+       request then wakes bank 1, whose clock must stop again once it is idle
+   * - ``top_stress_snoop_count_small``
+     - counter 7 against the snoops the cores accepted and counter 4 against the AXI reads on
+       four directed flows: ReadUnique with three S holders, ReadShared with an E holder, an
+       Atomic with two holders and a ReadUnique served by another core's dirty copy
 
 Bandwidth
 ---------
@@ -380,8 +389,10 @@ One APB process runs beside the traffic. It starts maintenance operations of eve
 flush all, and it writes MAINT_CMD only after start has read zero. After each operation it
 requires ``INT_STATUS.maint_done`` and clears it. It also reads counters, which must never go
 back (counters 14 and 15 start just below a low-word wrap), reads STATUS and INT_STATUS, which
-must show no uncorrectable, fatal, write, restore or overflow error, and in
-``top_stress_power_small_*`` writes random PAIR_GATE values.
+must show no uncorrectable, fatal, write, restore or overflow error, writes random WAY_MASK
+values (one in eight empty in both regions, so fills are bypassed), and in
+``top_stress_power_small_*`` writes random PAIR_GATE values. The masks go back to their reset
+value when the traffic ends.
 
 Invalidate by set/way discards dirty data, so it only goes to sets that hold no pool line.
 Only stream lines live there, and they are never written. Correctable MRAM errors are single
@@ -398,13 +409,22 @@ are our reading of the counter table:
 * counter 4 is at most the number of AXI reads, and the AXI reads are at most counter 4 plus
   PERF[2] plus counter 13 (demand misses, prefetches sent and refetches);
 * counter 5 equals the WriteBacks accepted, counter 6 the AXI writes and counter 7 the snoops
-  the cores accepted, back-invalidations and maintenance by address included, and counter 8 is
-  at most counter 7;
+  the cores accepted, one count per snoop and core, back-invalidations and maintenance by
+  address included, and counter 8 is at most counter 7;
 * counter 13 is zero, and PERF[2] plus PERF[3] equals the prefetches the prefetcher model asked
   for.
 
 The event model comparison of ``top_counters`` and the PRED_DATA check of the learned tests
-run as well.
+run as well. We read "a request that misses in the L2 and reads memory" literally, so
+ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
+response without a memory read does not count.
+
+``top_gate_scrub_small`` reads the Power section as follows. The scrub interval is not work in
+flight, so a bank with ``scrub_en`` set still reports idle between scrub reads, stops its clock
+after GATE_IDLE idle cycles and then no longer counts the interval. A woken bank may scrub only
+until its clock stops again, and the test allows 20 bank clock edges in the 2,000 cycles that
+start 300 cycles after the bank's last request. The bank clocks are counted through the banks'
+clock ports, as in ``top_random_small_gated``.
 
 Planned tests
 -------------
