@@ -220,8 +220,8 @@ Top-level tests
    * - ``top_gate_scrub_small``
      - patrol scrub with clock gating: banks 1 to 3 hold flipped MRAM lines and are gated before
        ``scrub_en`` is set, traffic goes to bank 0 only, and counter 12, the error log and a
-       demand read of each flipped line afterwards must show no scrub in the gated banks; one
-       request then wakes bank 1, whose clock must stop again once it is idle
+       demand read of each flipped line afterwards must show no scrub in the gated banks; then
+       bank 1 is woken by one request with a SCRUB_INTERVAL of 200 and of 8
    * - ``top_stress_snoop_count_small``
      - counter 7 against the snoops the cores accepted and counter 4 against the AXI reads on
        four directed flows: ReadUnique with three S holders, ReadShared with an E holder, an
@@ -419,12 +419,14 @@ run as well. We read "a request that misses in the L2 and reads memory" literall
 ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
 response without a memory read does not count.
 
-``top_gate_scrub_small`` reads the Power section as follows. The scrub interval is not work in
-flight, so a bank with ``scrub_en`` set still reports idle between scrub reads, stops its clock
-after GATE_IDLE idle cycles and then no longer counts the interval. A woken bank may scrub only
-until its clock stops again, and the test allows 20 bank clock edges in the 2,000 cycles that
-start 300 cycles after the bank's last request. The bank clocks are counted through the banks'
-clock ports, as in ``top_random_small_gated``.
+In ``top_gate_scrub_small`` a scrub pass counts as work in flight from its due cycle until it
+leaves the pipeline, and only the interval count does not keep a bank awake. With a
+SCRUB_INTERVAL of 200 and a GATE_IDLE of 4, a bank woken by one request must stop its clock
+again: the test allows 20 bank clock edges and no scrub finding in the 2,000 cycles that start
+300 cycles after the request. With an interval of 8 the gap between passes is shorter than
+GATE_IDLE plus a pass, so the woken bank must keep running (more than 1,800 of those cycles) and
+find its flipped line, and it must stop once ``scrub_en`` is cleared. The bank clocks are counted
+through the banks' clock ports, as in ``top_random_small_gated``.
 
 Planned tests
 -------------

@@ -835,30 +835,49 @@ endtask
 // their clocks stop before scrub_en is set. Traffic then goes to bank 0 only. A WINDOW of 255
 // and lines that are never evicted keep the predictor from sending decision updates, which
 // would wake every bank. A gated bank does not count the scrub interval, so counter 12 and the
-// error log must stay still, and a demand read of each flipped line afterwards must still find
-// its error. One request to bank 1 in between runs its clock for a while, and its clock must
-// stop again once it is idle.
+// error log must stay still, and a demand read of the flipped lines of banks 2 and 3 at the end
+// must still find their errors.
+//
+// A scrub pass keeps its bank awake while it is in flight. With a SCRUB_INTERVAL far above
+// GATE_IDLE plus a pass, a bank woken by one request stops its clock again soon after and is not
+// scrubbed while stopped. With an interval of 8 the gap between passes is shorter than that, so
+// a woken bank keeps running and scrubbing while scrub_en is set, and stops once it is cleared.
 task automatic bank_edges(output longint edges[NUM_BANKS]);
   foreach (edges[b]) edges[b] = bank_clock_edges[b];
+endtask
+
+// Bank 1 clock edges and counter 12 over a window that starts some cycles after its last work
+task automatic bank1_window(input int settle, input int length, output longint ran,
+                            output longint found);
+  longint edges_start[NUM_BANKS], edges_end[NUM_BANKS];
+  logic [63:0] corrected_start, corrected_end;
+  longint unused;
+  tick(settle);
+  bank_edges(edges_start);
+  read_counter(12, corrected_start, unused);
+  tick(length);
+  bank_edges(edges_end);
+  read_counter(12, corrected_end, unused);
+  ran   = edges_end[1] - edges_start[1];
+  found = longint'(corrected_end - corrected_start);
 endtask
 
 task automatic test_gate_scrub();
   line_t flipped[NUM_BANKS];
   line_t local_lines[$];
-  line_t wake;
   longint edges_start[NUM_BANKS], edges_end[NUM_BANKS];
   logic [63:0] corrected[4];
   logic [31:0] info;
-  longint unused, window_start, window;
+  longint unused, window_start, window, ran, found;
   result_t r;
   bit error;
-  int interval;
-  if (!$value$plusargs("SCRUB_INTERVAL=%d", interval)) interval = 8;
+  int long_interval;
+  if (!$value$plusargs("SCRUB_INTERVAL=%d", long_interval)) long_interval = 200;
   if (!$value$plusargs("WINDOW_CYCLES=%d", window)) window = 6000;
 
   apb_write(WINDOW_ADDR, 32'd255, error);
   apb_write(STRESS_GATE_IDLE_ADDR, 32'd4, error);
-  apb_write(SCRUB_INTERVAL_ADDR, 32'(interval), error);
+  apb_write(SCRUB_INTERVAL_ADDR, 32'(long_interval), error);
   for (int b = 1; b < NUM_BANKS; b++) begin
     flipped[b] = make_line(b, 5, 64'h8000 + 64'(b));
     setup_clean_mram(flipped[b]);
@@ -867,7 +886,6 @@ task automatic test_gate_scrub();
     local_lines.push_back(make_line(0, i % SETS_PER_BANK, 64'h8100 + 64'(i)));
     setup_clean_mram(local_lines[i]);
   end
-  wake = make_line(1, 9, 64'h8200);
   for (int b = 1; b < NUM_BANKS; b++) flip_mram_set(flipped[b], 2, 13 + 50 * b);
   wait_quiet();
   apb_write(ERR_COUNT_ADDR, 0, error);
@@ -913,25 +931,44 @@ task automatic test_gate_scrub();
              info
              ));
 
-  // one request wakes bank 1, which may scrub until its clock stops again
-  load(2, wake, r);
-  evict(2, wake, r);
+  // a long interval: one request wakes bank 1, its clock stops again and it is not scrubbed
+  load(2, make_line(1, 9, 64'h8200), r);
+  evict(2, make_line(1, 9, 64'h8200), r);
   wait_idle();
-  tick(300);
-  bank_edges(edges_start);
-  tick(2000);
-  bank_edges(edges_end);
-  read_counter(12, corrected[2], unused);
-  apb_read(ERR_INFO_ADDR, info, error);
+  bank1_window(300, 2000, ran, found);
   $display(
-      "%s: after one request to bank 1: %0d scrub findings, bank 1 clock ran %0d of the next 2000 cycles",
-      test_name, corrected[2] - corrected[1], edges_end[1] - edges_start[1]);
-  soft_check(edges_end[1] - edges_start[1] < 20, $sformatf(
-             "bank 1 clock ran %0d of 2000 cycles after its request was done",
-             edges_end[1] - edges_start[1]
+      "%s: SCRUB_INTERVAL %0d: bank 1 clock ran %0d of 2000 cycles from 300 after its request, %0d scrub findings",
+      test_name, long_interval, ran, found);
+  soft_check(ran < 20 && found == 0, $sformatf(
+             "SCRUB_INTERVAL %0d: bank 1 clock ran %0d of 2000 cycles after its request was done, %0d scrub findings",
+             long_interval,
+             ran,
+             found
              ));
+
+  // an interval of 8: a woken bank keeps running and scrubbing, and stops once scrub_en clears
+  apb_write(SCRUB_INTERVAL_ADDR, 32'd8, error);
+  read_counter(12, corrected[2], unused);
+  load(2, make_line(1, 10, 64'h8201), r);
+  evict(2, make_line(1, 10, 64'h8201), r);
+  wait_idle();
+  bank1_window(300, 2000, ran, found);
+  read_counter(12, corrected[3], unused);
+  $display(
+      "%s: SCRUB_INTERVAL 8: bank 1 clock ran %0d of 2000 cycles from 300 after its request, %0d scrub findings since the request",
+      test_name, ran, corrected[3] - corrected[2]);
+  soft_check(ran > 1800 && corrected[3] > corrected[2], $sformatf(
+             "SCRUB_INTERVAL 8: bank 1 clock ran %0d of 2000 cycles, %0d scrub findings; it should keep scrubbing",
+             ran,
+             corrected[3] - corrected[2]
+             ));
+  apb_read(ERR_INFO_ADDR, info, error);
   soft_check(!info[0] || info[11:10] == 2'd1, $sformatf(
              "ERR_INFO %h after bank 1 woke: a finding in another bank", info));
+  apb_write(CTRL_ADDR, STRESS_CTRL_GATING, error);
+  bank1_window(300, 1000, ran, found);
+  soft_check(ran < 20, $sformatf(
+             "bank 1 clock ran %0d of 1000 cycles after scrub_en was cleared", ran));
 
   // banks 2 and 3 never ran, so their lines still hold the flips
   for (int b = 2; b < NUM_BANKS; b++) begin
