@@ -584,18 +584,31 @@ task automatic stress_scrub_probe();
   bit error;
   int bank, set;
   bank = $urandom_range(NUM_BANKS - 1);
-  set  = 0;
-  foreach (stress_cold_sets[bank][i]) begin
-    if (stress_set_flips(bank, stress_cold_sets[bank][i]) == 0) set = stress_cold_sets[bank][i];
+  set  = -1;
+  for (int k = 0; k < NUM_BANKS && set < 0; k++) begin
+    int b;
+    b = (bank + k) % NUM_BANKS;
+    for (int i = 0; i < stress_cold_sets[b].size() && set < 0; i++) begin
+      if (stress_set_flips(b, stress_cold_sets[b][i]) == 0) begin
+        set  = stress_cold_sets[b][i];
+        bank = b;
+      end
+    end
   end
+  soft_check(set >= 0, "every cold set has flips already, the scrub probe has no clean set");
+  if (set < 0) set = stress_cold_sets[bank][0];
   x = make_line(bank, set, 64'h6000 + 64'($urandom_range(255)));
-  apb_write(CTRL_ADDR, stress_ctrl & ~(STRESS_CTRL_GATING | STRESS_CTRL_LEARNED), error);
-  apb_write(INT_STATUS_ADDR, 32'h1, error);
+
+  // drain the MRAM write queues first, or the threshold can send the fill to SRAM
+  apb_write(CTRL_ADDR, stress_ctrl & STRESS_CTRL_PREFETCH, error);
+  wait_quiet();
   load(0, x, r);
   evict(0, x, r);
-  tick(400);
+  wait_quiet();
+  apb_write(INT_STATUS_ADDR, 32'h1, error);
   read_counter(12, earlier, unused);
   stress_flip_set(bank, set);
+  apb_write(CTRL_ADDR, stress_ctrl & ~(STRESS_CTRL_GATING | STRESS_CTRL_LEARNED), error);
   tick(4 * SETS_PER_BANK * NUM_WAYS * (stress_scrub_interval + 8) + 2000);
   read_counter(12, later, unused);
   apb_read(INT_STATUS_ADDR, interrupts, error);
