@@ -419,6 +419,15 @@ run as well. We read "a request that misses in the L2 and reads memory" literall
 ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
 response without a memory read does not count.
 
+In the last run of the stress tests (``make test`` with them selected), every test took 35 to
+60 s and no data, grant, memory or port-protocol check failed. A run made 80 to 142 maintenance
+operations and up to 6 flush-all operations under traffic, flipped 108 to 264 MRAM bits, and the
+race runs answered CleanUnique 20 and 23 times with Data. Two counter rules fail and are listed in
+``dv/known_issues.txt``. Counter 7 ends 5 to 8% below the snoops the cores accepted, because a
+bank counts at most one snoop per cycle, and counter 4 counts a miss that is served by a dirty
+snoop response without a memory read. ``top_stress_snoop_count_small`` shows both on single
+flows: a ReadUnique that snoops three cores and an Atomic that snoops two move counter 7 by one.
+
 In ``top_gate_scrub_small`` a scrub pass counts as work in flight from its due cycle until it
 leaves the pipeline, and only the interval count does not keep a bank awake. With a
 SCRUB_INTERVAL of 200 and a GATE_IDLE of 4, a bank woken by one request must stop its clock
