@@ -180,8 +180,9 @@ turn the step and the request would wait on each other for ever.
        buffers and replay buffer
    * - P2
      - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
-       compares; ways and filter entries held by MSHRs of the set, ways whose line is under
-       back-invalidation, and the table compare of a step's line, all registered for P3
+       compares; ways and filter entries held by MSHRs of the set, ways named by a swap of the
+       set, filter entries of lines in migration, ways whose line is under back-invalidation,
+       and the table compare of a step's line, all registered for P3
    * - P3
      - hazard resolution, decision and victim choice from the registered vectors, data read
        issue
@@ -414,6 +415,35 @@ forwarding and engine start, and an extra start cycle. That reworks the merge an
 that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
 known deviation from the RAM rule.
 
+ECC and errors
+--------------
+
+Tag entries ({tag, signature index}), the way state of each way, snoop-filter entries ({valid,
+exclusive, presence, tag}) and each 64-bit SRAM word carry a Hsiao SECDED code and are stored as
+{check, data}. Data bit i takes the i-th column of odd weight three or more, in order of weight
+and then of value, and check bit j takes the column ``1 << j`` (``bt_ecc_pkg``). The syndrome is
+the check recomputed from the data XOR the stored check. A syndrome equal to a column corrects
+that bit, and any other non-zero syndrome is uncorrectable. MRAM lines use the DEC BCH code
+described under MRAM path, where S1 and S3 are the sums of ``alpha^p`` and ``alpha^3p`` over the
+flipped code positions p.
+
+Tag, way-state and filter rows are checked in P2, and their per-way flags and syndromes are
+registered into P3 (16 tag, 16 way-state and 8 filter syndromes per bank, 248 flip-flops of
+syndrome bits at 1,024 sets). ``bt_bank_pipe`` picks the entry to report in P3 and registers the
+row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P4,
+where the syndrome of the first word with the reported kind of error is picked. The MRAM decoder
+carries its syndrome bits down its pipeline with the line, and ``bt_bank_errors`` adds them to
+the report it builds from the response.
+
+The tag-shadow decoder in ``bt_pwr`` has the same syndrome output, which is not used because
+restore failures are not logged.
+
+Tests reach the stored rows through the RAM models. Each SRAM and register-file model instance
+registers its hierarchical name at time 0 in ``bt_sram_inject_pkg``, and a testbench finds the
+instance that holds a bank's tag, way-state, filter or data rows by parts of that name. It can
+flip bits of a stored row, flip bits of the next read only, and copy a row out. The controls
+start cleared, and the models do nothing with them until one is set.
+
 Placement
 ---------
 
@@ -426,12 +456,16 @@ placement in P1 without a shared port. The fixed-point rules are in doc/interfac
 Crossbar and order
 ~~~~~~~~~~~~~~~~~~
 
-Every bank offers the head of its event FIFO each cycle. A slice takes the offer of the
-lowest-numbered bank among those offering to it, and at most one per cycle, so four events can
-be taken in one cycle when they go to four slices. The order is fixed, so a bank that keeps
-offering to one slice at the slice's full rate holds back the higher-numbered banks that offer
-to the same slice. Banks send at most two events per pass and the passes of one core are spread
-over four banks, so we accept this.
+Every bank offers the head of its event FIFO each cycle. A slice takes at most one offer per
+cycle, so four events can be taken in one cycle when they go to four slices. Each slice has its
+own round-robin pointer over the banks (``bt_rr_arbiter``). It takes the first offering bank at
+or after the pointer, and the pointer then moves to the bank after the one taken. A bank that
+offers to a busy slice therefore waits for at most three events of other banks, and one bank
+that keeps offering at the slice's full rate cannot hold the others back. The events of one bank
+are still taken in FIFO order, and events taken in one cycle go to different slices and so to
+different entries, so the order in which an entry sees its events is the order the slice takes
+them. ``place_fair`` checks the rotation and the three-event bound with all four banks on one
+slice.
 
 Slice pipeline
 ~~~~~~~~~~~~~~
@@ -505,8 +539,8 @@ A line that keeps being written in MRAM is moved to SRAM, and a live line pushed
 moved to MRAM instead of leaving the L2. Each bank has one migration engine (``bt_migrate``) with
 two migration buffers. An engine issues its steps into the bank pipeline as passes at the
 priority of migration steps, so every change a migration makes to its set happens inside one
-pass. ``bt_migrate`` is built and unit-tested (``dv/migrate``). The bank does not instantiate it
-yet, so no line migrates in the design today.
+pass. The bank decides the swap and demotion requests with the other P3 outcomes, and a step
+pass is decided in P3 by ``bt_bank_migration``.
 
 Write counts and requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,13 +671,18 @@ a buffer is busy:
   Snoops are only sent by requests, which wait, so no snoop of either line is sent either. A
   snoop or back-invalidation already outstanding when a swap would start makes its read step
   cancel.
-* Set/way steps of its set commit nothing and run again, so a flush or a pair drain waits
-  for the migration (review case L5).
+* Set/way steps of its set, and operations by address on any line of its set, commit nothing
+  and run again, so a flush or a pair drain waits for the migration (review case L5). A by-address
+  clean of a demoted line would otherwise find no copy in the ways and acknowledge a line whose
+  only dirty copy is in the buffer.
 * ``quiesced`` and ``bank_idle`` stay low. Quiesce stops requests, not migration steps, so every
   migration in flight finishes.
 
 Threshold and backoff
 ~~~~~~~~~~~~~~~~~~~~~
+
+P0 reserves an eviction entry for a demotion commit and a give-up, as it does for power and
+maintenance steps, so neither retries for want of one.
 
 The commit of a swap and of a demotion is offered only while the controller's
 ``over_threshold`` is low. A step already offered stays offered, so a commit can push one line
@@ -714,9 +753,10 @@ address above the two bank bits (``{tag, set}``).
      - ``lookup_key`` in, ``lookup_line``, ``lookup_set``, ``lookup_data_valid``, ``lookup_data``
        out
      - hazard, set/way wait and forwarding, combinational on the buffers
-   * - P3 busy ways
+   * - busy ways
      - ``busy_set`` in, ``busy_ways`` out
-     - ways to leave out of victim and partner choice
+     - ways to leave out of victim and partner choice, for the set of the pass in P2 and
+       registered for P3
    * - status
      - ``buffer_valid``, ``hot_valid``, ``hot_key``, ``cold_valid``, ``cold_key``,
        ``cold_data``, ``sram_named``, ``released``, ``idle``, ``migration``
@@ -744,9 +784,9 @@ migration event. At the end every line must be in at most one way with its lates
 memory with it. The tests are ``migrate_swaps``, ``migrate_demotions``, ``migrate_mixed``,
 ``migrate_backoff`` (long phases above the threshold), ``migrate_retire`` (the hot line's way
 retires while its swap is in flight, review case R3) and ``migrate_faults`` (frequent retries,
-cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and the
-hazard rules above are modelled in the testbench and not tested in RTL until the bank
-instantiates the engine.
+cancels and uncorrectable lines), all in ``make test``. The bank's own side, its P3 checks and
+the hazard rules above are tested with the engine in the bank testbench (``bank_migrate_*``,
+``bank_o2_migrate`` and ``bank_pwr_pairs``).
 
 ``bt_maint`` sits beside the banks on the ungated clock and offers operations on each bank's
 ``bt_maint_if``.
@@ -855,24 +895,44 @@ We tile a wrapper onto the ASAP7 macros by these rules:
 - Rows of macros tile the depth and columns tile the width. The upper address bits enable one
   row, a register holds the row of the last read, and a multiplexer picks that row's output.
   Unused top bits of the last column are written as zero.
+- With more than one row, each row's write enable, address and write data are gated by the
+  row's enable. A macro ignores them while it is not enabled, so this changes no result, but
+  each input then drives one gate per row instead of every tile. Synthesis does not buffer a
+  net into macro pins before placement, and the shared net of the four data ways of a bank
+  (144 tiles) was the worst path of the full-size netlist.
 - The macros have no write mask, so a masked write is built from separate narrower RAMs, one per
   write-enable group. No wrapper does a read-modify-write.
 
 The fakeram macros return the old row on a write, so in the synthesis view a write into the row
-of the last read changes ``rdata_o``. Read data is therefore only defined in the cycle after its
-read, which is how the bank arrays and the AXI store take it. The register files are not specified for a read and a
-write of one row in the same cycle, so read-first holds only in the model.
+of the last read changes ``rdata_o``. Read data is therefore only defined from the cycle after
+its read until the next access, which is how the bank arrays and the AXI store take it. The
+register files are not specified for a read and a write of one row in the same cycle, so
+read-first holds only in the model and in the flip-flop view. The one 1R1W array of the design
+(the decision copy) is in flip-flops, so no design array depends on it.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
 model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
 raises ``wr_done_o`` at its end. The row of a read travels down the latency and reads the RAM one
 cycle before its data is due. The write is held in a register and written in its last cycle, so
 a late read never meets a write commit. There are nine RAMs per sub-array, one per write-enable
-group (eight 64-bit words and the 21 check bits). ``wr_fail_o`` is tied low and nothing is
-injected.
+group (eight 64-bit words and the 21 check bits). Each group registers its RAM enable, write
+and row one cycle ahead from the read delay line and the write counter, so the 114 tiles of a
+sub-array are not driven from the write counter through one shared net. ``wr_fail_o`` is tied
+low and nothing is injected. A reset in the middle of a write leaves the row unwritten, where
+the model damages the written words.
 
-At 1,024 sets per bank the wrappers map as follows (``bt_macro_pkg`` rule, counted from the
-elaborated design).
+``tb_ramsyn`` (``make test``, ``ramsyn`` and ``ramsyn_seed2``) runs the synthesis views beside
+the simulation models on random traffic and compares every read in the window the wrapper
+defines. It covers seven ``bt_ram_sp`` sizes (flip-flops, one macro row, several rows and
+columns, depths that are not a power of two, the bank data and MRAM check-bit arrays), four
+``bt_ram_1r1w`` sizes and the MRAM stand-in at 64, 193 and 3,072 rows, with a reset now and
+then. The macros are simulated by models that ``dv/ramsyn/gen_macro_models.py`` writes from the
+port views. A same-row read and write of a register-file view is counted and not compared, and
+after a reset in a write the MRAM testbench no longer compares the words of that write.
+
+At 1,024 sets per bank the wrappers map as follows. The ``bt_macro_pkg`` rule was applied to
+the sizes in the RTL, and the rows for ``bt_bank_rows``, the predictor and the tag shadow were
+not counted from an elaborated design.
 
 .. list-table::
    :header-rows: 1
@@ -897,30 +957,42 @@ elaborated design).
      - 16
      - 3,072 x 21
      - 6 x 3 fakeram_512x8
-   * - way states (``bt_bank_arrays``, 1R1W)
-     - 4
-     - 1,024 x 256
-     - 8 x 4 fakeregfile_128x64
-   * - ages (``bt_bank_arrays``, 1R1W)
-     - 4
-     - 1,024 x 64
-     - 8 x 1 fakeregfile_128x64
-   * - snoop-filter rows (``bt_snoopf``, 1R1W)
-     - 4
-     - 256 x 296
-     - 2 x 5 fakeregfile_128x64
+   * - way states, four per bank (``bt_bank_rows`` in ``bt_bank_arrays``)
+     - 16
+     - 256 x 256
+     - 1 x 1 fakeram7_256x256
+   * - ages, four per bank (``bt_bank_rows`` in ``bt_bank_arrays``)
+     - 16
+     - 256 x 64
+     - 1 x 1 fakeram_256x64
+   * - snoop-filter rows, four per bank (``bt_bank_rows`` in ``bt_snoopf``)
+     - 16
+     - 64 x 296
+     - 1 x 11 fakeram7_64x28
    * - placement decision copy (``bt_bank_place``, 1R1W)
      - 4
      - 1,024 x 3
+     - flip-flops
+   * - predictor entries, two per slice (``bt_place_slice``)
+     - 8
+     - 128 x 75
+     - 2 x 3 fakeram7_64x25
+   * - tag-shadow data words, eight per slot (``bt_mram_sram`` in ``bt_pwr_slot``)
+     - 128
+     - 193 x 64
+     - 1 x 1 fakeram_256x64
+   * - tag-shadow check bits, one per slot (``bt_mram_sram`` in ``bt_pwr_slot``)
+     - 16
+     - 193 x 21
      - flip-flops
    * - AXI read first beats (``bt_axi_read``)
      - 1
      - 64 x 257
      - 1 x 12 fakeram_64x22
 
-The way states, ages and snoop-filter rows are about 1.2 Mbit of register file over the four
-banks. They are the arrays that move to single-port RAMs, after which only small 1R1W arrays
-remain.
+The way states, ages and snoop-filter rows are interleaved over four single-port RAMs by the
+two low bits of the set (``bt_bank_rows``). The decision copy is the one 1R1W array left, and it
+is small enough for flip-flops.
 
 Flip-flop arrays
 ~~~~~~~~~~~~~~~~
@@ -984,7 +1056,7 @@ Budgets
    * - MRAM writes
      - 4 sub-arrays per bank at one line per 40 cycles, 0.1 lines per cycle per bank
    * - checkpoint, restore
-     - 8,929 of 32,000 after the last SRAM write-back and 4,214 of 8,000 from reset, at 1,024
+     - 8,929 of 32,000 after the last SRAM write-back and 4,181 of 8,000 from reset, at 1,024
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 

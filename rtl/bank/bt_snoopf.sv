@@ -25,6 +25,8 @@ module bt_snoopf
     input  logic [LINE_ADDR_W-1:0]                lookup_line,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    SF_WAYS-1:0]                held,  // registered in P2
+    input  logic [2*MIGRATE_BUFFERS-1:0]                  migrate_valid,  // lines in migration
+    input  logic [2*MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_key,
     output logic [    SF_WAYS-1:0]                entry_valid,
     output logic [    SF_WAYS-1:0]                entry_exclusive,
     output logic [    SF_WAYS-1:0][NUM_CORES-1:0] entry_presence,
@@ -37,6 +39,9 @@ module bt_snoopf
     output logic [   SF_WAY_W-1:0]                victim_way,
     output logic                                  corrected,
     output logic                                  uncorrectable,
+    output logic [    SF_WAYS-1:0]                entry_corrected,
+    output logic [    SF_WAYS-1:0]                entry_uncorrectable,
+    output logic [    SF_WAYS-1:0][         15:0] entry_syndrome,
 
     // P4 row write
     input logic                               write_valid,
@@ -118,15 +123,15 @@ module bt_snoopf
   logic [SF_WAYS-1:0] p3_single;
   logic [SF_WAYS-1:0] p3_double;
 
-  // Check bits and syndromes are not logged by the bank, so they only feed this reduction.
+  // Corrected check bits are not used, so they only feed this reduction.
   logic [SF_WAYS-1:0][CHECK_W-1:0] check_unused;
-  logic [SF_WAYS-1:0][CHECK_W-1:0] syndrome_unused;
+  logic [SF_WAYS-1:0][CHECK_W-1:0] syndrome;
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused;
   `pragma diagnostic pop
 
-  assign unused = ^{check_unused, syndrome_unused};
+  assign unused = ^check_unused;
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_decode
     bt_ecc_secded_dec #(
@@ -138,7 +143,7 @@ module bt_snoopf
         .check_o   (check_unused[w]),
         .single_o  (single[w]),
         .double_o  (double[w]),
-        .syndrome_o(syndrome_unused[w])
+        .syndrome_o(syndrome[w])
     );
   end
 
@@ -156,12 +161,34 @@ module bt_snoopf
     end
   end
 
+  // An entry whose line is in a migration buffer is never a victim, so no back-invalidation
+  // starts for it.
+  logic [SF_WAYS-1:0] p2_migrating;
+  logic [SF_WAYS-1:0] migrating;
+  logic [SF_WAYS-1:0] victim_held;
+
+  always_comb begin
+    for (int w = 0; w < SF_WAYS; w++) begin
+      p2_migrating[w] = 1'b0;
+      for (int k = 0; k < 2 * MIGRATE_BUFFERS; k++) begin
+        if (migrate_valid[k] && fixed[w][ENTRY_W-1] && !double[w]
+            && migrate_key[k] == {fixed[w][SF_TAG_W-1:0], lookup_line[2+:SF_SET_W]}) begin
+          p2_migrating[w] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     p3_fixed  <= fixed;
     p3_single <= single;
     p3_double <= double;
     match     <= p2_match;
+    migrating <= p2_migrating;
+    for (int w = 0; w < SF_WAYS; w++) entry_syndrome[w] <= 16'(syndrome[w]);
   end
+
+  assign victim_held = held | migrating;
 
   // P3 VIEW AND VICTIM
   logic [ SF_WAY_W-1:0] victim_start;
@@ -169,6 +196,8 @@ module bt_snoopf
 
   assign corrected = |p3_single;
   assign uncorrectable = |p3_double;
+  assign entry_corrected = p3_single;
+  assign entry_uncorrectable = p3_double;
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
@@ -186,8 +215,8 @@ module bt_snoopf
         free_way   = SF_WAY_W'(w);
       end
     end
-    victim_doubled = {~held, ~held};
-    victim_found = |(~held);
+    victim_doubled = {~victim_held, ~victim_held};
+    victim_found = |(~victim_held);
     victim_way = '0;
     for (int i = 2 * SF_WAYS - 1; i >= 0; i--) begin
       if (i >= int'(victim_start) && victim_doubled[i]) victim_way = SF_WAY_W'(i);
