@@ -419,8 +419,8 @@ run as well. We read "a request that misses in the L2 and reads memory" literall
 ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
 response without a memory read does not count.
 
-In the last run of the stress tests (``make test`` with them selected), every test took 35 to
-60 s and no data, grant, memory or port-protocol check failed. A run made 80 to 142 maintenance
+In the last run of the stress tests (``make test`` with them selected, on the tree before the
+migration engine and the counter 7 fix came in), every test took 35 to 60 s and no data, grant, memory or port-protocol check failed. A run made 80 to 142 maintenance
 operations and up to 6 flush-all operations under traffic, flipped 108 to 264 MRAM bits, and the
 race runs answered CleanUnique 20 and 23 times with Data. Two counter rules fail and are listed in
 ``dv/known_issues.txt``. Counter 7 ends 5 to 8% below the snoops the cores accepted, because a
