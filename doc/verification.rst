@@ -203,6 +203,29 @@ Top-level tests
    * - ``top_err_overflow``
      - streaming MRAM hits with one flipped bit on every MRAM read, until more than 65,536
        errors have been logged, then ERR_COUNT.overflow and the clear
+   * - ``top_stress_all_small_*``
+     - every feature at once (see Stress tests below): four cores with every request kind,
+       backpressure on every channel, held snoops, learned placement, prefetch, clock gating,
+       patrol scrub with flipped MRAM bits, MIGRATE_THRESHOLD 0 and maintenance over APB under
+       traffic, then flush all, memory of every touched line and the counter rules
+   * - ``top_stress_power_small_*``
+     - the same traffic with way-pair requests and power-down requests that must be denied,
+       and three power-down and restore cycles, each followed by a read of every touched line
+   * - ``top_stress_hotset_small_*``
+     - the same traffic on two sets per bank that share one snoop-filter set, 24 lines per set
+   * - ``top_stress_race_small_*``
+     - one request per core for one line in the same cycle, from a prepared holder state,
+       with fills of the line's set behind them and a clean-invalidate by address or by
+       set/way over APB; CleanUnique must be answered with Ack and with Data during the run
+   * - ``top_gate_scrub_small``
+     - patrol scrub with clock gating: banks 1 to 3 hold flipped MRAM lines and are gated before
+       ``scrub_en`` is set, traffic goes to bank 0 only, and counter 12, the error log and a
+       demand read of each flipped line afterwards must show no scrub in the gated banks; then
+       bank 1 is woken by one request with a SCRUB_INTERVAL of 200 and of 8
+   * - ``top_stress_snoop_count_small``
+     - counter 7 against the snoops the cores accepted and counter 4 against the AXI reads on
+       four directed flows: ReadUnique with three S holders, ReadShared with an E holder, an
+       Atomic with two holders and a ReadUnique served by another core's dirty copy
 
 Bandwidth
 ---------
@@ -350,6 +373,69 @@ reads them as follows, in line with the replacement rules of doc/architecture.rs
 * When both fields are empty, a fill is bypassed. The data is returned, nothing is allocated,
   counter 11 counts the fill, and a later read of the line is a demand miss. A WriteBack from
   such a core goes to memory.
+
+Stress tests
+------------
+
+The stress tests run at 16 sets per bank with every feature on: ``CTRL`` = 0xF (learned
+placement, prefetch, patrol scrub, clock gating with a GATE_IDLE of 4), a SCRUB_INTERVAL of 24
+or 8, MIGRATE_THRESHOLD 0, a random WQ_THRESHOLD from 2 to 12 and every interrupt enabled. The
+traffic is the pool of ``top_random_*`` with every opcode, reserved opcodes and refused
+atomics included, plus two stride streams per core that train the prefetcher. Pool PCs map to
+prefetcher streams 2 and 3 and stream PCs to 0 and 1, so pool loads do not break the strides.
+A core holds its snoop channel for 1 to 40 cycles at random, on top of the BFM's backpressure.
+
+One APB process runs beside the traffic. It starts maintenance operations of every kind and
+flush all, and it writes MAINT_CMD only after start has read zero. After each operation it
+requires ``INT_STATUS.maint_done`` and clears it. It also reads counters, which must never go
+back (counters 14 and 15 start just below a low-word wrap), reads STATUS and INT_STATUS, which
+must show no uncorrectable, fatal, write, restore or overflow error, writes random WAY_MASK
+values (one in eight empty in both regions, so fills are bypassed), and in
+``top_stress_power_small_*`` writes random PAIR_GATE values. The masks go back to their reset
+value when the traffic ends.
+
+Invalidate by set/way discards dirty data, so it only goes to sets that hold no pool line.
+Only stream lines live there, and they are never written. Correctable MRAM errors are single
+flipped bits in every MRAM row of a random set, and no row gets more than two flips in a test,
+so every error stays correctable whether the row was rewritten or not. At the end a fresh line
+is read into MRAM with static placement and clock gating off, its set gets one flip per row, and
+counter 12 must rise within four scrub walks.
+
+At a quiet point the counters are compared with what the ports saw since the last reset. These
+are our reading of the counter table:
+
+* counters 0 to 4 together count at most the ReadShared, ReadUnique, CleanUnique and WriteBack
+  requests and legal atomics;
+* counter 4 is at most the number of AXI reads, and the AXI reads are at most counter 4 plus
+  PERF[2] plus counter 13 (demand misses, prefetches sent and refetches);
+* counter 5 equals the WriteBacks accepted, counter 6 the AXI writes and counter 7 the snoops
+  the cores accepted, one count per snoop and core, back-invalidations and maintenance by
+  address included, and counter 8 is at most counter 7;
+* counter 13 is zero, and PERF[2] plus PERF[3] equals the prefetches the prefetcher model asked
+  for.
+
+The event model comparison of ``top_counters`` and the PRED_DATA check of the learned tests
+run as well. We read "a request that misses in the L2 and reads memory" literally, so
+ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
+response without a memory read does not count.
+
+In the last run of the stress tests (``make test`` with them selected, on the tree before the
+migration engine and the counter 7 fix came in), every test took 35 to 60 s and no data, grant, memory or port-protocol check failed. A run made 80 to 142 maintenance
+operations and up to 6 flush-all operations under traffic, flipped 108 to 264 MRAM bits, and the
+race runs answered CleanUnique 20 and 23 times with Data. Two counter rules fail and are listed in
+``dv/known_issues.txt``. Counter 7 ends 5 to 8% below the snoops the cores accepted, because a
+bank counts at most one snoop per cycle, and counter 4 counts a miss that is served by a dirty
+snoop response without a memory read. ``top_stress_snoop_count_small`` shows both on single
+flows: a ReadUnique that snoops three cores and an Atomic that snoops two move counter 7 by one.
+
+In ``top_gate_scrub_small`` a scrub pass counts as work in flight from its due cycle until it
+leaves the pipeline, and only the interval count does not keep a bank awake. With a
+SCRUB_INTERVAL of 200 and a GATE_IDLE of 4, a bank woken by one request must stop its clock
+again: the test allows 20 bank clock edges and no scrub finding in the 2,000 cycles that start
+300 cycles after the request. With an interval of 8 the gap between passes is shorter than
+GATE_IDLE plus a pass, so the woken bank must keep running (more than 1,800 of those cycles) and
+find its flipped line, and it must stop once ``scrub_en`` is cleared. The bank clocks are counted
+through the banks' clock ports, as in ``top_random_small_gated``.
 
 Planned tests
 -------------

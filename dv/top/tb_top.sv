@@ -1564,6 +1564,15 @@ module tb_top;
   `BT_TOP_TEST("ecc_filter", test_ecc_filter())
   `BT_TOP_TEST("ecc_syndrome", test_ecc_syndrome())
 
+  // STRESS TESTS
+  `include "tb_top_stress.svh"
+  `BT_TOP_TEST("stress_all", test_stress_all())
+  `BT_TOP_TEST("stress_power", test_stress_power())
+  `BT_TOP_TEST("stress_hotset", test_stress_hotset())
+  `BT_TOP_TEST("stress_race", test_stress_race())
+  `BT_TOP_TEST("gate_scrub", test_gate_scrub())
+  `BT_TOP_TEST("snoop_count", test_snoop_count())
+
 `undef BT_TOP_TEST
 
   `include "tb_top_ecc.svh"
