@@ -1095,9 +1095,10 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_regs``
      - +461.8 ps
      - ``paddr`` to ``maint_cmd``
-   * - ``bt_pwr_shadow`` at 64 sets, before the tag queues
-     - +826.1 ps
-     - generation through the validity CRC and the BCH encoder into a slot's write data
+   * - ``bt_pwr_shadow`` at 64 sets
+     - +807.3 ps, was +826.1 ps before the tag queues
+     - a stand-in's read valid through the BCH decoder into the group buffers. Before, the
+       generation through the validity CRC and the BCH encoder into a slot's write data
 
 ``bt_pwr``, ``bt_axi``, ``bt_mramc`` and ``bt_place`` have no unit figure yet. The ``bt_pwr``
 run and a full-size ``bt_pwr_shadow`` run were stopped in technology mapping after more than an
