@@ -618,8 +618,9 @@ after its fill.
 
 Each bank sends its events in the order its pipeline decides them. The predictor applies the
 events of one signature in the order it accepts them, and it accepts at most one event per cycle
-for each of the four per-core slices, from the lowest-numbered bank first when several banks
-offer events for one slice in the same cycle.
+for each of the four per-core slices. When several banks offer events for one slice in the same
+cycle, the slice takes them round robin, starting after the bank it took last (bank 0 first after
+reset).
 
 Fixed-point rules
 ~~~~~~~~~~~~~~~~~
