@@ -203,6 +203,22 @@ Top-level tests
    * - ``top_err_overflow``
      - streaming MRAM hits with one flipped bit on every MRAM read, until more than 65,536
        errors have been logged, then ERR_COUNT.overflow and the clear
+   * - ``top_migrate_random_full``
+     - write-heavy random scripts at full size with MIGRATE_THRESHOLD 1, so lines filled into
+       MRAM by reads are written back over and swap, then the migration counter rules below
+   * - ``top_migrate_random_small_bp``
+     - the same at 16 sets with MIGRATE_THRESHOLD 0, 50% backpressure on every core and AXI
+       channel, and WQ_THRESHOLD 2, 0 and 1 in turn
+   * - ``top_migrate_setway``
+     - review case L5: set/way clean and clean-invalidate of every way of a set, the first
+       command written right after a write hit in MRAM asked for a swap in that set
+   * - ``top_migrate_snoop``
+     - review case L2 at the top: ReadShared to the hot line and to its possible partners after
+       a random delay behind the WriteBack that asked for the swap, then cores that read lines
+       two other cores keep rewriting
+   * - ``top_energy_migrate_small``
+     - counter 15 against the weighted sum of counters 0 to 14 over runs with migrations, with
+       the reset weights and with random weights
 
 Bandwidth
 ---------
@@ -283,6 +299,68 @@ above it, so a high word read one low after the low word wrapped shows as a step
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.
 
+Migration at the top
+--------------------
+
+A swap or a demotion is not visible at the ports, so the migration tests make one likely and
+then check what the specification guarantees. Static placement fills MRAM on a read, so a
+script of load, store and WriteBack over a line that was filled by a read is a write hit in
+MRAM, and with MIGRATE_THRESHOLD 0 or 1 it asks for a swap. Half the picks of the random scripts
+go to six lines of each set, so these lines are written over and over wherever the last swap
+put them, and 20 lines per set keep the SRAM ways full, which brings demotions. Every data
+response is checked against the reference model as in every top-level test, and the run ends
+with the usual read-back and CleanInvalid of every touched line.
+
+At a quiet point after each run, with static placement, the reset way masks and no injected
+fault, the counters must obey these rules. The counts of WriteBacks and of Data and AtomicData
+responses are taken at the core ports.
+
+* Counter 10 has moved, so migration really ran.
+* Counter 10 is at most counters 3, 4 and 5 together, because a swap starts from a write hit in
+  MRAM and a demotion from an allocating pass.
+* Counter 9 is above zero and at most counters 3, 4, 5, 7 and 10 together, because an MRAM line
+  write comes from a fill, a write hit, snoop data, an allocating WriteBack or a migration, and a
+  migration writes at most one line.
+* Counter 11 has not moved.
+* Counter 5 equals the WriteBacks taken at the core ports.
+* Counters 2 and 3 together are at most the WriteBacks and AtomicData responses, and counters 0,
+  1 and 4 together at most the Data and AtomicData responses.
+* Every counter equals the event model.
+
+``top_migrate_random_small_bp`` sets WQ_THRESHOLD to 0 for a quarter of its scripts. No
+migration may start then, and every fill goes to SRAM, so over that phase counter 10 must stand
+still and counter 9 may not exceed counters 3 and 7 together. The block is quiet at each change
+of the threshold, so no migration is in flight across it.
+
+``top_migrate_setway`` fills one set per round with four dirty SRAM lines and eight MRAM lines
+(every other one dirty) at MIGRATE_THRESHOLD 3, so no line swaps. It then sets the threshold to
+0, lets one core read, store and write back one of the MRAM lines, and writes the first set/way
+command in a random way of the set within six cycles of the WriteBack's Ack, followed by the
+other 15 ways. Afterwards memory must hold the latest value of all twelve lines. A read of each
+line must then hit after a clean and miss after a clean-invalidate, which would show a commit
+that brought a flushed line back. INT_STATUS is read ahead of MAINT_CMD while start reads one,
+so a done bit seen then was set early, and maint_done must be set once start reads zero. It is
+cleared after every command, and with only maint_done enabled ``irq`` must rise exactly once per
+command. The test counts the rounds in which the bank reported a migration while the first
+command ran, and fails if there was none.
+
+``top_migrate_snoop`` sets up the same kind of set with clean lines. A core writes back the hot
+line, and after a random delay of up to 40 cycles other cores read it, read it twice, read it
+and one SRAM line, or read every SRAM line of the set (one of them is the partner). A lone reader
+whose ReadShared is accepted after the WriteBack's Ack must be granted E, as the line has no
+other holder. The test counts reads of the hot line that were accepted between the WriteBack and
+the bank's migration event, and fails if there was none. In the random part cores 0 and 1 run
+the write-heavy scripts while cores 2 and 3 only read the same lines, with random gaps.
+
+``top_energy_migrate_small`` checks counter 15 from the counters rather than from the bank
+events. Over a phase with migrations that starts and ends quiet, counter 15 must move by the
+weights times the moves of counters 0, 1, 2, 4, 6 and 9, plus the tag weight times counter 14.
+Counter 14 holds tag reads and writes together, so the test keeps both tag weights equal. We read
+"its tag, SRAM and MRAM accesses count in the energy estimate like any others" in the
+specification's Migration section together with the weight table of counter 15: a migration adds
+its tag accesses and its finished MRAM line writes (counters 14 and 9), and its SRAM read and
+write and its MRAM read are not weighted, as an eviction's SRAM read is not.
+
 Placement, prefetch and maintenance at the top
 ----------------------------------------------
 
@@ -357,9 +435,9 @@ Planned tests
 These cases are specified but have no test yet, because their unit is not built or the test is
 not written.
 
-* Back-invalidation and snoops aimed at both lines of a forced swap (L2), and set/way
-  operations racing a swap in the same set (L5). The bank does not instantiate ``bt_migrate``
-  yet.
+* Back-invalidation aimed at a line while it is in a swap (L2). ``top_migrate_snoop`` sends
+  reads and the snoops they cause at both lines of a swap, but the line that a back-invalidation
+  picks is not under the test's control.
 * An uncorrectable clean MRAM hit while all MSHRs wait on snoops to the same core (L4).
 * A scrub correction racing a WriteBack of the same line at the top (R2). The bank test
   ``bank_scrub`` has a demand store waiting for the scrub of its line.

@@ -1422,6 +1422,7 @@ module tb_top;
   `include "tb_top_power.svh"
   `include "tb_top_place.svh"
   `include "tb_top_maint.svh"
+  `include "tb_top_migrate.svh"
 
   // CLOCK GATING
   // Bank clock edges are counted through the banks' clock ports, so a gated run can show that
@@ -1556,6 +1557,10 @@ module tb_top;
   `BT_TOP_TEST("place", test_place())
   `BT_TOP_TEST("prefetch", test_prefetch())
   `BT_TOP_TEST("maint", test_maint())
+  `BT_TOP_TEST("migrate_random", test_migrate_random())
+  `BT_TOP_TEST("migrate_setway", test_migrate_setway())
+  `BT_TOP_TEST("migrate_snoop", test_migrate_snoop())
+  `BT_TOP_TEST("migrate_energy", test_migrate_energy())
   `BT_TOP_TEST("errors", test_errors())
   `BT_TOP_TEST("scrub", test_scrub())
   `BT_TOP_TEST("err_overflow", test_err_overflow())
