@@ -156,6 +156,53 @@ task automatic mig_counter_rules(input logic [63:0] base[EVENT_COUNTERS], input 
              ));
 endtask
 
+// ONE WRITE HIT PER ATOMIC
+// An Atomic over a line in either region, with no holder, another core in M, the requester in M
+// or two cores in S, must move counters 2 and 3 together by exactly one. Snoop data merged
+// first is not a write hit.
+task automatic atomic_write_hits();
+  logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
+  result_t r;
+  for (int region = 0; region < 2; region++) begin
+    for (int holder = 0; holder < 4; holder++) begin
+      line_t x;
+      int core, other;
+      longint hits;
+      x = make_line(holder, 2 * region + 1, 64'hD_0000 + 64'(4 * region + holder));
+      core = holder;
+      other = (holder + 1) % NUM_CORES;
+      if (region == 0) store(other, x, r);
+      else load(other, x, r);
+      evict(other, x, r);
+      case (holder)
+        1: store(other, x, r);
+        2: store(core, x, r);
+        3: begin
+          load(core, x, r);
+          load(other, x, r);
+        end
+        default: ;
+      endcase
+      wait_quiet();
+      snapshot(earlier);
+      atomic(core, addr_of(x) + 8, AMO_ADD, 1, 64'd3, 0, r);
+      wait_quiet();
+      snapshot(later);
+      hits = delta_of(earlier, later, 2) + delta_of(earlier, later, 3);
+      $display(
+          "%s: Atomic over an %s line, holder case %0d: write hits %0d SRAM %0d MRAM, %0d misses, %0d snoops",
+          test_name, region == 0 ? "SRAM" : "MRAM", holder, delta_of(earlier, later, 2), delta_of(
+          earlier, later, 3), delta_of(earlier, later, 4), delta_of(earlier, later, 7));
+      soft_check(hits == 1, $sformatf(
+                 "Atomic over an %s line, holder case %0d: counters 2 and 3 moved by %0d",
+                 region == 0 ? "SRAM" : "MRAM",
+                 holder,
+                 hits
+                 ));
+    end
+  end
+endtask
+
 // WRITE-HEAVY TRAFFIC
 // The pool is a few sets of every bank. Half the picks go to the first six lines of a set, so
 // the same lines are written again and again wherever the last fill or swap put them.
@@ -256,7 +303,7 @@ task automatic wq_zero_phase(input int scripts);
   longint d3, d7, d9, d10;
   wait_quiet();
   set_wq_threshold(0);
-  mig_open(earlier);
+  snapshot(earlier);
   migrate_traffic(scripts, 0, 0);
   flush_cores();
   wait_quiet();
@@ -473,6 +520,7 @@ endtask
 // it, a reader of it and one of an SRAM line, a reader of every SRAM line.
 int swap_rounds = 0;
 int mid_swap_reads = 0;
+int answered_before_commit = 0;
 
 task automatic wait_write_back(input int core, input longint mark);
   int waited;
@@ -545,7 +593,12 @@ task automatic mid_swap_round(input int round);
   commit = first_migration_after(bank, wb_cycle);
   if (commit >= 0) begin
     swap_rounds++;
-    if (variant != 3 && read_cycle > wb_cycle && read_cycle < commit) mid_swap_reads++;
+    if (variant != 3 && read_cycle > wb_cycle && read_cycle < commit) begin
+      mid_swap_reads++;
+      if (seq_read >= 0 && read_cycle + results[reader][seq_read].latency < commit) begin
+        answered_before_commit++;
+      end
+    end
   end
   flush_cores();
 endtask
@@ -561,6 +614,8 @@ task automatic test_migrate_snoop();
   $display(
       "%s: %0d of %0d rounds saw a migration in the bank, %0d reads of the hot line were taken before it committed",
       test_name, swap_rounds, rounds, mid_swap_reads);
+  $display("%s: %0d lone reads taken mid-swap had their first beat before the commit", test_name,
+           answered_before_commit);
   soft_check(swap_rounds > 0, "no round saw a migration");
   soft_check(mid_swap_reads > 0,
              "no read of a hot line was taken between its WriteBack and the migration");
@@ -610,6 +665,8 @@ task automatic test_migrate_energy();
   if (!$value$plusargs("OPS=%d", mig_ops)) mig_ops = 1000;
   if (!$value$plusargs("MIG_SETS=%d", mig_sets)) mig_sets = 3;
   if (!$value$plusargs("MIG_LINES=%d", mig_lines)) mig_lines = 20;
+  mig_configure(MIGRATE_SETUP_THRESHOLD, 12);
+  atomic_write_hits();
   mig_configure(0, 12);
   mig_open(base);
   energy_phase("reset weights", mig_ops);
