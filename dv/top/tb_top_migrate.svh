@@ -203,6 +203,51 @@ task automatic atomic_write_hits();
   end
 endtask
 
+// NO WRITE HIT WITHOUT A WRITEBACK OR ATOMIC
+// Requests that take dirty data from a holder in M write it into the L2 copy, which is not a
+// write hit: ReadShared, ReadUnique, CleanShared and CleanInvalid over a line in either region.
+task automatic snoop_data_write_hits();
+  logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
+  result_t r;
+  string   names[4];
+  names = '{"ReadShared", "ReadUnique", "CleanShared", "CleanInvalid"};
+  for (int region = 0; region < 2; region++) begin
+    for (int flow = 0; flow < 4; flow ++) begin
+      line_t x;
+      int holder, core;
+      longint hits;
+      x = make_line(flow, 2 * region + 9, 64'hE_0000 + 64'(4 * region + flow));
+      holder = flow;
+      core = (flow + 1) % NUM_CORES;
+      if (region == 0) store(holder, x, r);
+      else load(holder, x, r);
+      evict(holder, x, r);
+      store(holder, x, r);
+      wait_quiet();
+      snapshot(earlier);
+      case (flow)
+        0: load(core, x, r);
+        1: store(core, x, r);
+        2: clean(core, x, 0, r);
+        default: clean(core, x, 1, r);
+      endcase
+      wait_quiet();
+      snapshot(later);
+      hits = delta_of(earlier, later, 2) + delta_of(earlier, later, 3);
+      $display("%s: %s with an M holder over an %s line: write hits %0d SRAM %0d MRAM, %0d snoops",
+               test_name, names[flow], region == 0 ? "SRAM" : "MRAM", delta_of(earlier, later, 2),
+               delta_of(earlier, later, 3), delta_of(earlier, later, 7));
+      soft_check(hits == 0, $sformatf(
+                 "%s with an M holder over an %s line: counters 2 and 3 moved by %0d",
+                 names[flow],
+                 region == 0 ? "SRAM" : "MRAM",
+                 hits
+                 ));
+      flush_cores();
+    end
+  end
+endtask
+
 // WRITE-HEAVY TRAFFIC
 // The pool is a few sets of every bank. Half the picks go to the first six lines of a set, so
 // the same lines are written again and again wherever the last fill or swap put them.
@@ -667,6 +712,7 @@ task automatic test_migrate_energy();
   if (!$value$plusargs("MIG_LINES=%d", mig_lines)) mig_lines = 20;
   mig_configure(MIGRATE_SETUP_THRESHOLD, 12);
   atomic_write_hits();
+  snoop_data_write_hits();
   mig_configure(0, 12);
   mig_open(base);
   energy_phase("reset weights", mig_ops);
