@@ -352,8 +352,13 @@ other holder. The test counts reads of the hot line that were accepted between t
 the bank's migration event, and fails if there was none. In the random part cores 0 and 1 run
 the write-heavy scripts while cores 2 and 3 only read the same lines, with random gaps.
 
-``top_energy_migrate_small`` checks counter 15 from the counters rather than from the bank
-events. Over a phase with migrations that starts and ends quiet, counter 15 must move by the
+``top_energy_migrate_small`` first runs directed cases of the write-hit rule, each at a quiet
+point. An Atomic over an SRAM or an MRAM line, with no holder, another core in M, the requester
+in M or two cores in S, must move counters 2 and 3 together by exactly one. A ReadShared,
+ReadUnique, CleanShared or CleanInvalid that takes dirty data from a core in M must move them by
+zero, because snoop data written into the L2 copy is not a write hit.
+
+It then checks counter 15 from the counters rather than from the bank events. Over a phase with migrations that starts and ends quiet, counter 15 must move by the
 weights times the moves of counters 0, 1, 2, 4, 6 and 9, plus the tag weight times counter 14.
 Counter 14 holds tag reads and writes together, so the test keeps both tag weights equal. We read
 "its tag, SRAM and MRAM accesses count in the energy estimate like any others" in the
