@@ -366,13 +366,11 @@ specification's Migration section together with the weight table of counter 15: 
 its tag accesses and its finished MRAM line writes (counters 14 and 9), and its SRAM read and
 write and its MRAM read are not weighted, as an eviction's SRAM read is not.
 
-The migration tests were last run on a design whose banks do not run ``bt_migrate`` yet. Every
-data, memory and maintenance check passed, the irq count matched 384 set/way commands, and the
-directed write-hit cases and the energy sums were exact. Every test failed its migration checks,
-because counter 10 stayed zero. With concurrent readers and writers on shared lines, counters 2
-and 3 together also exceeded the WriteBacks and Atomics taken at the ports (895 against 847 in
-``top_migrate_snoop``, 2,089 against 2,044 in ``top_energy_migrate_small``), which no directed
-case reproduces. All five tests are listed in ``dv/known_issues.txt``.
+With the engine in the banks, ``top_migrate_random_small_bp``, ``top_migrate_setway``,
+``top_migrate_snoop`` and ``top_energy_migrate_small`` pass (414, 24, 323 and 872 migrations).
+In every one of the 24 set/way rounds a migration of the bank ended while the first command
+ran, and in ``top_migrate_snoop`` 8 reads of a hot line were accepted between its WriteBack and
+the migration. ``top_migrate_random_full`` has not yet run on that design.
 
 Placement, prefetch and maintenance at the top
 ----------------------------------------------
