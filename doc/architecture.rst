@@ -606,7 +606,8 @@ than 8 cycles later.
      - victim choice in the MRAM region for the buffer's core
      - the MRAM victim W is evicted as in an allocating pass, V's tag, signature and state go
        into W's way with ``write_count`` 0, and V's data from the pass enters the write queue as
-       a full write
+       a full write. V's MESI state is taken from the snoop filter as read in this pass, because a
+       read served from the buffer may have granted V since the handover
      - done, retry (a usable way is held, or W is dirty and no eviction entry is free), cancel
        (no usable MRAM way)
    * - demotion give-up

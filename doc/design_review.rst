@@ -183,8 +183,7 @@ Second reading
      - ``tb_mramc`` (merges into started entries, retry and retirement); ``migrate_retire``
        (retirement of a way mid-swap, engine against a bank model); bank test
        ``bank_migrate_retire`` (the write hit that starts a swap fails verify past the retry limit
-       while the core rewrites the line, then clean-invalidates find the newest data in memory),
-       which has not passed yet and is listed as a known issue
+       while the core rewrites the line, then clean-invalidates find the newest data in memory)
    * - R4. A power-down denied after its checkpoint leaves a valid checkpoint, and a reset in
        later traffic restores old tags over new data.
      - high

@@ -565,7 +565,7 @@ module tb_bank #(
 
   assign event_vector = {events.read_hit_sram, events.read_hit_mram, events.write_hit_sram,
                          events.write_hit_mram, events.demand_miss, events.write_back,
-                         events.mem_write, events.snoop_sent, events.back_invalidation,
+                         events.mem_write, events.snoop_sent != '0, events.back_invalidation,
                          events.mram_writes != '0, events.migration, events.bypass,
                          events.ecc_corrected, events.ecc_uncorrectable, events.tag_read,
                          events.tag_write};

@@ -209,6 +209,43 @@
     demote_and_check(13, live, 1, 0, "clean line given up");
   endtask
 
+  // READ OF A DEMOTED LINE FROM ITS BUFFER
+  // The commit of a demotion is held back by a threshold of 0 while another core reads the
+  // four live lines of the set. The demoted one is served from the buffer with grant E, so the
+  // commit must write its state from the snoop filter (M, one exclusive holder), which the bank
+  // checker asserts. A read of every line by a third core then snoops the holder.
+  task automatic test_migrate_demote_read();
+    int unsigned set = 11;
+    line_t live[$];
+    line_t newcomer = make_line(set, 2460);
+    send_percent = 100;
+    fill_sram(1, set, 2440, live);
+    give_up_armed = 1;
+    do_op(2, OP_STORE, newcomer);
+    wait_migrate_busy("migrate_demote_read");
+    mark_events();
+    foreach (live[i]) do_op(3, OP_LOAD, live[i]);
+    $display("migrate_demote_read: %0d SRAM hits, %0d MRAM hits, %0d misses while the line is in its buffer",
+             events_since(EV_READ_HIT_SRAM), events_since(EV_READ_HIT_MRAM),
+             events_since(EV_DEMAND_MISS));
+    expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
+                "migrate_demote_read: the demotion ended before the reads");
+    expect_that(events_since(EV_READ_HIT_SRAM) == SRAM_WAYS - 1 && events_since(EV_READ_HIT_MRAM) == 0
+                && events_since(EV_DEMAND_MISS) == 0,
+                "migrate_demote_read: the demoted line was not served from its buffer");
+    foreach (live[i])
+      expect_that(state_of(3, live[i]) == ST_E,
+                  $sformatf("migrate_demote_read: core 3 did not get %h in E", live[i]));
+    give_up_armed = 0;
+    cfg.wq_threshold = 5'd12;
+    wait_migrate_idle();
+    expect_that(events_since(EV_MIGRATION) == 1, "migrate_demote_read: the demotion did not commit");
+    foreach (live[i]) do_op(2, OP_LOAD, live[i]);
+    evict_all();
+    live.push_back(newcomer);
+    read_back(live);
+  endtask
+
   // SNOOPS AROUND A SWAP (review case L2)
   // Requests for the partner that need SnpShared or SnpInvalid, and back-invalidations from
   // filter pressure on the set, meet a swap in flight. The requests wait, the filter skips the

@@ -968,6 +968,7 @@
       "write_hits": test_write_hits();
       "migrate_swap": test_migrate_swap();
       "migrate_demote": test_migrate_demote();
+      "migrate_demote_read": test_migrate_demote_read();
       "migrate_snoop": test_migrate_snoop();
       "migrate_verify": test_migrate_verify();
       "migrate_retire": test_migrate_retire();

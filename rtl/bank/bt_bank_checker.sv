@@ -341,6 +341,19 @@ module bt_bank_checker
   assert property (settled && filter_known && line_in_l2 && line_state == MESI_M
                    |-> filter_exclusive_one);
 
+  // A demotion commit writes its line's state from the snoop filter, because reads served
+  // from the buffer may have granted it after the handover.
+  logic  demote_commit;
+  mesi_e filter_state;
+
+  assign demote_commit = p4_pass.valid && p4_commit && p4_pass.source == SOURCE_MIGRATE
+      && p4_pass.migrate.kind == 2'd2;
+  assign filter_state = !filter_listed ? MESI_E : filter_exclusive_one ? MESI_M : MESI_S;
+
+  a_demoted_state_from_filter :
+  assert property (demote_commit && filter_known |-> line_in_l2 && line_state == filter_state)
+  else $error("bank: a demotion commit wrote a state that disagrees with the snoop filter");
+
   // No core holds the line after an atomic has been performed.
   a_atomic_no_holder :
   assert property (p4_pass.valid && p4_commit && p4_pass.source == SOURCE_MSHR
