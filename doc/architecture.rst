@@ -100,7 +100,7 @@ Units
      - 1, and the atomic ALU in every bank
      - maintenance sequencer (set/way, by-address and flush-all operations); far atomics
    * - ``bt_migrate``
-     - 1 per bank, built and unit-tested, not yet instantiated in the bank
+     - 1 per bank, instantiated in the bank pipeline (``bt_bank_migrate``)
      - write counts, swap and demotion engine with two migration buffers
 
 Inside ``bt_l2`` the units connect through interfaces with modports (``rtl/if``). The package

@@ -556,7 +556,11 @@ A request for the line waits from the scrub read until the outcome is written. A
 returns corrected data also has its line rewritten by a scrub read of that line, which goes ahead
 of the walk while ``scrub_en`` is set. Scrub reads stop while the power sequencer holds
 ``quiesce_req``, and a scrub read already started finishes first. A bank only counts the
-interval while its clock runs, so a gated bank is not scrubbed. A value of 0 or 1 in
+interval while its clock runs, so a gated bank is not scrubbed. A scrub read keeps its bank from
+being idle until its outcome is written, but the interval count alone does not. With clock gating
+on, a bank whose SCRUB_INTERVAL is longer than a scrub read plus GATE_IDLE therefore stops its
+clock after a scrub read and is not scrubbed again until a wake source starts it, while a shorter
+interval keeps its clock running. A value of 0 or 1 in
 ``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank has no other pass.
 
 Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
@@ -720,14 +724,16 @@ instead of leaving the L2 (a demotion).
 * Way masks apply to migration as to fills, with the masks of the core whose request started it.
   Gated pairs and retired ways take no migrated line.
 * Counter 10 counts every completed swap and demotion once. A migration sends no training event,
-  because its lines stay in the L2. Its tag, SRAM and MRAM accesses count in the energy estimate
-  (counter 15) like any others.
+  because its lines stay in the L2. In the energy estimate (counter 15) a migration adds its tag
+  reads and writes (counter 14) and its MRAM line write (counter 9). Its SRAM read and write and
+  its MRAM read carry no weight, as the SRAM read of an eviction carries none.
 
 A core observes nothing of a migration except timing. No message is sent and no grant or
 snoop-filter entry changes. While a line is in migration (a few tens of cycles, longer when the
 write queue is at the threshold):
 
-* a ReadShared that needs no snoop is answered from the migration buffer with the usual grant;
+* a ReadShared that needs no snoop is answered from the migration buffer with the usual grant,
+  and counts in none of the hit counters 0 to 3;
 * a prefetch of the line completes without effect;
 * every other request for the line waits in the bank and is decided after the migration, in its
   order among the requests for that line;

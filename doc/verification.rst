@@ -33,6 +33,10 @@ Testbenches
    * - ``dv/lib_tb/tb_ram.sv``
      - RAM wrappers
      - random reads and writes against a model, read-first behaviour of ``bt_ram_1r1w``
+   * - ``dv/ramsyn/tb_ramsyn.sv``
+     - synthesis views of the RAM wrappers and the MRAM stand-in (``ramsyn``, ``ramsyn_seed2``)
+     - every read of seven ``bt_ram_sp`` sizes, four ``bt_ram_1r1w`` sizes and the stand-in at
+       64, 193 and 3,072 rows against the simulation models on the same random traffic
    * - ``dv/ecc/tb_ecc.sv``
      - SECDED and BCH codecs
      - every galois vector (0 to 5 flipped bits, check and parity bits included), every single
@@ -541,8 +545,6 @@ not written.
 * Streaming hits with prefetch on (B1 is measured with learned placement in
   ``top_bandwidth_hits_learned``, not with prefetch), and miss streams over lines left dirty in
   MRAM (B4).
-* SRAM data errors at the top. The SRAM macro model has no injection control, so SRAM data,
-  tag and snoop-filter errors (and with them ``ecc_fatal``) are not injected at the top.
 
 Placement
 ---------
@@ -598,6 +600,9 @@ is idle.
      - runs of evictions with and without reuse that saturate the dead counter both ways
    * - ``place_same_entry``
      - the four banks send to one entry, or to a few entries of one slice, in the same cycles
+   * - ``place_fair``
+     - banks offering to one slice in the same cycles are taken round robin, each bank's own
+       events in order, and no bank waits behind more than three events of other banks
    * - ``place_window_lower``
      - ``WINDOW`` lowered below the access count of entries in the middle of a window
    * - ``place_reset``
@@ -725,11 +730,12 @@ the script's fixed operator list. A unit's rows were drawn when its own tests fi
 later draws only add rows. A row leaves the table only if it does not build or its line is
 gone.
 
-The 30 rows are shared out as follows: bank 8, MRAM controller 3, ECC 3, ingress 3, AXI master
+The 32 rows are shared out as follows: bank 10, MRAM controller 3, ECC 3, ingress 3, AXI master
 2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
-(M01 to M31). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
+(M01 to M33). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
 table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
-the engine's own testbench, because the bank does not instantiate the engine yet. Two rows are
+the engine's own testbench, and the two bank rows of the migration wiring (M32, M33) against
+the bank tests, drawn when those tests first passed. Two rows are
 waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
 value, and a fault on the early bank wake. When a row survived its first test, a directed test
 that reaches its line was written and named in the row (``bank_refetch`` and

@@ -18,7 +18,7 @@ Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster
    +------------+
 ```
 
-Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH), and its patrol scrub (`bt_ecc_scrub`). The atomic ALU (`bt_maint_atomic`) sits in every bank, and the maintenance sequencer (`bt_maint`) beside the banks. The migration engine (`bt_migrate`) is built and tested on its own but not yet instantiated in the bank.
+Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH), and its patrol scrub (`bt_ecc_scrub`). The atomic ALU (`bt_maint_atomic`) sits in every bank, and the maintenance sequencer (`bt_maint`) beside the banks. Each bank also runs its migration engine (`bt_migrate`), whose steps are passes of the bank pipeline.
 
 The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case), `doc/protocol_models.rst` (the Murphi models) and `doc/verification.rst` (the verification plan). The C register header is `include/bt_l2_regs.h`.
 
@@ -36,7 +36,8 @@ These are built and run in `make test`:
 - The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate, consistent 64-bit counter reads and four statistics counters.
 - The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`.
 - Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts.
-- The migration engine (`bt_migrate`, one per bank): MRAM write counts, swaps of hot MRAM lines with the set's LRU SRAM line, demotion of live SRAM victims into MRAM, two migration buffers, backoff above the write-queue threshold. It is tested against a model of the bank (`dv/migrate`) and not yet instantiated in the bank.
+- Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
+- Error injection into every RAM model (SRAM data, tag, way-state and snoop-filter rows, MRAM lines), error reports with the syndrome and the way of the failing entry, and `INT_STATUS.ecc_fatal` for uncorrectable tag, way-state and filter entries.
 
 ## Directory layout
 
@@ -47,10 +48,10 @@ These are built and run in `make test`:
 | `rtl/lib/` | RAM, clock-gate and MRAM macro wrappers with their bound checkers, and their synthesis views onto the ASAP7 macros (`rtl/lib/synth.f`) |
 | `rtl/ingress/`, `rtl/bank/`, `rtl/mramc/`, `rtl/ecc/`, `rtl/axi/`, `rtl/regs/`, `rtl/place/`, `rtl/pwr/`, `rtl/maint/`, `rtl/migrate/`, `rtl/top/` | The units and the top level `bt_l2` |
 | `include/` | C register header |
-| `dv/models/` | Behavioral models of the SRAM and MRAM macros and the clock-gating cell, with the MRAM fault-injection controls |
+| `dv/models/` | Behavioral models of the SRAM and MRAM macros and the clock-gating cell, with their fault-injection controls |
 | `dv/ref/`, `dv/top/` | Reference models (transactions and predictor), bus-functional models and top-level testbench |
 | `dv/energy/` | Energy testbench: the placement traces in static and learned mode |
-| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/`, `dv/maint/`, `dv/migrate/` | Unit testbenches |
+| `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/`, `dv/maint/`, `dv/migrate/`, `dv/ramsyn/` | Unit testbenches (`dv/ramsyn` runs the RAM wrappers' synthesis views beside their models) |
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here (BCH vectors, placement traces), and test inputs taken from elsewhere (none) |
 | `dv/tests.txt`, `dv/known_issues.txt`, `dv/mutants.tsv` | Test list, known failing tests, mutant table |
 | `syn/` | Elaboration script, generated macro port views, lint waivers, and the synthesis configuration and constraints |
@@ -80,7 +81,7 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `test` | Builds and runs every testbench in `dv/tests.txt` |
 | `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail |
 | `ci` | `lint`, `elab`, `test` and `mutants` |
-| `model` | Runs the Murphi models with rumur (about 8 minutes, outside CI) |
+| `model` | Runs the Murphi models with rumur (about 14 minutes, outside CI) |
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
 | `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`), times it with OpenSTA at the slow and fast corners and prints cell count, area, slack and the worst paths by unit (`scripts/synth_report.py`). `SYNTH_TOP=<module>` runs a smaller top. Outside CI |
@@ -143,7 +144,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 ## Builds and lists
 
-A shipped build is a design file list plus `dv/models.f`, which stands in for the macros. Lint and elab run once for every line of `rtl/units.txt`, which has the form `<top module> <file list>`: `bt_l2` with `rtl/bt_l2.f`, and the migration engine through a flat-port wrapper (`dv/migrate/lint.f`) because the bank does not instantiate it yet.
+A shipped build is a design file list plus `dv/models.f`, which stands in for the macros. Lint and elab run once for every line of `rtl/units.txt`, which has the form `<top module> <file list>`, today only `bt_l2` with `rtl/bt_l2.f`.
 
 File lists hold one entry per line, with paths relative to the repository root: a source file, `-f <list>` to include another list, `+incdir+<dir>` or `+define+<name>`, and `//` comments. `scripts/flist.py` flattens them and keeps the first copy of a repeated file, so every unit list can include `rtl/lib.f` and the package.
 
