@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked
 concrete cases through it (operations meeting on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second reading of the plan against the
-requirements added six more cases, and the protocol models (doc/protocol_models.rst) found two
+requirements added six more cases, and the protocol models (doc/protocol_models.rst) found three
 more. Every case below held for the plan as first written, and the
 plan now carries the fix. The last column names the test or run that covers the case, or says
 that none exists yet.
@@ -232,3 +232,11 @@ Protocol models
        in R0's ordered stream from P4, so the invalidating snoop reaches R0 after the old data.
      - pipeline model (with an MRAM hit as a hazard, a stronger rule than the RTL needs);
        ``tb_mramc`` read and write races of one row
+   * - P3. Core 1 misses and its SRAM victim X is handed to the migration engine for demotion.
+       Core 0, with no copy, reads X and is answered from the buffer with grant E, so the filter
+       lists core 0 as the exclusive holder. A demotion commit that writes X's way state as it
+       was handed over then disagrees with the filter.
+     - high
+     - The demotion commit takes X's MESI state from the snoop filter as read in the commit pass.
+     - pipeline model (planted fault ``demotion_state_from_buffer``); bank test
+       ``bank_migrate_demote_read`` and the bank checker's ``a_demoted_state_from_filter``
