@@ -232,9 +232,10 @@ task automatic test_power_wake();
   build_pool(SETS_PER_BANK <= 64, SETS_PER_BANK <= 64 ? 192 : 512);
   random_traffic(ops);
   all_sets(sets, SETS_PER_BANK <= 64 ? 1 : SETS_PER_BANK / 32);
-  populate(sets, 64'h300);
   random_traffic(ops / 4);
   flush_cores();
+  // Traffic after populate would let the dirty SRAM lines be demoted into MRAM as victims.
+  populate(sets, 64'h300);
 
   power_down_accept("after traffic", cycles);
   newer = lines_newer_than_memory();

@@ -690,10 +690,14 @@ task automatic test_stress_power();
     flush_cores();
     wait_pwr_idle();
     apb_write(CTRL_ADDR, STRESS_CTRL_PREFETCH, error);
+    // A threshold of 3 keeps the one write of each new line from asking for a swap, so the
+    // lines stay in MRAM over the power-down.
+    apb_write(STRESS_MIGRATE_THRESHOLD_ADDR, 32'h3, error);
     for (int b = 0; b < NUM_BANKS; b++) begin
       make_dirty_mram(b, make_line(b, sets[round%sets.size()], 64'h7000 + 64'(16 * round + b)));
     end
     wait_quiet();
+    apb_write(STRESS_MIGRATE_THRESHOLD_ADDR, 32'h0, error);
     stress_counter_rules({what, ", before the power-down"}, prefetch_asked - asked_before);
     apb_write(CTRL_ADDR, stress_ctrl, error);
 
