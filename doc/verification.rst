@@ -508,18 +508,20 @@ are our reading of the counter table:
   for.
 
 The event model comparison of ``top_counters`` and the PRED_DATA check of the learned tests
-run as well. We read "a request that misses in the L2 and reads memory" literally, so
-ReadShared requests merged onto one memory read count once and a miss served by a dirty snoop
-response without a memory read does not count.
+run as well. Counter 4 counts memory reads issued for demand misses, so ReadShared requests
+merged onto one memory read count once and a miss served by a dirty snoop response without a
+memory read does not count.
 
-In the last run of the stress tests (``make test`` with them selected, on the tree before the
-migration engine and the counter 7 fix came in), every test took 35 to 60 s and no data, grant, memory or port-protocol check failed. A run made 80 to 142 maintenance
-operations and up to 6 flush-all operations under traffic, flipped 108 to 264 MRAM bits, and the
-race runs answered CleanUnique 20 and 23 times with Data. Two counter rules fail and are listed in
-``dv/known_issues.txt``. Counter 7 ends 5 to 8% below the snoops the cores accepted, because a
-bank counts at most one snoop per cycle, and counter 4 counts a miss that is served by a dirty
-snoop response without a memory read. ``top_stress_snoop_count_small`` shows both on single
-flows: a ReadUnique that snoops three cores and an Atomic that snoops two move counter 7 by one.
+In the first runs of the stress tests, on the tree before the migration engine came in, no data,
+grant, memory or port-protocol check failed. A run made 80 to 142 maintenance operations and up
+to 6 flush-all operations under traffic, flipped 108 to 264 MRAM bits, and the race runs
+answered CleanUnique 20 and 23 times with Data. Two counter rules failed there and were fixed in
+the bank: counter 7 counted at most one snoop per bank and cycle, and counter 4 counted a miss
+served by a dirty snoop response without a memory read. ``top_stress_snoop_count_small`` checks
+both on single flows. In the ``.ci/run`` run with migration in the banks every stress test
+passed except ``top_stress_power_small_s311`` and ``s312``, whose new lines were swapped into
+SRAM by MIGRATE_THRESHOLD 0 before the power-down. They now write those lines with a threshold of
+3 and pass.
 
 In ``top_gate_scrub_small`` a scrub pass counts as work in flight from its due cycle until it
 leaves the pipeline, and only the interval count does not keep a bank awake. With a

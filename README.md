@@ -105,42 +105,45 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | The same with learned placement | 90% | 100.0% on every core, P0 held for the predictor event FIFO in 0.0% of bank cycles | `make test`, `top_bandwidth_hits_learned` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 78.8% data beats per core | `make test`, `top_bandwidth_rmw` |
-| P0 held for a single-port array collision | reported only | 14.1% of pass cycles with every set of the test on one RAM, 0.6% in a 16-set random test | `make test`, `bank_random1024`, `bank_random16_seed11` |
-| Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,667 cycles | `make test`, `top_power_measure` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 78.4% to 79.9% data beats per core | `make test`, `top_bandwidth_rmw` |
+| P0 held for a single-port array collision | reported only | 15.4% of pass cycles with every set of the test on one RAM, 0.8% in a 16-set random test | `make test`, `bank_random1024`, `bank_random16_seed11` |
+| Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,586 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Cluster power-down after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
-| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 24.7% (read-heavy), 17.0% (write-heavy), 24.8% (mixed), 23.0% (streaming) less energy, with the miss rate 1.6 to 5.4 points lower | `make test`, `energy_*` |
+| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 24.1% (read-heavy), 20.9% (write-heavy), 24.9% (mixed), 23.8% (streaming) less energy, with the miss rate 2.2 to 5.0 points lower | `make test`, `energy_*` |
 | Full-size synthesis of `bt_l2` on ASAP7, macros included | reported only | 3,543,978 cells, 2,230,866 um2 (bank 0's body mapped for all four banks; each bank 647,978 cells, the rest 952,066), on the design before the P2 compare stage below | `make synth` |
 | Worst setup slack at 2,083 ps, whole design, slow corner, before placement | 0 ps | -5,297.6 ps on the design before the P2 compare stage (timing step run by hand on the netlist) | `make synth` |
 | Worst setup slack of the P3 decision at 2,083 ps, unit synthesis before placement | 0 ps | -646 ps (was -1,729 ps before the compares moved to P2) | `make synth SYNTH_TOP=bt_bank_decision` |
-| Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 37 s, no error | `make model` |
-| Pipeline model (one bank set, cycle by cycle) | under 5 minutes | 986,206 states, 36 s, no error | `make model` |
-| Self-checking tests from random initial state | every test passes | 142 of 143 pass; `bank_o2_migrate` fails and is listed below | `make test` |
+| Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
+| Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
+| Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
+| Self-checking tests from random initial state | every test passes | 173 of 173 pass (170 in the `.ci/run` run below, and the three power tests whose expectations migration had changed in a rerun after their testbench fix) | `make test` |
 | Mutants of every unit, 30 rows | every row killed, at most two waived | 27 killed, M31 proved equivalent (`make equiv`), M14 and M16 survived and are the two waived rows | `make mutants`, `make equiv` |
 
-The figures are from one run of `.ci/run` on a clean clone (51 minutes on 8 cores with other work on the machine), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from an earlier run (the models were not rerun). The way-pair drain fix and two testbench fixes came after that run. `make test` was then run again alone on a clean clone of the final tree (23 minutes), and the test row gives that run; `make lint` and `make elab` were rerun on the final design in a working copy, the mutants were not, and no file with a mutant row changed after the clean-clone run.
+The figures are from one run of `.ci/run` on a clean clone with an empty HOME (86 minutes on 8 cores while a full-size synthesis ran beside it), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from a run of `make model` on the final models (14 minutes). In that run 170 of 173 tests passed. `top_power_wake_small`, `top_stress_power_small_s311` and `top_stress_power_small_s312` failed because migration had moved lines that the tests expected in one region (a demoted dirty SRAM line, and a swapped line written with MIGRATE_THRESHOLD 0). Their testbenches were fixed and the three tests, with `top_power_pairs_small` and `top_power_shadow_small`, then passed in `make test TESTS=...` on the final tree. No RTL file changed after the `.ci/run` run.
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- Migration is not in the bank: `bt_migrate` is built and passes its own testbench (`migrate_*`) against a model of the bank, but the bank does not instantiate it. So there are no MRAM write counts, swaps or demotions, MIGRATE_THRESHOLD is storage only, counter 10 never counts, and `bank_o2_migrate` fails (the swap half of review case O2 never happens). Review cases O2, L2 and L5 (a set/way clean racing a migration) have no RTL test in the bank or at the top.
+- Migration gaps. A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. No test controls which line a back-invalidation picks, so a back-invalidation aimed at a line in a swap (review case L2) is reached only by chance in the random runs. A ReadShared answered from a migration buffer counts in none of the hit counters, and in the energy estimate a migration's SRAM read and write and its MRAM read carry no weight (the specification says so). The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC.
-- `rtl/bank/bt_bank_decide.sv` has 711 lines of logic, above the 600-line guideline for one file.
-- Error reports carry a zero syndrome, way-state and snoop-filter errors report way 0, and a report that finds the bank's four-entry report queue full is dropped (the ECC counters still count it). The SRAM, tag and snoop-filter models have no error injection, so uncorrectable tag and filter errors (`ecc_fatal`) and SRAM data errors are not tested.
+- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC. Since that run the RAM views gate each tile row's inputs with the row enable, and the MRAM stand-in registers its enable, write and row for each group one cycle ahead, with the same behaviour at its ports. In unit synthesis the stand-in (`bt_mram_sram`, 3,072 rows) went from -4,210.4 to +1,052.2 ps and one SRAM data way (`bt_ram_sp`, 1,024 x 576) from +590.0 to +922.6 ps. The tag-shadow engine now sends its tag reads and writes through two-entry queues and has +807.3 ps on its own at 64 sets, and `bt_regs` has +461.8 ps. `bt_pwr`, `bt_axi`, `bt_mramc` and `bt_place` have no unit figure, because their runs did not finish on the loaded machine, and `bt_bank_arrays` was not rerun with the gated tiles.
+- `rtl/bank/bt_bank_decide.sv` has 857 lines of logic and `rtl/bank/bt_bank.sv` 634, above the 600-line guideline for one file. The migration wiring made both longer and they were not split.
+- A bank error report that finds the bank's four-entry report queue full is lost to the log (the ECC counters still count it).
+- With clock gating on, a bank that stays idle is not scrubbed, because the scrub interval counts only while the bank clock runs and the count alone does not wake the bank (`top_gate_scrub_small` shows both outcomes). A bank with a SCRUB_INTERVAL shorter than a scrub read plus GATE_IDLE keeps its clock running instead.
 - Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
 - In `top_prefetch`, 21 of the 80 prefetches asked for are dropped (PERF[3]) while the block is otherwise idle. The counts obey the specification's rule, which the test checks. The prefetcher's confidence counter only records that a stride repeated once, because any other difference resets it to 1.
 - A core's request port stops accepting when both of its request slots wait for credits.
-- The predictor's crossbar gives a slice to the lowest-numbered bank offering to it, so one busy bank can hold back the others for that slice. Events to different entries of one parity in one slice train at half rate (one event every two cycles). A PRED_INDEX write pauses event issue for a few cycles.
+- In the predictor, events to different entries of one parity in one slice train at half rate (one event every two cycles), and a PRED_INDEX write pauses event issue for a few cycles.
 - With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Miss streams over dirty MRAM lines (review case B4) are not measured.
 - Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
-- The synthesis views of the RAM wrappers are not simulated. Read-first behaviour of a same-row read and write in `bt_ram_1r1w` holds only in the simulation model, and the MRAM stand-in of the synthesis view ties its verify-fail output low.
+- The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the only 1R1W array of the design is in flip-flops, where read-first holds), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - `make coverage`, `make formal` and `make pnr` are not set up, so there are no coverage, proof or layout results.
-- The Murphi models are cut down as `doc/protocol_models.rst` describes (one outstanding request per core in the message model, scrub and back-invalidation off in the checked pipeline run), and they were not rerun after the scrub and maintenance changes.
+- The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration; scrub and back-invalidation are checked together with migration for one requester only, because no run with two requesters and the scrub finished within five minutes.
+- The L1 bus-functional model answers a snoop in the cycle after it accepts it, so the stress tests delay the acceptance of snoops but never the answer.
 
 ## Builds and lists
 
