@@ -130,7 +130,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Migration gaps. A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. No test controls which line a back-invalidation picks, so a back-invalidation aimed at a line in a swap (review case L2) is reached only by chance in the random runs. A ReadShared answered from a migration buffer counts in none of the hit counters, and in the energy estimate a migration's SRAM read and write and its MRAM read carry no weight (the specification says so). The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - Mutant M32, a deliberate test bug that drops the busy ways of a migration from the P3 victim choice, survived `bank_o2` in the `.ci/run` run and every bank test of migration in a run on a mutated copy (top-level tests against it were still building when this list was made). By reading, a fill that takes a busy way makes the swap's commit cancel, so the data stay right and only the migration is lost. No test checks that victim choice skips busy ways, and the row was taken out of `dv/mutants.tsv` so that `make mutants` can pass, against the table's own rule that a row leaves only when it does not build or its line is gone.
 - A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC. Since that run the RAM views gate each tile row's inputs with the row enable, and the MRAM stand-in registers its enable, write and row for each group one cycle ahead, with the same behaviour at its ports. In unit synthesis the stand-in (`bt_mram_sram`, 3,072 rows) went from -4,210.4 to +1,052.2 ps and one SRAM data way (`bt_ram_sp`, 1,024 x 576) from +590.0 to +922.6 ps. The tag-shadow engine now sends its tag reads and writes through two-entry queues and has +807.3 ps on its own at 64 sets, and `bt_regs` has +461.8 ps. `bt_pwr`, `bt_axi`, `bt_mramc` and `bt_place` have no unit figure, because their runs did not finish on the loaded machine, and `bt_bank_arrays` was not rerun with the gated tiles.
+- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC. Since that run the RAM views gate each tile row's inputs with the row enable, and the MRAM stand-in registers its enable, write and row for each group one cycle ahead, with the same behaviour at its ports. In unit synthesis the stand-in (`bt_mram_sram`, 3,072 rows) went from -4,210.4 to +1,052.2 ps and one SRAM data way (`bt_ram_sp`, 1,024 x 576) from +590.0 to +922.6 ps. The tag-shadow engine now sends its tag reads and writes through two-entry queues and has +807.3 ps on its own at 64 sets, and `bt_regs` has +461.8 ps. `bt_pwr`, `bt_axi`, `bt_mramc` and `bt_place` have no unit figure, because their runs did not finish on the loaded machine, and `bt_bank_arrays` was not rerun with the gated tiles. A full-size `make synth` of the design with the P2 stage (before migration was wired in) ran for more than four and a half hours, was still in ABC and was stopped, so it gave no figure.
 - `rtl/bank/bt_bank_decide.sv` has 857 lines of logic and `rtl/bank/bt_bank.sv` 634, above the 600-line guideline for one file. The migration wiring made both longer and they were not split.
 - A bank error report that finds the bank's four-entry report queue full is lost to the log (the ECC counters still count it).
 - With clock gating on, a bank that stays idle is not scrubbed, because the scrub interval counts only while the bank clock runs and the count alone does not wake the bank (`top_gate_scrub_small` shows both outcomes). A bank with a SCRUB_INTERVAL shorter than a scrub read plus GATE_IDLE keeps its clock running instead.
