@@ -93,7 +93,6 @@ format-check:
 	echo "format-check: $(words $(FORMAT_SV)) files, $$failed need formatting"; \
 	[[ $$failed -eq 0 ]]
 
-# FLOWS NOT SET UP
 # MUTANTS
 # Each row of dv/mutants.tsv is applied to a copy of the tree and run against its test.
 mutants:
@@ -110,48 +109,12 @@ equiv:
 	@mkdir -p $(BUILD)/equiv
 	@python3 scripts/equiv.py --build $(abspath $(BUILD)/equiv) $(ROWS)
 
-coverage formal pnr:
+coverage:
 	@echo "$@: this flow is not set up yet"
 	@exit 1
 
-# SYNTHESIS
-# The flow runs on copies of the sources in build/synth, so nothing lands in the tree.
-FLOW_HOME ?= /opt/orfs/flow
-SYNTH_TOP ?= bt_l2
-SYNTH_DIR := $(abspath $(BUILD)/synth)
-SYNTH_FLOW := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_DIR)/config.mk SYNTH_DIR=$(SYNTH_DIR) \
-  SYNTH_TOP=$(SYNTH_TOP)
-
-synth:
-	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "synth: no flow scripts in $(FLOW_HOME)"; exit 1; }
-	@rm -rf $(SYNTH_DIR)/src $(SYNTH_DIR)/flow $(SYNTH_DIR)/sta
-	@mkdir -p $(SYNTH_DIR)/src $(SYNTH_DIR)/flow $(SYNTH_DIR)/sta
-	@python3 scripts/flist.py rtl/bt_l2.f rtl/lib/synth.f > $(SYNTH_DIR)/sources.txt
-	@while read -r file; do \
-	  mkdir -p $(SYNTH_DIR)/src/$$(dirname $$file); cp $$file $(SYNTH_DIR)/src/$$file; \
-	  echo $(SYNTH_DIR)/src/$$file; \
-	done < $(SYNTH_DIR)/sources.txt > $(SYNTH_DIR)/files.txt
-	@cp syn/config.mk syn/constraints.sdc syn/sta.tcl syn/share_bank.tcl $(SYNTH_DIR)/
-	@echo "synth: flow synthesis, log in $(SYNTH_DIR)/flow/synth.log"
-	@cd $(SYNTH_DIR)/flow && TMPDIR=/tmp TERM=xterm /usr/bin/time -v -o $(SYNTH_DIR)/flow/time.txt \
-	  $(SYNTH_FLOW) synth > $(SYNTH_DIR)/flow/synth.log 2>&1 \
-	  || { tail -n 30 $(SYNTH_DIR)/flow/synth.log; echo "synth: flow failed"; exit 1; }
-	@cd $(SYNTH_DIR)/flow && \
-	  wc_libs="$$($(SYNTH_FLOW) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" && \
-	  bc_libs="$$($(SYNTH_FLOW) --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" && \
-	  [[ -n "$$wc_libs" && -n "$$bc_libs" ]] || { echo "synth: no corner libraries"; exit 1; }; \
-	  for check in setup hold; do \
-	    libs="$$wc_libs"; [[ $$check == setup ]] || libs="$$bc_libs"; \
-	    echo "synth: $$check timing, log in $(SYNTH_DIR)/sta/$$check.log"; \
-	    TOP=$(SYNTH_TOP) NETLIST=$(SYNTH_DIR)/flow/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v REPORT_DIR=$(SYNTH_DIR)/sta \
-	    SDC_FILE=$(SYNTH_DIR)/constraints.sdc LIBS="$$libs" CHECK=$$check \
-	    /usr/bin/time -v -o $(SYNTH_DIR)/sta/$$check.time sta -no_splash -exit $(SYNTH_DIR)/sta.tcl \
-	    > $(SYNTH_DIR)/sta/$$check.log 2>&1 \
-	    || { tail -n 30 $(SYNTH_DIR)/sta/$$check.log; echo "synth: $$check timing failed"; exit 1; }; \
-	  done
-	@python3 scripts/synth_report.py --top $(SYNTH_TOP) \
-	  --stat $(SYNTH_DIR)/flow/reports/asap7/$(SYNTH_TOP)/base/synth_stat.txt \
-	  --sta $(SYNTH_DIR)/sta --time $(SYNTH_DIR)/flow/time.txt | tee $(SYNTH_DIR)/report.txt
+# FLOWS IN THEIR OWN FILES
+include syn/synth.mk syn/pnr.mk dv/formal/formal.mk
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/mutants $(BUILD)/ccache

@@ -53,3 +53,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ABC_CLOCK_PERIOD_IN_PS = 2083
 export NUM_CORES = 2
+
+# HIERARCHY
+# Modules above SYNTH_MINIMUM_KEEP_SIZE (NAND2 equivalents) stay as hierarchy, so a module that is
+# instantiated many times with the same parameters is mapped once.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
