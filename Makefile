@@ -6,6 +6,7 @@ BUILD := build
 JOBS ?= 4
 MUTANT_JOBS ?= 4
 TESTS ?=
+CACHE ?= $(abspath $(BUILD)/ccache)
 UNITS ?=
 
 VERILATOR ?= verilator
@@ -72,7 +73,7 @@ elab:
 test:
 	@mkdir -p $(BUILD)/test
 	@python3 scripts/run_tests.py --tests dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)" --cache $(abspath $(BUILD)/ccache)
+	  --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)" --cache $(CACHE)
 
 # PROTOCOL MODELS
 model:
@@ -98,7 +99,7 @@ format-check:
 mutants:
 	@mkdir -p $(BUILD)/mutants
 	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2 \
-	  --cache $(abspath $(BUILD)/ccache)
+	  --cache $(CACHE)
 
 # EQUIVALENCE PROOFS
 # eqy proves surviving mutants equivalent to the design, one row at a time. ROWS picks rows, and
