@@ -555,13 +555,13 @@ a read that finds none moves the walk to the next set. The line is checked with 
 A request for the line waits from the scrub read until the outcome is written. A demand read that
 returns corrected data also has its line rewritten by a scrub read of that line, which goes ahead
 of the walk while ``scrub_en`` is set. Scrub reads stop while the power sequencer holds
-``quiesce_req``, and a scrub read already started finishes first. A bank only counts the
-interval while its clock runs, so a gated bank is not scrubbed. A scrub read keeps its bank from
-being idle until its outcome is written, but the interval count alone does not. With clock gating
-on, a bank whose SCRUB_INTERVAL is longer than a scrub read plus GATE_IDLE therefore stops its
-clock after a scrub read and is not scrubbed again until a wake source starts it, while a shorter
-interval keeps its clock running. A value of 0 or 1 in
-``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank has no other pass.
+``quiesce_req``, and a scrub read already started finishes first. The interval is counted on the
+ungated clock, in every cycle while ``scrub_en`` is set, whether the bank clock runs or not. When
+the count expires in a gated bank, the expiry is a wake source (see Bank clock gating), and the
+scrub read starts as soon as the bank's pipeline has no other pass, so a gated idle bank is
+scrubbed at the programmed rate. A scrub read keeps its bank from being idle until its outcome is
+written. A value of 0 or 1 in ``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank
+has no other pass, which keeps its clock running.
 
 Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
 way, line address and syndrome. A tag or way-state error names its way (0-15) and a filter error
@@ -580,8 +580,10 @@ errors).
 
 A bank reports at most one error per cycle. Errors found in the same cycle are reported in the
 following cycles in the order tag, way state and filter, SRAM data, MRAM data, so the log keeps
-the first and ``ERR_COUNT`` counts every other one. Up to four reports wait in a bank, and a
-report that finds them full is lost to the log (the ECC counters still count it).
+the first and ``ERR_COUNT`` counts every other one. Up to four reports wait in a bank. A report
+that finds them full is dropped, but not silently: it is counted in ``ERR_COUNT`` like any report
+after the first, and it sets ``ERR_COUNT.lost`` (bit 30), so software knows that an error it
+cannot see in ERR_ADDR and ERR_INFO happened. The ECC counters 12 and 13 count it as well.
 
 Latency and bandwidth
 ---------------------
@@ -724,16 +726,18 @@ instead of leaving the L2 (a demotion).
 * Way masks apply to migration as to fills, with the masks of the core whose request started it.
   Gated pairs and retired ways take no migrated line.
 * Counter 10 counts every completed swap and demotion once. A migration sends no training event,
-  because its lines stay in the L2. In the energy estimate (counter 15) a migration adds its tag
-  reads and writes (counter 14) and its MRAM line write (counter 9). Its SRAM read and write and
-  its MRAM read carry no weight, as the SRAM read of an eviction carries none.
+  because its lines stay in the L2. In the energy estimate (counter 15) a migration adds the
+  weight of every array access it makes, as every other pass does: its tag reads and writes, its
+  SRAM line read and write and its MRAM line read and write.
 
 A core observes nothing of a migration except timing. No message is sent and no grant or
 snoop-filter entry changes. While a line is in migration (a few tens of cycles, longer when the
 write queue is at the threshold):
 
-* a ReadShared that needs no snoop is answered from the migration buffer with the usual grant,
-  and counts in none of the hit counters 0 to 3;
+* a ReadShared that needs no snoop is answered from the migration buffer with the usual grant.
+  It counts as a read hit in the region the line was read from (counter 0 for a line leaving
+  SRAM, counter 1 for a line leaving MRAM) and trains its signature as that hit, but reads no
+  data array, so it adds no data-array weight to counter 15;
 * a prefetch of the line completes without effect;
 * every other request for the line waits in the bank and is decided after the migration, in its
   order among the requests for that line;
@@ -978,8 +982,8 @@ read back as written. W1C bits clear when written with one.
      - ERR_COUNT
      - RW
      - 0x0
-     - [15:0] errors after the first, [31] overflow. Any write clears the whole log (see Error
-       log)
+     - [15:0] errors after the first, [30] lost (a bank dropped a report), [31] overflow. Any
+       write clears the whole log (see Error log)
    * - 0x0A0
      - PRED_INDEX
      - RW
@@ -1092,28 +1096,37 @@ Miss rate in the energy targets is counter 4 over the sum of counters 0 to 4. Co
 every MRAM line write that finishes, so two sub-arrays finishing in one cycle count two. Counter 14
 counts tag reads and tag writes, two in a cycle where a bank does both.
 
-Counter 15 adds, for every bank and cycle, the weight of each event it reports:
+Counter 15 adds the weight of every access to a tag or data array and to memory as it
+happens, in every bank and cycle:
 
 .. list-table::
    :header-rows: 1
 
    * - weight
-     - event
+     - access
    * - E_SRAM_RD
-     - read hit in SRAM (counter 0)
+     - each line read of an SRAM data way (read hits, dirty victims, migrations, scrub reads)
    * - E_SRAM_WR
-     - write hit in SRAM (counter 2)
+     - each line write of an SRAM data way, partial or whole (fills, write hits, snoop data,
+       atomics, migrations, scrub rewrites)
    * - E_MRAM_RD
-     - read hit in MRAM (counter 1)
+     - each line read of an MRAM data sub-array (read hits, compare-before-write reads, dirty
+       victims, migrations, scrub reads)
    * - E_MRAM_WR
-     - each MRAM line write that finishes (counter 9), so a bank finishing three adds three times
-       the weight
+     - each line write of an MRAM data sub-array that finishes, a write-verify retry included
+       (counter 9)
    * - E_TAG_RD, E_TAG_WR
-     - tag read, tag write
+     - tag read, tag write (counter 14)
    * - E_MEM_RD
-     - demand miss (counter 4)
+     - each line read issued on AXI (demand misses, prefetches and refetches)
    * - E_MEM_WR
-     - memory write (counter 6)
+     - each line write issued on AXI (counter 6)
+
+Only the arrays of the banks count, not those of the tag shadow, and a request served from a
+queue or buffer (MRAM write-queue forwarding, a migration buffer) reads no array. Between two
+points at which the block is quiet, counter 15 therefore rises by exactly the sum of each weight
+times the number of such accesses the arrays and the AXI port performed, which the testbench
+counts at the array models and the AXI memory.
 
 A weight write applies to events the banks report from the cycle after the write's access
 phase.
@@ -1144,6 +1157,8 @@ in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
 * When several banks report in one cycle and the log is empty, the report of the lowest-numbered
   bank is logged and the others are counted. One cycle can therefore add up to four to the count.
 * The count stops at 0xFFFF. A report that finds it there sets the overflow bit instead.
+* A report that a bank drops because its report queue is full adds one to the count and sets the
+  lost bit in the cycle it is dropped. It is never logged in ERR_ADDR and ERR_INFO.
 * Any write to ERR_COUNT clears ERR_ADDR, ERR_INFO and ERR_COUNT. A report at the edge of that
   write goes into the cleared log.
 * Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.
@@ -1223,6 +1238,7 @@ runs again in the same cycle as any wake source:
 * the ingress decodes a core request for the bank, or presents a request or a snoop response to
   it;
 * the predictor sends a decision update to the bank;
+* the bank's scrub interval expires while ``scrub_en`` is set;
 * the power sequencer presents a step, a tag-row read or a tag-row write to the bank, holds or
   changes ``quiesce_req``, ``restore_busy`` or a ``pair_off_req`` bit.
 
@@ -1242,7 +1258,11 @@ off as follows:
 #. When no fill, migration or allocating WriteBack names one of its ways any more, every line in
    the pair is cleaned and invalidated, one set and way at a time, so dirty lines are written to
    memory. Set/way operations do not snoop the cores. Requests for lines of the pair are served
-   during the drain, and a step of a line that a request waits for goes after that request.
+   during the drain, and a step of a line that a request holds or waits for goes after that
+   request. A step is refused at most eight times: from its eighth refusal on, a new request for
+   its line waits in the bank behind the step, as behind any other blocker, and requests that
+   already hold or wait for the line finish first. Continuous traffic on a line of the pair
+   therefore delays its drain by a bounded time and never stops it.
 #. Once every write-back of the drain has its write response, the pair's ``sram_pair_pwr_en``
    bit falls and its PAIR_STATUS bit rises.
 
