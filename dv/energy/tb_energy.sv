@@ -545,27 +545,69 @@ module tb_energy;
              test_name, mode, model.applied, trained.size(), picks.size(), mismatches);
   endtask
 
+  // ARRAY COUNTS
+  `include "tb_array_energy.svh"
+
   // ONE RUN
+  // Every figure is the difference between two quiet points: after initialization and after the
+  // trace has drained. The energy judged is the one from the array and memory counts.
   typedef struct {
     longint unsigned counters[EVENT_COUNTERS];
+    access_counts_t  accesses;
     real             energy;
     real             miss_rate;
     longint          cycles;
   } run_t;
 
-  task automatic read_counters(output run_t result);
+  task automatic read_counters(output longint unsigned counters[EVENT_COUNTERS]);
     logic [31:0] low, high;
-    longint unsigned demand;
     for (int n = 0; n < EVENT_COUNTERS; n++) begin
       apb_read(REG_EVENT + 12'(8 * n), low);
       apb_read(REG_EVENT + 12'(8 * n + 4), high);
-      result.counters[n] = {high, low};
+      counters[n] = {high, low};
     end
-    demand = 0;
-    for (int n = 0; n <= EVENT_MISSES; n++) demand += result.counters[n];
-    result.energy = real'(result.counters[EVENT_ENERGY]);
-    result.miss_rate = (demand == 0) ? 1.0 : real'(result.counters[EVENT_MISSES]) / real'(demand);
-    bt_tb_pkg::check(demand > 0, $sformatf("%s: no demand access counted", test_name));
+  endtask
+
+  // Counter 15 must rise by exactly the weighted array and memory accesses, and counters 6, 9
+  // and 14 by the accesses they count.
+  task automatic check_counts(input string mode, input run_t result);
+    longint weighted;
+    weighted = array_energy(result.accesses, ARRAY_DEFAULT_WEIGHT);
+    $display("%s %s: array counts%s", test_name, mode, array_text(result.accesses));
+    $display("%s %s: counter 15 rose by %0d, the weighted array and memory accesses are %0d",
+             test_name, mode, result.counters[EVENT_ENERGY], weighted);
+    bt_tb_pkg::check(longint'(result.counters[EVENT_ENERGY]) == weighted, $sformatf(
+                     "%s %s: counter 15 rose by %0d, the weighted accesses of the arrays and of memory are %0d",
+                     test_name,
+                     mode,
+                     result.counters[EVENT_ENERGY],
+                     weighted
+                     ));
+    bt_tb_pkg::check(
+        longint'(result.counters[14]) ==
+            result.accesses[ACCESS_TAG_RD] + result.accesses[ACCESS_TAG_WR],
+        $sformatf(
+        "%s %s: counter 14 rose by %0d, the tag arrays saw %0d read and %0d write cycles",
+        test_name,
+        mode,
+        result.counters[14],
+        result.accesses[ACCESS_TAG_RD],
+        result.accesses[ACCESS_TAG_WR]
+    ));
+    bt_tb_pkg::check(longint'(result.counters[9]) == result.accesses[ACCESS_MRAM_WR], $sformatf(
+                     "%s %s: counter 9 rose by %0d, the MRAM sub-arrays finished %0d line writes",
+                     test_name,
+                     mode,
+                     result.counters[9],
+                     result.accesses[ACCESS_MRAM_WR]
+                     ));
+    bt_tb_pkg::check(longint'(result.counters[6]) == result.accesses[ACCESS_MEM_WR], $sformatf(
+                     "%s %s: counter 6 rose by %0d, memory took %0d line writes",
+                     test_name,
+                     mode,
+                     result.counters[6],
+                     result.accesses[ACCESS_MEM_WR]
+                     ));
   endtask
 
   task automatic run_mode(input bit learned, input int seed, output run_t result);
@@ -573,20 +615,39 @@ module tb_energy;
     longint start;
     logic [31:0] place_stalls;
     bit perf_error;
+    longint unsigned counters_before[EVENT_COUNTERS], counters_after[EVENT_COUNTERS];
+    access_counts_t accesses_before, accesses_after;
+    longint unsigned demand;
     mode = learned ? "learned" : "static";
     apply_reset();
     wait_ready();
     void'($urandom(seed));
     apb_write(REG_CTRL, learned ? 32'h1 : 32'h0);
+    wait_arrays_quiet(100);
+    read_counters(counters_before);
+    array_counts(accesses_before);
     start = cycle;
     play();
     tick(SETTLE_CYCLES);
-    read_counters(result);
+    wait_arrays_quiet();
+    read_counters(counters_after);
+    array_counts(accesses_after);
     result.cycles = cycle - start;
+    for (int n = 0; n < EVENT_COUNTERS; n++) begin
+      result.counters[n] = counters_after[n] - counters_before[n];
+    end
+    array_delta(accesses_before, accesses_after, result.accesses);
+    demand = 0;
+    for (int n = 0; n <= EVENT_MISSES; n++) demand += result.counters[n];
+    bt_tb_pkg::check(demand > 0, $sformatf("%s: no demand access counted", test_name));
+    result.energy = real'(array_energy(result.accesses, ARRAY_DEFAULT_WEIGHT));
+    result.miss_rate = (demand == 0) ? 1.0 : real'(result.counters[EVENT_MISSES]) / real'(demand);
     // PERF[1] is read for information only
     u_apb.read(REG_PERF + 12'h4, place_stalls, perf_error);
-    $display("%s %s: %0d cycles, energy %0d pJ, miss rate %0.2f%%", test_name, mode, result.cycles,
-             result.counters[EVENT_ENERGY], 100.0 * result.miss_rate);
+    $display("%s %s: %0d cycles, energy from the arrays %0.0f pJ, counter 15 %0d pJ, miss rate %0.2f%%",
+             test_name, mode, result.cycles, result.energy, result.counters[EVENT_ENERGY],
+             100.0 * result.miss_rate);
+    check_counts(mode, result);
     $display(
         "%s %s: hits %0d %0d %0d %0d misses %0d write-backs %0d memory writes %0d MRAM writes %0d bypasses %0d tag accesses %0d predictor stalls %s",
         test_name, mode, result.counters[0], result.counters[1], result.counters[2],
@@ -613,9 +674,14 @@ module tb_energy;
     run_mode(1, seed, learned_run);
 
     saving = 1.0 - learned_run.energy / static_run.energy;
-    $display("%s: static %0d pJ, learned %0d pJ, saving %0.1f%% (target %0.0f%%)", test_name,
-             static_run.counters[EVENT_ENERGY], learned_run.counters[EVENT_ENERGY], 100.0 * saving,
+    $display("ENERGY %s: static %0.0f pJ, learned %0.0f pJ from the arrays, saving %0.1f%% (target %0.0f%%)",
+             test_name, static_run.energy, learned_run.energy, 100.0 * saving,
              100.0 * SAVING_TARGET);
+    $display("%s: counter 15 saving %0.1f%% (static %0d pJ, learned %0d pJ), for information",
+             test_name,
+             100.0 * (1.0 - real'(learned_run.counters[EVENT_ENERGY]) /
+                      real'(static_run.counters[EVENT_ENERGY])),
+             static_run.counters[EVENT_ENERGY], learned_run.counters[EVENT_ENERGY]);
     $display("%s: miss rate static %0.2f%%, learned %0.2f%% (at most %0.2f%%)", test_name,
              100.0 * static_run.miss_rate, 100.0 * learned_run.miss_rate,
              100.0 * (static_run.miss_rate + MISS_RATE_MARGIN));

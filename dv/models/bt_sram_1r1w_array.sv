@@ -52,9 +52,15 @@ module bt_sram_1r1w_array #(
 `endif
     if (rd_ce_in) begin
       rd_out <= mem[rd_addr_in] ^ read_flip;
+`ifndef SYNTHESIS
+      reads_done[ram_number]++;
+`endif
     end
     if (wr_ce_in) begin
       mem[wr_addr_in] = wd_in;
+`ifndef SYNTHESIS
+      writes_done[ram_number]++;
+`endif
     end
   end
   /* verilator lint_on BLKSEQ */

@@ -29,6 +29,11 @@ package bt_sram_inject_pkg;
   bit peek_request[MAX_INSTANCES] = '{default: 0};
   int unsigned peek_index[MAX_INSTANCES] = '{default: 0};
   row_mask_t peek_data[MAX_INSTANCES] = '{default: 0};  // the row, filled in at the next edge
+
+  // ACCESS COUNTERS
+  // Every enabled read and write of the array, counted by the model whether or not armed is set.
+  longint reads_done[MAX_INSTANCES] = '{default: 0};
+  longint writes_done[MAX_INSTANCES] = '{default: 0};
   /* verilator lint_on PROCASSINIT */
 
   function automatic int register_instance(input string path, input int unsigned depth,

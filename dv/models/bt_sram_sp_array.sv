@@ -56,6 +56,10 @@ module bt_sram_sp_array #(
       end else begin
         rd_out <= mem[addr_in] ^ read_flip;
       end
+`ifndef SYNTHESIS
+      if (we_in) writes_done[ram_number]++;
+      else reads_done[ram_number]++;
+`endif
     end
   end
   /* verilator lint_on BLKSEQ */

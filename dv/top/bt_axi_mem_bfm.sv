@@ -118,6 +118,8 @@ module bt_axi_mem_bfm
   longint                             cycle;
   int unsigned                        reads_done;
   int unsigned                        writes_done;
+  longint                             reads_issued = 0;  // AR and AW handshakes, never reset
+  longint                             writes_issued = 0;
 
   function automatic string where();
     return $sformatf("axi cycle %0d", cycle);
@@ -228,6 +230,7 @@ module bt_axi_mem_bfm
       // AR
       if (arvalid && arready) begin
         line_t line;
+        reads_issued++;
         line = line_of_addr(araddr);
         check_burst("AR", arid, araddr, arlen, arsize, arburst, arcache, arprot);
         expect_true(arid[RD_ENTRY_W-1:0] <= 4'(REFETCH_ENTRY), $sformatf(
@@ -261,6 +264,7 @@ module bt_axi_mem_bfm
       // AW
       if (awvalid && awready) begin
         line_t line;
+        writes_issued++;
         line = line_of_addr(awaddr);
         check_burst("AW", awid, awaddr, awlen, awsize, awburst, awcache, awprot);
         expect_true(awid[RD_ENTRY_W-1:0] == 0, $sformatf(

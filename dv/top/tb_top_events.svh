@@ -48,15 +48,25 @@ function automatic int unsigned events_in(input bank_events_t e, input int n);
   endcase
 endfunction
 
-// Our reading of "the weight of every tag, SRAM, MRAM and memory access": tag reads and
-// writes, SRAM read and write hits, MRAM read hits, finished MRAM line writes, demand misses
-// (memory reads) and memory writes, each at its own weight.
-function automatic int unsigned energy_of(input bank_events_t e);
-  return e.tag_read * energy_weight[W_TAG_RD] + e.tag_write * energy_weight[W_TAG_WR] +
-        e.read_hit_sram * energy_weight[W_SRAM_RD] + e.write_hit_sram * energy_weight[W_SRAM_WR] +
-        e.read_hit_mram * energy_weight[W_MRAM_RD] + e.mram_writes * energy_weight[W_MRAM_WR] +
-        e.demand_miss * energy_weight[W_MEM_RD] + e.mem_write * energy_weight[W_MEM_WR];
-endfunction
+// Counter 15 is modelled from the array and memory access counts of tb_array_energy.svh, not
+// from the bank events: every access found since the last falling edge, at the weights then in
+// force, from l2_ready on. The one-cycle lag does not matter at the quiet points where counters
+// are compared.
+access_counts_t energy_seen;
+bit energy_seen_valid = 0;
+longint energy_pending = 0;
+
+always @(negedge clk) begin
+  if (array_found) begin
+    access_counts_t now;
+    array_counts(now);
+    if (energy_seen_valid) begin
+      foreach (now[k]) energy_pending += (now[k] - energy_seen[k]) * longint'(energy_weight[k]);
+    end
+    energy_seen = now;
+    energy_seen_valid = 1;
+  end
+end
 
 longint last_event_cycle = 0;
 
@@ -87,7 +97,8 @@ always @(posedge clk) begin
   if (!rst_n) begin
     foreach (event_model[n]) event_model[n] = '0;
     foreach (recent[n, d]) recent[n][d] = '0;
-    energy_weight = '{180, 180, 80, 690, 10, 10, 2000, 2000};
+    energy_weight  = '{180, 180, 80, 690, 10, 10, 2000, 2000};
+    energy_pending = 0;
   end else if (l2_ready) begin
     if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h100 &&
           paddr < 12'h180 && paddr[1:0] == 0) begin
@@ -99,8 +110,9 @@ always @(posedge clk) begin
       for (int n = 0; n < EVENT_COUNTERS - 1; n++) begin
         recent[n][cycle%MAX_REACH] += 64'(events_in(bank_events[b], n));
       end
-      recent[15][cycle%MAX_REACH] += 64'(energy_of(bank_events[b]));
     end
+    recent[15][cycle%MAX_REACH] += 64'(energy_pending);
+    energy_pending = 0;
     foreach (event_model[n]) event_model[n] += recent[n][cycle%MAX_REACH];
 
     // a new weight applies from the cycle after its write
@@ -110,6 +122,8 @@ always @(posedge clk) begin
         if (pstrb[i]) energy_weight[(paddr-12'h030)>>2][8*i+:8] = pwdata[8*i+:8];
       end
     end
+  end else begin
+    energy_pending = 0;  // initialization and restore, before the counters start
   end
   foreach (event_model[n]) event_history[n][cycle%HISTORY] = event_model[n];
 end

@@ -676,32 +676,35 @@ task automatic test_migrate_snoop();
 endtask
 
 // ENERGY WITH MIGRATION
-// Counter 15 must equal the weighted sum of the counted events over a phase. Counter 14 holds
-// tag reads and writes together, so both tag weights are kept equal.
+// Counter 15 must rise over a phase by exactly the weighted accesses the arrays and memory
+// performed, migrations' SRAM and MRAM line reads and writes included.
 task automatic energy_phase(input string what, input int scripts);
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
+  access_counts_t accesses_before, accesses_after, accesses;
+  int unsigned weight[ACCESS_KINDS];
   longint d[EVENT_COUNTERS];
   longint expected;
   wait_quiet();
   snapshot(earlier);
+  array_counts(accesses_before);
   migrate_traffic(scripts, 0, 0);
   flush_cores();
   wait_quiet();
   snapshot(later);
+  array_counts(accesses_after);
+  array_delta(accesses_before, accesses_after, accesses);
   foreach (d[n]) d[n] = delta_of(earlier, later, n);
-  expected = longint'(mig_weight[W_SRAM_RD]) * d[0] + longint'(mig_weight[W_SRAM_WR]) * d[2] +
-      longint'(mig_weight[W_MRAM_RD]) * d[1] + longint'(mig_weight[W_MRAM_WR]) * d[9] +
-      longint'(mig_weight[W_TAG_RD]) * d[14] + longint'(mig_weight[W_MEM_RD]) * d[4] +
-      longint'(mig_weight[W_MEM_WR]) * d[6];
-  $display("%s: %s: energy %0d pJ, weighted sum of the counters %0d pJ, %0d migrations", test_name,
-           what, d[15], expected, d[10]);
-  soft_check(mig_weight[W_TAG_RD] == mig_weight[W_TAG_WR], $sformatf(
-             "%s: tag weights differ, so counter 14 cannot give the tag energy", what));
+  foreach (weight[k]) weight[k] = mig_weight[k];
+  expected = array_energy(accesses, weight);
+  $display("%s: %s: energy %0d pJ, weighted array and memory accesses %0d pJ, %0d migrations,%s",
+           test_name, what, d[15], expected, d[10], array_text(accesses));
   soft_check(d[10] > 0, $sformatf("%s: no migration in the phase", what));
-  soft_check(
-      d[15] == expected, $sformatf(
-      "%s: counter 15 moved by %0d, the weighted sum of counters 0-14 is %0d", what, d[15], expected
-      ));
+  soft_check(d[15] == expected, $sformatf(
+             "%s: counter 15 moved by %0d, the weighted array and memory accesses are %0d",
+             what,
+             d[15],
+             expected
+             ));
 endtask
 
 task automatic test_migrate_energy();
