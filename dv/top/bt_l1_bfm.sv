@@ -51,6 +51,9 @@ module bt_l1_bfm
   int rsp_backpressure;
   int snp_backpressure;
   bit stream_mode;  // make room by evicting the oldest fill instead of a random line
+  bit late_snoops;  // answer each snoop after a random delay instead of in the next cycle
+  int late_max;  // longest answer delay, cycles
+  int late_drop_percent;  // chance that a held snooped line is evicted while its snoop waits
 
   initial begin
     if (!$value$plusargs("L1_LINES=%d", capacity)) capacity = 32;
@@ -58,6 +61,9 @@ module bt_l1_bfm
     if (!$value$plusargs("BP_RSP=%d", rsp_backpressure)) rsp_backpressure = 0;
     if (!$value$plusargs("BP_SNP=%d", snp_backpressure)) snp_backpressure = 0;
     stream_mode = $test$plusargs("L1_STREAM");
+    late_snoops = $test$plusargs("SNP_LATE");
+    if (!$value$plusargs("SNP_LATE_MAX=%d", late_max)) late_max = 300;
+    if (!$value$plusargs("SNP_LATE_DROP=%d", late_drop_percent)) late_drop_percent = 30;
   end
 
   // CACHE AND BUFFERS
@@ -108,6 +114,22 @@ module bt_l1_bfm
 
   reply_t             reply_q          [$];
   int                 reply_beat;
+
+  // Snoops taken but not answered yet. The answer is worked out when the delay ends, from the
+  // state the line has then.
+  typedef struct {
+    logic [5:0] id;
+    snp_op_e    op;
+    line_t      line;
+    longint     taken_cycle;
+    longint     due_cycle;
+    bit         drop_tried;
+  } waiting_snoop_t;
+
+  waiting_snoop_t     waiting_q        [$];
+  longint             late_answers;
+  longint             late_drops;
+  longint             longest_wait;
 
   // response assembly
   int                 rsp_beat;
@@ -540,14 +562,75 @@ module bt_l1_bfm
   endfunction
 
   // SNOOPS
-  function automatic void handle_snoop(input logic [5:0] id, input snp_op_e op,
-                                       input logic [ADDR_W-1:0] addr);
-    line_t  line;
-    reply_t reply;
+  // Heavy tail: most answers come within a few cycles, one in twenty after 64 or more.
+  function automatic int late_delay();
+    int pick;
+    if (!late_snoops) return 0;
+    pick = $urandom_range(99);
+    if (pick < 35) return 0;
+    if (pick < 60) return $urandom_range(1, 4);
+    if (pick < 80) return $urandom_range(5, 24);
+    if (pick < 95) return $urandom_range(25, 64);
+    return $urandom_range(65, (late_max > 65) ? late_max : 65);
+  endfunction
+
+  function automatic void take_snoop(input logic [5:0] id, input snp_op_e op,
+                                     input logic [ADDR_W-1:0] addr);
+    line_t line;
     line = line_of_addr(addr);
     expect_true(addr[OFFSET_W-1:0] == 0 && op <= SNP_CLEAN, $sformatf(
                 "%s: malformed snoop op %0d address %h", where(line), op, addr));
+    foreach (waiting_q[i]) begin
+      expect_true(waiting_q[i].id != id, $sformatf(
+                  "%s: snoop id %0d reused while its earlier snoop is unanswered", where(line), id));
+    end
     note_snoop(CORE, line);
+    outstanding[CORE]++;
+    waiting_q.push_back('{id: id, op: op, line: line, taken_cycle: cycle,
+                          due_cycle: cycle + late_delay(), drop_tried: 0});
+  endfunction
+
+  // While its snoop waits, a held line that no request of this core uses may be dropped: Evict
+  // if clean, WriteBack if dirty, so the answer must then come from the write-back buffer or
+  // be a miss.
+  function automatic void drop_waiting_lines();
+    foreach (waiting_q[i]) begin
+      line_t line;
+      line = waiting_q[i].line;
+      if (waiting_q[i].drop_tried || !state.exists(line) || busy.exists(line)) continue;
+      if (send_q.size() >= 2 || count_entries() >= 64) continue;
+      waiting_q[i].drop_tried = 1;
+      if ($urandom_range(99) < late_drop_percent) begin
+        cmd_t none;
+        none = empty_cmd();
+        none.pc = 12'($urandom);
+        evict_line(line, 1, none);
+        late_drops++;
+      end
+    end
+  endfunction
+
+  // Answers go out in the order their delays end, so a later snoop can be answered first.
+  function automatic void answer_due_snoops();
+    int i;
+    i = 0;
+    while (i < waiting_q.size()) begin
+      if (waiting_q[i].due_cycle <= cycle) begin
+        waiting_snoop_t waiting;
+        waiting = waiting_q[i];
+        waiting_q.delete(i);
+        if (cycle - waiting.taken_cycle > longest_wait) longest_wait = cycle - waiting.taken_cycle;
+        if (cycle > waiting.taken_cycle) late_answers++;
+        handle_snoop(waiting.id, waiting.op, waiting.line);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  function automatic void handle_snoop(input logic [5:0] id, input snp_op_e op,
+                                       input line_t line);
+    reply_t reply;
     reply = '{id: id, resp: SRSP_MISS, poison: 0, data: '0};
 
     if (state.exists(line)) begin
@@ -586,6 +669,10 @@ module bt_l1_bfm
       foreach (table_q[i]) table_q[i].valid = 0;
       send_q.delete();
       reply_q.delete();
+      waiting_q.delete();
+      late_answers = 0;
+      late_drops = 0;
+      longest_wait = 0;
       send_beat = 0;
       reply_beat = 0;
       rsp_beat = 0;
@@ -657,7 +744,8 @@ module bt_l1_bfm
       end
 
       // snoop, after any response of the same cycle
-      if (snp_valid && snp_ready) handle_snoop(snp_id, snp_op_e'(snp_opcode), snp_addr);
+      if (snp_valid && snp_ready) take_snoop(snp_id, snp_op_e'(snp_opcode), snp_addr);
+      answer_due_snoops();
 
       // request beat accepted
       if (req_valid && req_ready) begin
@@ -675,6 +763,7 @@ module bt_l1_bfm
         if (reply_beat == ((reply_q[0].resp == SRSP_HIT_DIRTY) ? BEATS_PER_LINE : 1)) begin
           void'(reply_q.pop_front());
           reply_beat = 0;
+          outstanding[CORE]--;
         end
       end
 
@@ -683,6 +772,7 @@ module bt_l1_bfm
           (l2_ready || eager_after_reset[CORE])) begin
         if (issue(cmd_q[CORE][0])) void'(cmd_q[CORE].pop_front());
       end
+      if (late_snoops) drop_waiting_lines();
 
       // drive
       if (send_q.size() > 0) begin
@@ -716,6 +806,13 @@ module bt_l1_bfm
       rsp_ready <= ($urandom_range(99) >= rsp_backpressure);
       snp_ready <= !snoop_hold[CORE] && ($urandom_range(99) >= snp_backpressure);
       cycle++;
+    end
+  end
+
+  final begin
+    if (late_snoops) begin
+      $display("core %0d: %0d snoops answered late, longest wait %0d cycles, %0d snooped lines dropped while their snoop waited",
+               CORE, late_answers, longest_wait, late_drops);
     end
   end
 

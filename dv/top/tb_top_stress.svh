@@ -501,6 +501,7 @@ function automatic void stress_knobs();
   if (!$value$plusargs("INJECT_GAP=%d", stress_inject_gap)) stress_inject_gap = 2000;
   stress_ctrl = STRESS_CTRL_LEARNED | STRESS_CTRL_PREFETCH | STRESS_CTRL_SCRUB;
   if (!$test$plusargs("NO_GATING")) stress_ctrl |= STRESS_CTRL_GATING;
+  stress_pairs_on = $test$plusargs("PAIRS");
   foreach (stress_maint_started[i]) stress_maint_started[i] = 0;
 endfunction
 
@@ -573,8 +574,7 @@ endtask
 
 // END OF A STRESS TEST
 // A fresh line read into MRAM in static mode gets one flip in every MRAM row of its set, and the
-// patrol scrub must find it. Clock gating is cleared first, because a gated bank does not count
-// the scrub interval.
+// patrol scrub must find it. Clock gating and learned placement are cleared for the wait.
 task automatic stress_scrub_probe();
   logic [63:0] earlier, later;
   logic [31:0] interrupts;
@@ -659,6 +659,12 @@ task automatic test_stress_all();
   stress_configure();
   asked_before = prefetch_asked;
   stress_run(stress_ops, 0);
+  if (stress_pairs_on) begin
+    bit error;
+    stress_pairs_on = 0;
+    apb_write(PAIR_GATE_ADDR, 32'h0, error);
+    wait_pwr_idle();
+  end
   stress_finish(prefetch_asked - asked_before);
 endtask
 
@@ -848,156 +854,126 @@ task automatic test_stress_race();
 endtask
 
 // 5. PATROL SCRUB IN GATED BANKS
-// Banks 1 to 3 hold a clean MRAM line with two flipped bits in every MRAM row of its set, and
-// their clocks stop before scrub_en is set. Traffic then goes to bank 0 only. A WINDOW of 255
-// and lines that are never evicted keep the predictor from sending decision updates, which
-// would wake every bank. A gated bank does not count the scrub interval, so counter 12 and the
-// error log must stay still, and a demand read of the flipped lines of banks 2 and 3 at the end
-// must still find their errors.
-//
-// A scrub pass keeps its bank awake while it is in flight. With a SCRUB_INTERVAL far above
-// GATE_IDLE plus a pass, a bank woken by one request stops its clock again soon after and is not
-// scrubbed while stopped. With an interval of 8 the gap between passes is shorter than that, so
-// a woken bank keeps running and scrubbing while scrub_en is set, and stops once it is cleared.
+// Banks 1 to 3 hold a clean MRAM line in every set, and in set 5 that line has two flipped bits
+// in every MRAM row. Their clocks stop before scrub_en is set, and no request goes to them
+// afterwards (WINDOW 255 keeps decision updates away). The interval counts on the ungated clock
+// and its expiry wakes the bank, so each gated bank must keep reading its lines at the
+// programmed rate, correct the flipped line, and stop its clock again between reads. With one
+// line per set a slot after that line finds no valid way and reads no data, so at least every
+// second slot reads MRAM. Each gated bank must therefore make between
+//   window / (2 * (interval + GATE_SCRUB_WAKE)) - 2  and  window / interval + 2
+// MRAM reads, and its clock must be stopped in at least half of the window.
+localparam int GATE_SCRUB_WAKE = 16;  // cycles a woken bank may take to start its scrub read
+
 task automatic bank_edges(output longint edges[NUM_BANKS]);
   foreach (edges[b]) edges[b] = bank_clock_edges[b];
 endtask
 
-// Bank 1 clock edges and counter 12 over a window that starts some cycles after its last work
-task automatic bank1_window(input int settle, input int length, output longint ran,
-                            output longint found);
-  longint edges_start[NUM_BANKS], edges_end[NUM_BANKS];
-  logic [63:0] corrected_start, corrected_end;
-  longint unused;
-  tick(settle);
-  bank_edges(edges_start);
-  read_counter(12, corrected_start, unused);
-  tick(length);
-  bank_edges(edges_end);
-  read_counter(12, corrected_end, unused);
-  ran   = edges_end[1] - edges_start[1];
-  found = longint'(corrected_end - corrected_start);
-endtask
+function automatic longint bank_mram_reads(input int bank);
+  longint total;
+  total = 0;
+  for (int s = 0; s < MRAM_SUBARRAYS; s++) total += bt_mram_inject_pkg::reads_done[bank*8+s];
+  return total;
+endfunction
 
 task automatic test_gate_scrub();
   line_t flipped[NUM_BANKS];
-  line_t local_lines[$];
   longint edges_start[NUM_BANKS], edges_end[NUM_BANKS];
-  logic [63:0] corrected[4];
+  longint reads_start[NUM_BANKS], reads_end[NUM_BANKS];
+  logic [63:0] corrected_start, corrected_end;
   logic [31:0] info;
-  longint unused, window_start, window, ran, found;
+  longint unused, window_start, window, lowest, highest;
   result_t r;
   bit error;
-  int long_interval;
-  if (!$value$plusargs("SCRUB_INTERVAL=%d", long_interval)) long_interval = 200;
-  if (!$value$plusargs("WINDOW_CYCLES=%d", window)) window = 6000;
+  int interval;
+  if (!$value$plusargs("SCRUB_INTERVAL=%d", interval)) interval = 200;
+  if (!$value$plusargs("WINDOW_CYCLES=%d", window)) window = 20000;
 
   apb_write(WINDOW_ADDR, 32'd255, error);
   apb_write(STRESS_GATE_IDLE_ADDR, 32'd4, error);
-  apb_write(SCRUB_INTERVAL_ADDR, 32'(long_interval), error);
-  for (int b = 1; b < NUM_BANKS; b++) begin
-    flipped[b] = make_line(b, 5, 64'h8000 + 64'(b));
-    setup_clean_mram(flipped[b]);
+  apb_write(SCRUB_INTERVAL_ADDR, 32'(interval), error);
+  apb_write(STRESS_WQ_THRESHOLD_ADDR, 32'd31, error);  // every fill to MRAM
+  for (int set = 0; set < SETS_PER_BANK; set++) begin
+    for (int b = 1; b < NUM_BANKS; b++) begin
+      line_t x;
+      x = make_line(b, set, 64'h8000 + 64'(16 * set + b));
+      if (set == 5) flipped[b] = x;
+      void'(push_cmd(b, new_cmd(CMD_LOAD, x)));
+      void'(push_cmd(b, new_cmd(CMD_EVICT, x)));
+    end
   end
-  for (int i = 0; i < 16; i++) begin
-    local_lines.push_back(make_line(0, i % SETS_PER_BANK, 64'h8100 + 64'(i)));
-    setup_clean_mram(local_lines[i]);
-  end
+  wait_quiet();
+  apb_write(STRESS_WQ_THRESHOLD_ADDR, 32'd12, error);
   for (int b = 1; b < NUM_BANKS; b++) flip_mram_set(flipped[b], 2, 13 + 50 * b);
   wait_quiet();
   apb_write(ERR_COUNT_ADDR, 0, error);
   apb_write(INT_STATUS_ADDR, 32'h7F, error);
-  read_counter(12, corrected[0], unused);
 
-  // gate first, then start the scrub, so no scrub read can start before the clocks stop
+  // gate first, then start the scrub, so every scrub read of the window needs a wake
   apb_write(CTRL_ADDR, STRESS_CTRL_GATING, error);
   tick(200);
-  apb_write(CTRL_ADDR, STRESS_CTRL_GATING | STRESS_CTRL_SCRUB, error);
+  read_counter(12, corrected_start, unused);
   bank_edges(edges_start);
+  foreach (reads_start[b]) reads_start[b] = bank_mram_reads(b);
+  apb_write(CTRL_ADDR, STRESS_CTRL_GATING | STRESS_CTRL_SCRUB, error);
   window_start = cycle;
-  while (cycle - window_start < window) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (cmd_q[c].size() < 2) begin
-        line_t x;
-        x = local_lines[4*c+$urandom_range(3)];
-        void'(push_cmd(c, new_cmd($urandom_range(1) ? CMD_LOAD : CMD_EVICT, x)));
-      end
-    end
-    tick();
-  end
-  wait_idle();
-  tick(100);
+  tick(int'(window));
+  apb_write(CTRL_ADDR, STRESS_CTRL_GATING, error);
   bank_edges(edges_end);
-  read_counter(12, corrected[1], unused);
+  foreach (reads_end[b]) reads_end[b] = bank_mram_reads(b);
+  read_counter(12, corrected_end, unused);
   apb_read(ERR_INFO_ADDR, info, error);
-  for (int b = 0; b < NUM_BANKS; b++) begin
-    $display("%s: bank %0d clock ran %0d of %0d cycles while bank 0 had traffic", test_name, b,
-             edges_end[b] - edges_start[b], cycle - window_start);
-  end
+
+  lowest  = window / (2 * (interval + GATE_SCRUB_WAKE)) - 2;
+  highest = window / interval + 2;
   for (int b = 1; b < NUM_BANKS; b++) begin
-    soft_check((edges_end[b] - edges_start[b]) * 10 < cycle - window_start, $sformatf(
-               "bank %0d clock ran %0d of %0d cycles with no request for it",
+    longint ran, reads;
+    ran   = edges_end[b] - edges_start[b];
+    reads = reads_end[b] - reads_start[b];
+    $display(
+        "GATE_SCRUB bank %0d: SCRUB_INTERVAL %0d, %0d MRAM reads in %0d cycles (expected %0d to %0d), clock ran %0d cycles",
+        b, interval, reads, cycle - window_start, lowest, highest, ran);
+    soft_check(reads >= lowest && reads <= highest, $sformatf(
+               "gated idle bank %0d made %0d MRAM reads in %0d cycles at SCRUB_INTERVAL %0d, expected %0d to %0d",
                b,
-               edges_end[b] - edges_start[b],
+               reads,
+               cycle - window_start,
+               interval,
+               lowest,
+               highest
+               ));
+    soft_check(ran * 2 <= cycle - window_start, $sformatf(
+               "bank %0d clock ran %0d of %0d cycles with only scrub reads to do",
+               b,
+               ran,
                cycle - window_start
                ));
   end
-  soft_check(corrected[1] == corrected[0] && !info[0], $sformatf(
-             "a gated bank was scrubbed: counter 12 moved by %0d, ERR_INFO %h",
-             corrected[1] - corrected[0],
+  $display("GATE_SCRUB counter 12 rose by %0d, ERR_INFO %h", corrected_end - corrected_start,
+           info);
+  soft_check(corrected_end - corrected_start >= NUM_BANKS - 1 && info[0], $sformatf(
+             "counter 12 rose by %0d and ERR_INFO is %h: the flipped lines of the gated banks were not all found by the scrub",
+             corrected_end - corrected_start,
              info
              ));
 
-  // a long interval: one request wakes bank 1, its clock stops again and it is not scrubbed
-  load(2, make_line(1, 9, 64'h8200), r);
-  evict(2, make_line(1, 9, 64'h8200), r);
-  wait_idle();
-  bank1_window(300, 2000, ran, found);
-  $display(
-      "%s: SCRUB_INTERVAL %0d: bank 1 clock ran %0d of 2000 cycles from 300 after its request, %0d scrub findings",
-      test_name, long_interval, ran, found);
-  soft_check(ran < 20 && found == 0, $sformatf(
-             "SCRUB_INTERVAL %0d: bank 1 clock ran %0d of 2000 cycles after its request was done, %0d scrub findings",
-             long_interval,
-             ran,
-             found
-             ));
+  // scrub_en cleared: the gated banks stay stopped
+  tick(300);
+  bank_edges(edges_start);
+  tick(1000);
+  bank_edges(edges_end);
+  for (int b = 1; b < NUM_BANKS; b++) begin
+    soft_check(edges_end[b] - edges_start[b] < 20, $sformatf(
+               "bank %0d clock ran %0d of 1000 cycles after scrub_en was cleared",
+               b,
+               edges_end[b] - edges_start[b]
+               ));
+  end
 
-  // an interval of 8: a woken bank keeps running and scrubbing, and stops once scrub_en clears
-  apb_write(SCRUB_INTERVAL_ADDR, 32'd8, error);
-  read_counter(12, corrected[2], unused);
-  load(2, make_line(1, 10, 64'h8201), r);
-  evict(2, make_line(1, 10, 64'h8201), r);
-  wait_idle();
-  bank1_window(300, 2000, ran, found);
-  read_counter(12, corrected[3], unused);
-  $display(
-      "%s: SCRUB_INTERVAL 8: bank 1 clock ran %0d of 2000 cycles from 300 after its request, %0d scrub findings since the request",
-      test_name, ran, corrected[3] - corrected[2]);
-  soft_check(ran > 1800 && corrected[3] > corrected[2], $sformatf(
-             "SCRUB_INTERVAL 8: bank 1 clock ran %0d of 2000 cycles, %0d scrub findings; it should keep scrubbing",
-             ran,
-             corrected[3] - corrected[2]
-             ));
-  apb_read(ERR_INFO_ADDR, info, error);
-  soft_check(!info[0] || info[11:10] == 2'd1, $sformatf(
-             "ERR_INFO %h after bank 1 woke: a finding in another bank", info));
-  apb_write(CTRL_ADDR, STRESS_CTRL_GATING, error);
-  bank1_window(300, 1000, ran, found);
-  soft_check(ran < 20, $sformatf(
-             "bank 1 clock ran %0d of 1000 cycles after scrub_en was cleared", ran));
-
-  // banks 2 and 3 never ran, so their lines still hold the flips
-  for (int b = 2; b < NUM_BANKS; b++) begin
-    read_counter(12, corrected[2], unused);
+  // the corrected lines read back with memory's data
+  for (int b = 1; b < NUM_BANKS; b++) begin
     load(0, flipped[b], r);
     evict(0, flipped[b], r);
-    wait_quiet_scrubbing();
-    read_counter(12, corrected[3], unused);
-    soft_check(corrected[3] > corrected[2], $sformatf(
-               "demand read of the flipped line of bank %0d found no error, so the gated bank was scrubbed",
-               b
-               ));
   end
   apb_write(CTRL_ADDR, 32'h0, error);
   wait_quiet();
