@@ -103,7 +103,8 @@ Testbenches
        error injection, an APB master and a power controller; the reference model
        ``dv/ref/bt_ref_pkg.sv`` checks every response, grant and atomic result, and memory at
        the end of each test after the lines are cleaned out; an event model sums the bank event
-       outputs for the counter and energy checks
+       outputs for counters 0 to 14, and counter 15 is modelled from the accesses that the array
+       models and the AXI memory count
 
 Top-level tests
 ---------------
@@ -148,8 +149,8 @@ Top-level tests
        Atomic, none on a dropped WriteBack, demand misses, read hits, then every counter
        against the event model
    * - ``top_energy_small``
-     - every counter and the energy estimate against the event model after random traffic,
-       with the reset weights and with random weights
+     - every counter against the event model after random traffic, and counter 15 against the
+       weighted array and memory accesses, with the reset weights and with random weights
    * - ``top_counter_rules``
      - 64-bit counter reads across a low-word wrap under traffic, counter writes in cycles
        with events
@@ -193,7 +194,10 @@ Top-level tests
      - the long random runs with ``CTRL.place_mode`` = 1, and a sample of 128 touched entries
        read through PRED_DATA at the end
    * - ``top_prefetch``, ``top_prefetch_small``
-     - stride load streams with ``CTRL.prefetch_en`` = 1, then with it cleared, then set again
+     - stride load streams with ``CTRL.prefetch_en`` = 1, then with it cleared, then set again;
+       then one serial stream per core, one load at a time, where every prefetch the reference
+       prefetcher (``dv/ref/bt_ref_prefetch_pkg.sv``) asks for must be sent, and the read hits
+       and demand misses must match the useful prefetches it predicts
    * - ``top_bandwidth_hits_learned``
      - ``top_bandwidth_hits`` in learned mode, with the predictor stall share printed
    * - ``top_maint_small``
@@ -205,8 +209,11 @@ Top-level tests
    * - ``top_scrub_small``
      - patrol scrub of correctable and uncorrectable MRAM errors with no demand access
    * - ``top_err_overflow``
-     - streaming MRAM hits with one flipped bit on every MRAM read, until more than 65,536
-       errors have been logged, then ERR_COUNT.overflow and the clear
+     - first a burst in bank 0 with flipped bits on tag way 0, SRAM data and MRAM reads under
+       streaming read hits, which must fill the bank's report queue: ERR_COUNT must equal the
+       rise of counters 12 and 13 less one and ``ERR_COUNT.lost`` must be set; then streaming
+       MRAM hits with one flipped bit on every MRAM read, until more than 65,536 errors have
+       been logged, then ERR_COUNT.overflow and the clear
    * - ``top_stress_all_small_*``
      - every feature at once (see Stress tests below): four cores with every request kind,
        backpressure on every channel, held snoops, learned placement, prefetch, clock gating,
@@ -222,10 +229,10 @@ Top-level tests
        with fills of the line's set behind them and a clean-invalidate by address or by
        set/way over APB; CleanUnique must be answered with Ack and with Data during the run
    * - ``top_gate_scrub_small``
-     - patrol scrub with clock gating: banks 1 to 3 hold flipped MRAM lines and are gated before
-       ``scrub_en`` is set, traffic goes to bank 0 only, and counter 12, the error log and a
-       demand read of each flipped line afterwards must show no scrub in the gated banks; then
-       bank 1 is woken by one request with a SCRUB_INTERVAL of 200 and of 8
+     - patrol scrub of gated idle banks at the programmed rate (see Stress tests)
+   * - ``top_drain_bound_small``
+     - a way-pair drain under continuous Atomics from every core on one line of the pair, which
+       must end within a bound derived from the eight-refusal rule (see Power)
    * - ``top_stress_snoop_count_small``
      - counter 7 against the snoops the cores accepted and counter 4 against the AXI reads on
        four directed flows: ReadUnique with three S holders, ReadShared with an E holder, an
@@ -244,8 +251,31 @@ Top-level tests
        a random delay behind the WriteBack that asked for the swap, then cores that read lines
        two other cores keep rewriting
    * - ``top_energy_migrate_small``
-     - counter 15 against the weighted sum of counters 0 to 14 over runs with migrations, with
-       the reset weights and with random weights
+     - counter 15 against the weighted array and memory accesses over runs with migrations,
+       with the reset weights and with random weights
+   * - ``top_bandwidth_misses_dirty``
+     - miss streams over lines left dirty in MRAM and SRAM (review case B4, see Bandwidth)
+
+Late snoop answers
+------------------
+
+With ``+SNP_LATE`` each L1 model answers a snoop after a random delay instead of in the cycle
+after it takes it. A delay is 0 in 35% of snoops, 1 to 4 cycles in 25%, 5 to 24 in 20%, 25 to 64
+in 15%, and 65 to ``+SNP_LATE_MAX`` (300 unless given) in 5%. The answer is worked out when the
+delay ends, from the state the line has then, and answers leave in the order their delays end,
+so a later snoop can be answered first. The model keeps taking responses and further snoops and
+keeps issuing its own requests meanwhile. Once per waiting snoop, if the line is held and no
+request of the core uses it, the model drops it with the chance ``+SNP_LATE_DROP`` (30%
+unless given): a clean line with Evict, a dirty one with WriteBack. The interface then asks for
+a miss answer for an evicted line, and a hit-dirty answer with the buffered data for a line whose
+WriteBack is not yet acknowledged, which is what the model sends. A snoop ID reused while its
+snoop is unanswered fails the test. Each model prints how many snoops it answered late, the
+longest wait and how many lines it dropped while their snoop waited.
+
+The plusarg is on every ``top_random_*``, ``top_backpressure_*``, ``top_long_*``,
+``top_stress_*`` (except ``top_stress_snoop_count_small``, whose flows count snoops),
+``top_migrate_*`` and ``top_power_*`` test (except ``top_power_measure``, which times the
+checkpoint of a flushed block).
 
 Bandwidth
 ---------
@@ -267,6 +297,14 @@ cycles into the stream, and every line returned is still checked by the referenc
   window as a share of the window's bank-cycles (``BANDWIDTH stream_hits place_stall``), with
   no target, and checks PERF[1] against the stall events the banks reported. In the last run
   of ``make test`` the predictor event FIFO held no bank's pipeline in the window (0.0%).
+* Miss streams over dirty lines (review case B4). ``top_bandwidth_misses_dirty`` gives core c
+  SRAM way c and MRAM way 4 + c only, through WAY_MASK, and 700 stream lines in distinct sets.
+  Before the window, with a WQ_THRESHOLD of 31 so that no fill leaves MRAM, every set of a
+  stream line gets a dirty line in both of the core's ways (read miss, store, WriteBack for
+  MRAM, write miss and WriteBack for SRAM). WQ_THRESHOLD then goes back to 12 and the cores
+  read their stream lines, so every fill evicts a dirty line whichever region it goes to. The
+  test requires R transfers in 80% of the window's cycles, as for clean misses, and W beats at
+  least nine tenths of the R beats, which shows that the victims really were dirty.
 * Read-modify-write over MRAM lines (review case B5). Each core stores to its own resident MRAM
   lines, so every ReadUnique hits MRAM and every line comes back as a WriteBack. The test prints
   the share of data beats and the MRAM line writes per bank and cycle, and sets no target.
@@ -301,6 +339,15 @@ encoded with ``bt_ecc_bch_enc``, added onto the stored word, so the word still d
 Way-pair gating is checked at the ports. With every pair off, no SRAM read or write hit
 (counters 0 and 2) may happen, so a line left valid in a pair that is off shows as a hit.
 
+``top_drain_bound_small`` puts one line X in SRAM way 0 of bank 1 and lets every core keep an
+Atomic on X in flight, so some request always holds or waits for X, then turns pair 0 of bank 1
+off. A drain step is refused at most eight times, after which new requests for X wait behind
+it, so the drain must end while the traffic runs. The test allows
+``2 * SETS_PER_BANK * 64 + 9 * 4 * A + 4000`` cycles from the PAIR_GATE write to the PAIR_STATUS
+bit, where A is the slowest Atomic seen during the test: 64 cycles per step of the pair, nine
+rounds (the eight refusals and the step) behind every core's request for X, and the write-backs
+of the drain. It prints ``DRAIN`` with the time and the bound.
+
 ``top_power_measure`` prints ``POWER checkpoint_cycles N``, from the last AXI write response
 before accept to ``pwr_accept``, and ``POWER restore_cycles N``, from the first cycle after
 reset to ``l2_ready``, and fails above the targets of 32,000 and 8,000 cycles.
@@ -309,13 +356,23 @@ Counters and energy
 -------------------
 
 The event model reads the ``events`` output of every bank through hierarchical references
-(``u_dut.g_bank[b].u_bank.events``) and sums them the way the counter table defines, starting
-at ``l2_ready``. It follows the tests' own counter and weight writes on the APB bus. Counters
+(``u_dut.g_bank[b].u_bank.events``) and sums them the way the counter table defines for
+counters 0 to 14, starting at ``l2_ready``. It follows the tests' own counter and weight writes on the APB bus. Counters
 are compared with it only at a quiet point, after the cores are idle and no bank has reported
 an event for 400 cycles, so the compare does not depend on the counters' internal pipeline.
 
-The model weights the bank events for counter 15 as the counter table of doc/interface.rst
-states, and a new weight applies from the cycle after its write. A counter write takes the
+Counter 15 is not taken from the bank events. The SRAM and MRAM array models count every read
+and write they perform (``reads_done`` and ``writes_done`` in ``dv/models/bt_sram_inject_pkg.sv``
+and ``dv/models/bt_mram_inject_pkg.sv``), and the AXI memory model counts every AR and AW it
+accepts. ``dv/top/tb_array_energy.svh`` turns these into the eight access kinds of the energy
+weights: line reads and writes of the four SRAM data ways of every bank, line reads and finished
+line writes of the four MRAM data sub-arrays of every bank (the tag-shadow sub-arrays do not
+count), tag reads and tag writes, and memory line reads and writes. A bank reads all its tag ways
+in one pass, so a tag read is a cycle in which any tag way of the bank was read, and a tag write
+likewise. Each access is weighted with the weight in force and added to the model of counter 15
+from ``l2_ready`` on, so accesses of the initialization walk and of a restore do not count. This
+is the specification's definition of counter 15, which the banks had not implemented when the
+model was written (known issues). A new weight applies from the cycle after its write. A counter write takes the
 written word at the edge that ends its access phase and keeps every event that the banks
 reported from two cycles before that edge on (six for counter 15), which is when those events
 reach the counter. A 64-bit read
@@ -476,7 +533,18 @@ or 8, MIGRATE_THRESHOLD 0, a random WQ_THRESHOLD from 2 to 12 and every interrup
 traffic is the pool of ``top_random_*`` with every opcode, reserved opcodes and refused
 atomics included, plus two stride streams per core that train the prefetcher. Pool PCs map to
 prefetcher streams 2 and 3 and stream PCs to 0 and 1, so pool loads do not break the strides.
-A core holds its snoop channel for 1 to 40 cycles at random, on top of the BFM's backpressure.
+A core holds its snoop channel for 1 to 40 cycles at random, on top of the BFM's backpressure,
+and answers its snoops late (``+SNP_LATE``). With ``+PAIRS`` the APB process of
+``top_stress_all`` also writes random PAIR_GATE values, and every pair is turned on again
+before the end checks.
+
+The long runs are in ``dv/regress.txt`` and run with ``make regress``, not in ``make test``,
+because each takes far more than the two minutes a CI test may take. They run ``stress_all``
+with 12,500 operations per core (50,000 in all) over the pool of 160 lines and the stride
+streams, with ``+PAIRS``, ``+SNP_LATE``, 30 to 50% backpressure on every core and AXI channel
+and memory latencies of 30 to 60 cycles: four seeds at 16 sets per bank
+(``top_regress_small_s401`` to ``s404``) and four at 1,024 (``top_regress_full_s411`` to
+``s414``, with a SCRUB_INTERVAL of 4 so that the final scrub probe walks 1,024 sets in time).
 
 One APB process runs beside the traffic. It starts maintenance operations of every kind and
 flush all, and it writes MAINT_CMD only after start has read zero. After each operation it
@@ -523,14 +591,17 @@ passed except ``top_stress_power_small_s311`` and ``s312``, whose new lines were
 SRAM by MIGRATE_THRESHOLD 0 before the power-down. They now write those lines with a threshold of
 3 and pass.
 
-In ``top_gate_scrub_small`` a scrub pass counts as work in flight from its due cycle until it
-leaves the pipeline, and only the interval count does not keep a bank awake. With a
-SCRUB_INTERVAL of 200 and a GATE_IDLE of 4, a bank woken by one request must stop its clock
-again: the test allows 20 bank clock edges and no scrub finding in the 2,000 cycles that start
-300 cycles after the request. With an interval of 8 the gap between passes is shorter than
-GATE_IDLE plus a pass, so the woken bank must keep running (more than 1,800 of those cycles) and
-find its flipped line, and it must stop once ``scrub_en`` is cleared. The bank clocks are counted
-through the banks' clock ports, as in ``top_random_small_gated``.
+In ``top_gate_scrub_small`` banks 1 to 3 hold a clean MRAM line in every set, and in set 5 that
+line has two flipped bits in every MRAM row. Their clocks stop (GATE_IDLE 4) before ``scrub_en``
+is set with a SCRUB_INTERVAL of 200, and no request goes to them for 20,000 cycles. The interval
+counts on the ungated clock and its expiry wakes a gated bank, so each of them must keep reading
+its lines. With one line per set a slot after that line finds no valid way and reads no data,
+so each bank must make between ``20000 / (2 * (200 + 16)) - 2`` and ``20000 / 200 + 2`` MRAM
+reads (44 to 102), counted at the MRAM model, and its clock must be stopped in at least half of
+the window. Counter 12 must rise by at least three and ERR_INFO must hold a report. After
+``scrub_en`` is cleared the gated banks must stay stopped (fewer than 20 clock edges in 1,000
+cycles). The bank clocks are counted through the banks' clock ports, as in
+``top_random_small_gated``. The test prints ``GATE_SCRUB`` lines with the counts.
 
 Planned tests
 -------------
@@ -545,8 +616,7 @@ not written.
 * A scrub correction racing a WriteBack of the same line at the top (R2). The bank test
   ``bank_scrub`` has a demand store waiting for the scrub of its line.
 * Streaming hits with prefetch on (B1 is measured with learned placement in
-  ``top_bandwidth_hits_learned``, not with prefetch), and miss streams over lines left dirty in
-  MRAM (B4).
+  ``top_bandwidth_hits_learned``, not with prefetch).
 
 Placement
 ---------
@@ -622,11 +692,21 @@ Energy testbench
 
 ``dv/energy/tb_energy.sv`` plays one trace through the four L1 models of the top-level testbench
 into ``bt_l2``, first in static mode and then again from reset in learned mode
-(``CTRL.place_mode`` = 1), with the same seed. Every other register keeps its reset value. After
-each run the cores are idle, the testbench waits 2,000 cycles for write-backs and predictor updates
-to finish, and then reads the event counters through APB. Energy is counter 15. The miss rate is
-counter 4 over the sum of counters 0 to 4. The test fails unless learned mode spends at least 15%
-less energy than static mode with a miss rate at most one percentage point higher.
+(``CTRL.place_mode`` = 1), with the same seed. Every other register keeps its reset value. Each
+run is measured between two quiet points: after initialization, once no array or memory access
+has happened for 100 cycles, and after the trace, once the cores are idle, 2,000 cycles have
+passed and no access has happened for 400 cycles. At both points the testbench reads the event
+counters through APB and the access counts of the array models and the AXI memory
+(``dv/top/tb_array_energy.svh``, see Counters and energy).
+
+The energy of a run is the weighted sum of those accesses with the reset weights of E_SRAM_RD to
+E_MEM_WR, not counter 15. The miss rate is counter 4 over the sum of counters 0 to 4. The test
+fails unless learned mode spends at least 15% less energy than static mode with a miss rate at
+most one percentage point higher. It also requires, for each run, that counter 15 rose by exactly
+the weighted accesses, counter 14 by the tag read and write cycles, counter 9 by the finished MRAM
+line writes and counter 6 by the AXI writes. Each run prints its access counts, and the test
+prints an ``ENERGY`` line with both energies and the saving, and the saving by counter 15 for
+information.
 
 The reference model is fed from a monitor on the bank-to-predictor interfaces inside ``bt_l2``,
 through hierarchical references to ``u_dut.place_if[b].event_valid``, ``event_ready`` and

@@ -4,6 +4,7 @@
 dv/lib/bt_tb_pkg.sv
 dv/ref/bt_ref_pkg.sv
 dv/ref/bt_ref_place_pkg.sv
+dv/ref/bt_ref_prefetch_pkg.sv
 dv/top/bt_l1_bfm.sv
 dv/top/bt_axi_mem_bfm.sv
 dv/top/bt_apb_bfm.sv

@@ -1416,6 +1416,7 @@ module tb_top;
   localparam logic [11:0] SCRUB_INTERVAL_ADDR = 12'h024;
   localparam logic [11:0] STATUS_ADDR = 12'h00C;
 
+  `include "tb_array_energy.svh"
   `include "tb_top_events.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_bandwidth.svh"
@@ -1577,6 +1578,10 @@ module tb_top;
   `BT_TOP_TEST("stress_race", test_stress_race())
   `BT_TOP_TEST("gate_scrub", test_gate_scrub())
   `BT_TOP_TEST("snoop_count", test_snoop_count())
+
+  `include "tb_top_gaps.svh"
+  `BT_TOP_TEST("drain_bound", test_drain_bound())
+  `BT_TOP_TEST("stream_misses_dirty", test_stream_misses_dirty())
 
 `undef BT_TOP_TEST
 

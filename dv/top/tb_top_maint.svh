@@ -561,11 +561,90 @@ always @(posedge clk) begin
   end
 end
 
+// LOST REPORTS
+// While armed, bank 0 gets a flipped bit on about every second read of tag way 0, on every read
+// of its SRAM data ways and on every MRAM read. Four cores stream read hits to lines of bank 0
+// in both regions, so one pass can find a tag error and an SRAM data error while an MRAM read of
+// an earlier pass returns a third. That is more than the one report per cycle a bank can send,
+// so its four-entry queue fills and reports are dropped. A dropped report must still count in
+// ERR_COUNT and set ERR_COUNT.lost, so ERR_COUNT must equal the rise of counters 12 and 13 less
+// the logged report.
+bit arm_bank0_flips = 0;
+
+always @(posedge clk) begin
+  if (arm_bank0_flips) begin
+    int tag;
+    tag = array_tag_ram[0][0];
+    if (bt_sram_inject_pkg::flip_read_mask[tag] == '0 && $urandom_range(1) == 0) begin
+      bt_sram_inject_pkg::flip_next_read(tag, bt_sram_inject_pkg::row_mask_t'(1) << 2);
+    end
+    for (int w = 0; w < SRAM_WAYS; w++) begin
+      if (bt_sram_inject_pkg::flip_read_mask[array_data_ram[0][w]] == '0) begin
+        bt_sram_inject_pkg::flip_next_read(array_data_ram[0][w],
+                                           bt_sram_inject_pkg::row_mask_t'(1) << 5);
+      end
+    end
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
+      if (bt_mram_inject_pkg::flip_read_mask[s] == '0) begin
+        bt_mram_inject_pkg::flip_read_mask[s] = MRAM_ROW_W'(1) << (41 + 64 * s);
+      end
+    end
+  end
+end
+
+task automatic lost_reports();
+  logic [31:0] counts[PROBE_COUNTERS];
+  err_log_t log;
+  longint errors;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    stream_lines[c].delete();
+    stream_next[c] = 0;
+    for (int i = 0; i < 24; i++) begin
+      line_t x;
+      x = make_line(0, (c * 24 + i) % SETS_PER_BANK, 64'hA000 + 64'(c * 64 + i));
+      stream_lines[c].push_back(x);
+      void'(push_cmd(c, new_cmd((i % 2 == 0) ? CMD_LOAD : CMD_STORE, x)));
+      void'(push_cmd(c, new_cmd(CMD_EVICT, x)));
+    end
+  end
+  wait_quiet();
+  clear_log();
+  arm_bank0_flips = 1;
+  stream(CMD_LOAD, 3000, 1);
+  arm_bank0_flips = 0;
+  wait_idle();
+  tick(20);
+  bt_sram_inject_pkg::clear_all();
+  for (int s = 0; s < MRAM_SUBARRAYS; s++) bt_mram_inject_pkg::flip_read_mask[s] = '0;
+  wait_quiet();
+  read_counters_lo(counts);
+  read_log(log);
+  errors = longint'(counts[12] - log_base[0]) + longint'(counts[13] - log_base[1]);
+  $display("%s: lost-report burst in bank 0: %0d errors counted, ERR_COUNT %h, ERR_INFO %h",
+           test_name, errors, log.count, log.info);
+  soft_check(log.info[0] && errors > 1, $sformatf(
+             "lost-report burst: %0d errors counted and ERR_INFO %h", errors, log.info));
+  soft_check(!log.count[31] && longint'(log.count[15:0]) == errors - 1, $sformatf(
+             "lost-report burst: ERR_COUNT %h, but counters 12 and 13 rose by %0d, so %0d reports are missing from the count",
+             log.count,
+             errors,
+             errors - 1 - longint'(log.count[15:0])
+             ));
+  soft_check(log.count[30], $sformatf(
+             "lost-report burst: ERR_COUNT.lost clear after %0d errors in bank 0 within 3,000 cycles of streaming",
+             errors
+             ));
+  clear_log();
+  read_log(log);
+  soft_check(log.count == 0, $sformatf("ERR_COUNT %h after a clearing write", log.count));
+endtask
+
 task automatic test_err_overflow();
   logic [31:0] counts[PROBE_COUNTERS];
   err_log_t log;
   bit error;
   longint started;
+  lost_reports();
   build_stream_lines(128, 64'h4_0000);
   warm_stream_lines();
   clear_log();

@@ -425,18 +425,10 @@ task automatic test_place();
 endtask
 
 // PREFETCH MODEL
-// Stride training as doc/interface.rst gives it, fed with the ReadShared requests accepted at
-// each core's request channel while the model's prefetch_en is set. It counts the prefetches
-// asked for, which PERF[2] and PERF[3] must add up to.
-typedef struct {
-  bit        valid;
-  logic [PC_W-1:0] pc;
-  longint    last;
-  int        stride;
-  int        confidence;
-} stream_t;
-
-stream_t prefetch_streams[NUM_CORES][4];
+// The reference prefetcher of dv/ref, fed with the ReadShared requests accepted at each core's
+// request channel while the model's prefetch_en is set. It counts the prefetches asked for,
+// which PERF[2] and PERF[3] must add up to, and names their lines.
+bt_ref_prefetch_pkg::bt_ref_prefetch prefetch_model = new();
 bit      prefetch_enabled = 0;
 longint  prefetch_asked = 0;
 bit      prefetch_target[line_t];  // lines asked for
@@ -444,43 +436,19 @@ longint  demand_seen[line_t];  // first cycle a demand request for the line was 
 longint  ar_seen[line_t];  // first AR for the line
 
 function automatic int stream_of(input logic [PC_W-1:0] pc);
-  logic [1:0] index;
-  index = pc[1:0] ^ pc[3:2] ^ pc[5:4] ^ pc[7:6] ^ pc[9:8] ^ pc[11:10];
-  return int'(index);
+  return bt_ref_prefetch_pkg::bt_ref_prefetch::stream_of(pc);
 endfunction
 
 function automatic void prefetch_clear();
-  foreach (prefetch_streams[c, s]) prefetch_streams[c][s].valid = 0;
+  prefetch_model.clear();
 endfunction
 
 function automatic void prefetch_train(input int core, input line_t line,
                                        input logic [PC_W-1:0] pc);
-  int s;
-  longint difference, target;
-  s = stream_of(pc);
-  if (!prefetch_streams[core][s].valid || prefetch_streams[core][s].pc != pc) begin
-    prefetch_streams[core][s] = '{valid: 1, pc: pc, last: longint'(line), stride: 0,
-                                  confidence: 0};
-    return;
-  end
-  difference = longint'(line) - prefetch_streams[core][s].last;
-  if (difference == 0) return;
-  if (difference == longint'(prefetch_streams[core][s].stride)) begin
-    if (prefetch_streams[core][s].confidence < 3) prefetch_streams[core][s].confidence++;
-  end else if (difference >= -63 && difference <= 63) begin
-    prefetch_streams[core][s].stride = int'(difference);
-    prefetch_streams[core][s].confidence = 1;
-  end else begin
-    prefetch_streams[core][s].stride = 0;
-    prefetch_streams[core][s].confidence = 0;
-  end
-  prefetch_streams[core][s].last = longint'(line);
-  if (prefetch_streams[core][s].confidence >= 2) begin
-    target = longint'(line) + 2 * longint'(prefetch_streams[core][s].stride);
-    if ((target >> 6) == (longint'(line) >> 6)) begin
-      prefetch_asked++;
-      prefetch_target[line_t'(target)] = 1;
-    end
+  longint target;
+  if (prefetch_model.train(core, longint'(line), pc, target)) begin
+    prefetch_asked++;
+    prefetch_target[line_t'(target)] = 1;
   end
 endfunction
 
@@ -573,7 +541,7 @@ task automatic test_prefetch();
   bit error;
   result_t r;
   if (!$value$plusargs("STEPS=%d", steps)) steps = 12;
-  foreach (prefetch_streams[c, s]) prefetch_streams[c][s].valid = 0;
+  prefetch_clear();
 
   // two streams per core on streams 0 and 1, two strides each
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -684,6 +652,82 @@ task automatic test_prefetch();
              dropped[1] - dropped[0],
              prefetch_asked - asked_before
              ));
+  serial_streams();
   apb_write(CTRL_ADDR, 32'h0, error);
   end_check();
+endtask
+
+// USEFUL PREFETCHES ON A SERIAL STREAM
+// One stream per core on fresh pages, one load at a time with the block idle in between, so no
+// demand request competes with a prefetch and every core holds all its credits. Every prefetch
+// the reference model asks for must then be sent and fill before the stream reaches its line.
+// The useful prefetches are the model's targets that the stream demands later: each of those
+// loads must be a read hit, and every other demanded line a miss.
+task automatic serial_streams();
+  logic [31:0] sent[2], dropped[2];
+  logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
+  longint asked_before;
+  int demanded, useful, steps;
+  int strides[NUM_CORES];
+  bit error;
+  if (!$value$plusargs("SERIAL_STEPS=%d", steps)) steps = 24;
+  strides = '{1, 2, -1, 3};
+  apb_write(CTRL_ADDR, 32'h2, error);
+  tick(8);
+  read_perf(2, sent[0]);
+  read_perf(3, dropped[0]);
+  read_counters_lo(start_counts);
+  asked_before = prefetch_asked;
+  demanded = 0;
+  useful = 0;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    logic [PC_W-1:0] pc;
+    longint next;
+    pc = pc_for_stream(c, c);
+    next = (64'h7_0000 + 64'(16 * c)) * 64 + ((strides[c] > 0) ? 2 : 61);
+    for (int step = 0; step < steps; step++) begin
+      line_t line;
+      cmd_t cmd;
+      line = line_t'(next);
+      if ((next + strides[c]) / 64 != next / 64) break;
+      if (!demand_seen.exists(line)) begin
+        demanded++;
+        if (prefetch_target.exists(line)) useful++;
+      end
+      cmd = new_cmd(CMD_LOAD, line);
+      cmd.pc = pc;
+      void'(push_cmd(c, cmd));
+      wait_idle();
+      tick(150);
+      next += strides[c];
+    end
+  end
+  wait_quiet();
+  read_perf(2, sent[1]);
+  read_perf(3, dropped[1]);
+  read_counters_lo(end_counts);
+  $display(
+      "PREFETCH serial streams: %0d demanded lines, %0d useful prefetches by the model, %0d asked, PERF[2] %0d PERF[3] %0d, read hits %0d, demand misses %0d",
+      demanded, useful, prefetch_asked - asked_before, sent[1] - sent[0], dropped[1] - dropped[0],
+      (end_counts[0] - start_counts[0]) + (end_counts[1] - start_counts[1]),
+      end_counts[4] - start_counts[4]);
+  soft_check(useful > 0, "the serial streams gave the model no useful prefetch");
+  soft_check(dropped[1] == dropped[0] && longint'(sent[1] - sent[0]) == prefetch_asked - asked_before,
+             $sformatf(
+             "serial streams: PERF[2] moved by %0d and PERF[3] by %0d, the model asked for %0d prefetches with the block idle",
+             sent[1] - sent[0],
+             dropped[1] - dropped[0],
+             prefetch_asked - asked_before
+             ));
+  soft_check((end_counts[0] - start_counts[0]) + (end_counts[1] - start_counts[1]) == 32'(useful),
+             $sformatf(
+             "serial streams: read hits moved by %0d, the model gives %0d useful prefetches",
+             (end_counts[0] - start_counts[0]) + (end_counts[1] - start_counts[1]),
+             useful
+             ));
+  soft_check(end_counts[4] - start_counts[4] == 32'(demanded - useful), $sformatf(
+             "serial streams: demand misses moved by %0d, expected %0d",
+             end_counts[4] - start_counts[4],
+             demanded - useful
+             ));
 endtask
