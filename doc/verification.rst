@@ -356,29 +356,28 @@ Counters and energy
 -------------------
 
 The event model reads the ``events`` output of every bank through hierarchical references
-(``u_dut.g_bank[b].u_bank.events``) and sums them the way the counter table defines for
-counters 0 to 14, starting at ``l2_ready``. It follows the tests' own counter and weight writes on the APB bus. Counters
-are compared with it only at a quiet point, after the cores are idle and no bank has reported
-an event for 400 cycles, so the compare does not depend on the counters' internal pipeline.
+(``u_dut.g_bank[b].u_bank.events``) and sums them the way the counter table defines for counters 0
+to 14, starting at ``l2_ready``. It follows the tests' own counter and weight writes on the APB
+bus. Counters are compared with it only at a quiet point, after the cores are idle and no bank has
+reported an event for 400 cycles, so the compare does not depend on the counters' internal
+pipeline.
 
-Counter 15 is not taken from the bank events. The SRAM and MRAM array models count every read
-and write they perform (``reads_done`` and ``writes_done`` in ``dv/models/bt_sram_inject_pkg.sv``
-and ``dv/models/bt_mram_inject_pkg.sv``), and the AXI memory model counts every AR and AW it
-accepts. ``dv/top/tb_array_energy.svh`` turns these into the eight access kinds of the energy
-weights: line reads and writes of the four SRAM data ways of every bank, line reads and finished
-line writes of the four MRAM data sub-arrays of every bank (the tag-shadow sub-arrays do not
-count), tag reads and tag writes, and memory line reads and writes. A bank reads all its tag ways
-in one pass, so a tag read is a cycle in which any tag way of the bank was read, and a tag write
-likewise. Each access is weighted with the weight in force and added to the model of counter 15
-from ``l2_ready`` on, so accesses of the initialization walk and of a restore do not count. This
-is the specification's definition of counter 15, which the banks had not implemented when the
-model was written (known issues). A new weight applies from the cycle after its write. A counter write takes the
-written word at the edge that ends its access phase and keeps every event that the banks
-reported from two cycles before that edge on (six for counter 15), which is when those events
-reach the counter. A 64-bit read
-is EVENT_LO followed by EVENT_HI of the same counter. Under traffic, each such pair must be at
-least the previous pair (or the written value) and at most two tag accesses per bank and cycle
-above it, so a high word read one low after the low word wrapped shows as a step back of 2^32.
+Counter 15 is not taken from the bank events. The SRAM and MRAM array models count every read and
+write they perform (``reads_done`` and ``writes_done`` in ``dv/models/bt_sram_inject_pkg.sv`` and
+``dv/models/bt_mram_inject_pkg.sv``), and the AXI memory model counts every AR and AW it accepts.
+``dv/top/tb_array_energy.svh`` turns these into the eight access kinds of the energy weights: line
+reads and writes of the four SRAM data ways of every bank, line reads and finished line writes of
+the four MRAM data sub-arrays of every bank (the tag-shadow sub-arrays do not count), tag reads
+and tag writes, and memory line reads and writes. A bank reads all its tag ways in one pass, so a
+tag read is a cycle in which any tag way of the bank was read, and a tag write likewise. Each
+access is weighted with the weight in force and added to the model of counter 15 from ``l2_ready``
+on, so accesses of the initialization walk and of a restore do not count. A new weight applies
+from the cycle after its write. A counter write takes the written word at the edge that ends its
+access phase and keeps every event that the banks reported from two cycles before that edge on
+(six for counter 15), which is when those events reach the counter. A 64-bit read is EVENT_LO
+followed by EVENT_HI of the same counter. Under traffic, each such pair must be at least the
+previous pair (or the written value) and at most two tag accesses per bank and cycle above it, so
+a high word read one low after the low word wrapped shows as a step back of 2^32.
 
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.

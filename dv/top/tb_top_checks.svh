@@ -50,17 +50,20 @@ task automatic expect_delta(input logic [63:0] earlier[EVENT_COUNTERS],
              "%s: counter %0d moved by %0d, expected %0d", what, n, seen, expected));
 endtask
 
-// Every counter against the sum of the bank events, at a quiet point.
+// Every counter against the event model at a quiet point, counter 15 against the weighted array
+// and memory accesses.
 task automatic compare_counters(input string when);
   for (int n = 0; n < EVENT_COUNTERS; n++) begin
     logic [63:0] reading;
     longint unused;
     read_counter(n, reading, unused);
     soft_check(reading == event_model[n], $sformatf(
-               "%s: counter %0d reads %0d, the sum of the bank events is %0d",
+               "%s: counter %0d reads %0d, the model %s %0d",
                when,
                n,
                reading,
+               (n == EVENT_COUNTERS - 1) ? "from the array and memory accesses is" :
+                   "from the bank events is",
                event_model[n]
                ));
   end
