@@ -262,15 +262,16 @@ Late snoop answers
 With ``+SNP_LATE`` each L1 model answers a snoop after a random delay instead of in the cycle
 after it takes it. A delay is 0 in 35% of snoops, 1 to 4 cycles in 25%, 5 to 24 in 20%, 25 to 64
 in 15%, and 65 to ``+SNP_LATE_MAX`` (300 unless given) in 5%. The answer is worked out when the
-delay ends, from the state the line has then, and answers leave in the order their delays end,
-so a later snoop can be answered first. The model keeps taking responses and further snoops and
-keeps issuing its own requests meanwhile. Once per waiting snoop, if the line is held and no
-request of the core uses it, the model drops it with the chance ``+SNP_LATE_DROP`` (30%
-unless given): a clean line with Evict, a dirty one with WriteBack. The interface then asks for
-a miss answer for an evicted line, and a hit-dirty answer with the buffered data for a line whose
-WriteBack is not yet acknowledged, which is what the model sends. A snoop ID reused while its
-snoop is unanswered fails the test. Each model prints how many snoops it answered late, the
-longest wait and how many lines it dropped while their snoop waited.
+delay ends, from the state the line has then, and answers leave in the order their delays end, so
+a later snoop can be answered first. The specification returns the snoop's ID with its answer and
+states no order among the answers of one core, so we take the ID as the match. The model keeps
+taking responses and further snoops and keeps issuing its own requests meanwhile. Once per waiting
+snoop, if the line is held and no request of the core uses it, the model drops it with the chance
+``+SNP_LATE_DROP`` (30% unless given): a clean line with Evict, a dirty one with WriteBack. The
+interface then asks for a miss answer for an evicted line, and a hit-dirty answer with the
+buffered data for a line whose WriteBack is not yet acknowledged, which is what the model sends. A
+snoop ID reused while its snoop is unanswered fails the test. Each model prints how many snoops it
+answered late, the longest wait and how many lines it dropped while their snoop waited.
 
 The plusarg is on every ``top_random_*``, ``top_backpressure_*``, ``top_long_*``,
 ``top_stress_*`` (except ``top_stress_snoop_count_small``, whose flows count snoops),
