@@ -18,7 +18,7 @@ MODELS_F := dv/models.f
 SHARED_SV := rtl/pkg/bt_pkg.sv $(wildcard rtl/if/*.sv)
 FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: ci lint elab test model format format-check coverage formal mutants equiv synth pnr clean
+.PHONY: ci lint elab test model format format-check coverage formal mutants equiv synth synth-flow synth-timing pnr clean
 
 ci: lint elab test mutants
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize make synth: cell count, area, setup and hold slack, and the worst setup paths by unit.
+"""Summarize make synth: cells, area, slack as synthesized and after buffering, and paths by unit.
 
 Fails on a missing report, a missing section or a line it cannot parse.
 """
@@ -23,6 +23,8 @@ CLOCK_LINES = (
 )
 BANK_INSTANCE = re.compile(r"^g_bank\[(\d+)\]\.u_bank$")
 SHOWN = 20
+# Units of bt_l2 that the report must find, as instance names below the top.
+TOP_UNITS = ["u_ingress", "u_bank", "u_place", "u_axi", "u_regs", "u_pwr", "u_maint"]
 
 
 def fail(message):
@@ -138,6 +140,61 @@ def folded(name):
 
 def instance_of(pin):
     return pin.rsplit("/", 1)[0] if "/" in pin else None
+
+
+# CELLS BY UNIT
+def parse_hierarchy(path):
+    """Cells and area by unit from buffered.tcl's hierarchy.txt, keyed by the u_ instance path."""
+    units = OrderedDict()
+    for number, line in enumerate(read(path).splitlines(), 1):
+        words = line.split()
+        if len(words) != 3:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        name = words[0].replace("\\", "")
+        try:
+            cells, area = int(words[1]), float(words[2])
+        except ValueError:
+            fail(f"{path}:{number}: cannot parse '{line}'")
+        bank = None
+        parts = []
+        for part in ([] if name == "." else name.split("/")):
+            match = re.fullmatch(r"g_bank\[(\d+)\]", part)
+            if match:
+                bank = int(match.group(1))
+            elif part.startswith("u_"):
+                parts.append(re.sub(r"\[\d+\]$", "", part))
+        for depth in range(0, 4):
+            key = tuple(parts[:depth])
+            if depth and len(parts) < depth:
+                break
+            total = units.setdefault(key, [0, 0.0, set()])
+            total[0] += cells
+            total[1] += area
+            if bank is not None:
+                total[2].add(bank)
+    if () not in units:
+        fail(f"{path} holds no cells")
+    return units
+
+
+def print_units(units, top):
+    total_cells, total_area, _ = units[()]
+    print()
+    print(f"cells and area by unit, before buffering (of {total_cells} cells and {total_area:.1f} um2)")
+    if top == "bt_l2":
+        missing = [name for name in TOP_UNITS if (name,) not in units]
+        if missing:
+            fail(f"no cells under {', '.join(missing)} in the hierarchy report")
+    for key, (cells, area, banks) in sorted(units.items(), key=lambda item: item[0]):
+        if not key or len(key) > 3:
+            continue
+        if len(key) == 3 and key[:2] != ("u_bank", "u_pipe"):
+            continue
+        copies = f"  ({len(banks)} banks)" if key[0] == "u_bank" and banks else ""
+        label = "  " * (len(key) - 1) + "/".join(key)
+        print(f"  {label:44s} {cells:9d} cells {area:12.1f} um2  {100 * area / total_area:5.1f}%{copies}")
+    outside = total_cells - sum(cells for key, (cells, _, _) in units.items() if len(key) == 1)
+    print(f"  {'top level outside the units':44s} {outside:9d} cells")
 
 
 # PATHS
@@ -285,6 +342,20 @@ def main():
     parse_paths(os.path.join(args.sta, "hold_paths.txt"))
     endpoints = parse_endpoints(os.path.join(args.sta, "setup_endpoints.txt"))
 
+    buffered_setup_wns = parse_value(os.path.join(args.sta, "buffered_setup_wns.txt"), r"worst slack max")
+    buffered_setup_tns = parse_value(os.path.join(args.sta, "buffered_setup_tns.txt"), r"tns max")
+    buffered_hold_wns = parse_value(os.path.join(args.sta, "buffered_hold_wns.txt"), r"worst slack min")
+    buffered_hold_tns = parse_value(os.path.join(args.sta, "buffered_hold_tns.txt"), r"tns min")
+    buffered_paths = parse_paths(os.path.join(args.sta, "buffered_setup_paths.txt"))
+    parse_paths(os.path.join(args.sta, "buffered_hold_paths.txt"))
+    buffered_endpoints = parse_endpoints(os.path.join(args.sta, "buffered_setup_endpoints.txt"))
+    counts = read(os.path.join(args.sta, "buffered_cells.txt"))
+    before = re.search(r"^cells before (\d+)$", counts, re.M)
+    after = re.search(r"^cells after (\d+)$", counts, re.M)
+    if not before or not after:
+        fail(f"cannot parse {os.path.join(args.sta, 'buffered_cells.txt')}")
+    hierarchy = parse_hierarchy(os.path.join(args.sta, "hierarchy.txt"))
+
     print(f"{args.top} synthesis, ASAP7, clock 2083 ps, setup at WC, hold at BC, no wires")
     print(f"cells                  {cells}")
     print(f"area (um2)             {area:.1f}")
@@ -299,6 +370,12 @@ def main():
     print(f"setup violators        {len(endpoints)} endpoints")
     print(f"hold WNS (ps)          {hold_wns:.1f}")
     print(f"hold TNS (ps)          {hold_tns:.1f}")
+    print(f"after repair_design    {int(after.group(1)) - int(before.group(1))} cells added to {before.group(1)}")
+    print(f"  setup WNS (ps)       {buffered_setup_wns:.1f}")
+    print(f"  setup TNS (ps)       {buffered_setup_tns:.1f}")
+    print(f"  setup violators      {len(buffered_endpoints)} endpoints")
+    print(f"  hold WNS (ps)        {buffered_hold_wns:.1f}")
+    print(f"  hold TNS (ps)        {buffered_hold_tns:.1f}")
     if args.time:
         text = read(args.time)
         wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
@@ -308,25 +385,40 @@ def main():
         print(f"flow wall time         {wall.group(1)}")
         print(f"flow peak memory (MB)  {int(peak.group(1)) // 1024}")
 
+    print_units(hierarchy, args.top)
+
+    for title, chosen in (("as synthesized", endpoints), ("after repair_design", buffered_endpoints)):
+        print_endpoints(title, chosen)
+
+    for title, chosen in (("as synthesized", paths), ("after repair_design", buffered_paths)):
+        print_worst(title, chosen)
+
+
+def print_endpoints(title, endpoints):
     units = OrderedDict()
     for unit, slack in sorted(endpoints, key=lambda entry: entry[1]):
         count, worst, total = units.get(unit, (0, slack, 0.0))
         units[unit] = (count + 1, min(worst, slack), total + slack)
     print()
-    print("violating setup endpoints by unit (bank units summed over the four banks)")
+    print(f"violating setup endpoints by unit {title} (bank units summed over the four banks)")
     for unit, (count, worst, total) in units.items():
         print(f"  {unit:40s} {count:7d} endpoints  worst {worst:8.1f}  total {total:12.1f}")
 
+    if not units:
+        print("  none")
+
+
+def print_worst(title, paths):
     distinct = fold_banks(paths)
     print()
-    print(f"{SHOWN} worst setup paths, one per endpoint, grouped by the endpoint's unit, a path inside a bank "
-          f"shown once for the four banks")
+    print(f"{SHOWN} worst setup paths {title}, one per endpoint, grouped by the endpoint's unit, a path "
+          f"inside a bank shown once for the four banks")
     print_paths(distinct[:SHOWN])
     # A top without banks has nothing to fold, so the list above is already the top's.
     if any(split_pin(item["start"])[0] is not None or split_pin(item["end"])[0] is not None for item in paths):
         outside = [item for item in distinct if not item["inside_bank"]]
         print()
-        print(f"{SHOWN} worst setup paths that start or end outside a bank body")
+        print(f"{SHOWN} worst setup paths {title} that start or end outside a bank body")
         if outside:
             print_paths(outside[:SHOWN])
         else:
