@@ -20,7 +20,7 @@ synth-flow:
 	  mkdir -p $(SYNTH_DIR)/src/$$(dirname $$file); cp $$file $(SYNTH_DIR)/src/$$file; \
 	  echo $(SYNTH_DIR)/src/$$file; \
 	done < $(SYNTH_DIR)/sources.txt > $(SYNTH_DIR)/files.txt
-	@cp syn/config.mk syn/share_bank.tcl $(SYNTH_DIR)/
+	@cp syn/config.mk syn/share_bank.tcl syn/constraints.sdc $(SYNTH_DIR)/
 	@echo "synth: flow synthesis, log in $(SYNTH_DIR)/flow/synth.log"
 	@cd $(SYNTH_DIR)/flow && TMPDIR=/tmp TERM=xterm /usr/bin/time -v -o $(SYNTH_DIR)/flow/time.txt \
 	  $(SYNTH_FLOW) synth > $(SYNTH_DIR)/flow/synth.log 2>&1 \
