@@ -194,10 +194,11 @@ Top-level tests
      - the long random runs with ``CTRL.place_mode`` = 1, and a sample of 128 touched entries
        read through PRED_DATA at the end
    * - ``top_prefetch``, ``top_prefetch_small``
-     - stride load streams with ``CTRL.prefetch_en`` = 1, then with it cleared, then set again;
-       then one serial stream per core, one load at a time, where every prefetch the reference
-       prefetcher (``dv/ref/bt_ref_prefetch_pkg.sv``) asks for must be sent, and the read hits
-       and demand misses must match the useful prefetches it predicts
+     - stride load streams with ``CTRL.prefetch_en`` = 1, where no prefetch may be dropped
+       because the block is idle between steps, then with it cleared, then set again; then one
+       serial stream per core, one load at a time with one load on another page halfway, where
+       every prefetch the reference prefetcher (``dv/ref/bt_ref_prefetch_pkg.sv``) asks for must
+       be sent, and the read hits and demand misses must match the useful prefetches it predicts
    * - ``top_bandwidth_hits_learned``
      - ``top_bandwidth_hits`` in learned mode, with the predictor stall share printed
    * - ``top_maint_small``

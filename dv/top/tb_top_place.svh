@@ -576,6 +576,10 @@ task automatic test_prefetch();
              NUM_CORES * 2 * (steps - 2)
              ));
   soft_check(sent[1] != sent[0], "no prefetch was sent");
+  soft_check(dropped[1] == dropped[0], $sformatf(
+             "%0d prefetches dropped although the block was idle between steps",
+             dropped[1] - dropped[0]
+             ));
   soft_check(expected_hits > 0, "no demand load found its line prefetched");
   soft_check((end_counts[0] - start_counts[0]) + (end_counts[1] - start_counts[1]) == 32'(expected_hits), $sformatf(
              "read hits moved by %0d, %0d demand loads had their line prefetched",
@@ -661,8 +665,9 @@ endtask
 // One stream per core on fresh pages, one load at a time with the block idle in between, so no
 // demand request competes with a prefetch and every core holds all its credits. Every prefetch
 // the reference model asks for must then be sent and fill before the stream reaches its line.
-// The useful prefetches are the model's targets that the stream demands later: each of those
-// loads must be a read hit, and every other demanded line a miss.
+// Halfway, each stream makes one load on another page, which costs it one step of confidence
+// and must not end it. The useful prefetches are the model's targets that the stream demands
+// later: each of those loads must be a read hit, and every other demanded line a miss.
 task automatic serial_streams();
   logic [31:0] sent[2], dropped[2];
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
@@ -690,6 +695,21 @@ task automatic serial_streams();
       cmd_t cmd;
       line = line_t'(next);
       if ((next + strides[c]) / 64 != next / 64) break;
+
+      // one load off the stride, on another page, which must not end the stream
+      if (step == steps / 2) begin
+        line_t odd;
+        cmd_t odd_cmd;
+        odd = line_t'((64'h7_8000 + 64'(16 * c)) * 64 + 5);
+        demanded++;
+        if (prefetch_target.exists(odd)) useful++;
+        odd_cmd = new_cmd(CMD_LOAD, odd);
+        odd_cmd.pc = pc;
+        void'(push_cmd(c, odd_cmd));
+        wait_idle();
+        tick(150);
+      end
+
       if (!demand_seen.exists(line)) begin
         demanded++;
         if (prefetch_target.exists(line)) useful++;
