@@ -2,12 +2,14 @@
 """Draw and run the one-line RTL mutants listed in dv/mutants.tsv."""
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 TABLE = "dv/mutants.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
@@ -162,32 +164,70 @@ def apply(row, root):
     return True
 
 
-def run_one(row, build, build_jobs, cache):
+def check(args):
+    # Every row's old text must still be on its line, so a row whose line moved fails here
+    # before any mutant is built.
+    rows = read_table()
+    bad = 0
+    for row in rows:
+        problem = None
+        if not os.path.exists(row["file"]):
+            problem = "file is missing"
+        else:
+            with open(row["file"]) as handle:
+                lines = handle.readlines()
+            index = int(row["line"]) - 1
+            if index >= len(lines):
+                problem = f"the file has only {len(lines)} lines"
+            elif find(strip_comment(lines[index]), row["old"]) < 0:
+                problem = f"{row['old']!r} is not on the line: {lines[index].strip()}"
+        if problem:
+            bad += 1
+            print(f"mutants: {row['id']} {row['file']}:{row['line']}: {problem}")
+    print(f"mutants check: {len(rows)} rows, {bad} whose old text is not on its line")
+    return 1 if bad else 0
+
+
+def run_one(row, build, jobs, jobserver, cache, coverage):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for folder in ("rtl", "dv", "scripts", "syn"):
         shutil.copytree(folder, os.path.join(work, folder))
     if not apply(row, work):
-        return row, "line gone"
-    log = os.path.join(work, "run.log")
-    with open(log, "w") as handle:
-        result = subprocess.run(
-            [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known", "/dev/null",
-             "--build", "build", "--jobs", str(build_jobs), "--select", row["test"],
-             "--cache", cache],
-            cwd=work,
-            stdout=handle,
-            stderr=subprocess.STDOUT,
-        )
-    with open(log) as handle:
-        text = handle.read()
-    if ": FAILED in " in text:
-        return row, "does not build"
-    if result.returncode != 0:
-        return row, "killed"
-    # A survivor whose waiver starts with "equivalent:" was proved equivalent by make equiv.
-    return row, ("equivalent" if row["waiver"].startswith("equivalent:") else "survived")
+        return row, "line gone", 0.0, 0.0
+    # run_tests.py sets the ccache base folder to the copy, so the paths of the copy hash like
+    # those of the tree and every file the mutant leaves unchanged is found in the cache.
+    command = [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known",
+               "/dev/null", "--build", "build/test", "--jobs", str(jobs), "--select", row["test"],
+               "--cache", cache, "--jobserver", f"{jobserver[0]},{jobserver[1]}"]
+    if coverage:
+        command.append("--coverage")
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                       pass_fds=jobserver)
+    try:
+        with open(os.path.join(work, "build", "test", "results.json")) as handle:
+            reason = json.load(handle)[row["test"]]
+        with open(os.path.join(work, "build", "test", "times.json")) as handle:
+            times = json.load(handle)
+    except (OSError, KeyError, ValueError):
+        return row, "runner error", 0.0, 0.0
+    run_seconds = times.get(row["test"], 0.0)
+    build_seconds = sum(value for key, value in times.items() if key != row["test"])
+    if reason == "build failed":
+        outcome = "does not build"
+    elif reason and reason.startswith("wall-clock time-out"):
+        # Only the testbench's own cycle watchdog counts as a kill.
+        outcome = "timed out"
+    elif reason:
+        outcome = "killed"
+    elif row["waiver"].startswith("equivalent:"):
+        # A survivor whose waiver starts with "equivalent:" was proved equivalent by make equiv.
+        outcome = "equivalent"
+    else:
+        outcome = "survived"
+    return row, outcome, build_seconds, run_seconds
 
 
 def run(args):
@@ -195,19 +235,27 @@ def run(args):
     if not rows:
         sys.exit("mutants: no rows to run")
     os.makedirs(args.build, exist_ok=True)
+    start = time.time()
+    jobserver = os.pipe()
+    os.write(jobserver[1], b"+" * args.jobs)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_one(row, args.build, args.build_jobs, args.cache), rows):
+        results = pool.map(lambda row: run_one(row, args.build, args.jobs, jobserver, args.cache,
+                                               args.coverage), rows)
+        for row, outcome, build_seconds, run_seconds in results:
             outcomes.append((row, outcome))
             print(f"{row['id']}  {row['unit']:8} {row['kind']:7} {row['file']}:{row['line']:5} "
-                  f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}", flush=True)
+                  f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}, build "
+                  f"{build_seconds:.0f} s, run {run_seconds:.0f} s", flush=True)
     survived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] == "-"]
     equivalent = [row for row, outcome in outcomes if outcome == "equivalent"]
     waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] != "-"]
-    broken = [row for row, outcome in outcomes if outcome in ("does not build", "line gone")]
+    broken = [row for row, outcome in outcomes
+              if outcome in ("does not build", "line gone", "timed out", "runner error")]
     killed = sum(outcome == "killed" for _, outcome in outcomes)
     print(f"mutants: {len(outcomes)} run, {killed} killed, {len(survived)} survived, "
-          f"{len(equivalent)} equivalent, {len(waived)} waived, {len(broken)} not applicable")
+          f"{len(equivalent)} equivalent, {len(waived)} waived, {len(broken)} not applicable "
+          f"or not decided, in {time.time() - start:.0f} s on {args.jobs} jobs")
     if len(waived) > 2:
         print("mutants: more than two waivers")
     return 1 if survived or broken or len(waived) > 2 else 0
@@ -225,14 +273,18 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--build-jobs", type=int, default=2)
+    run_parser.add_argument("--coverage", action="store_true",
+                            help="build as make test does with COVERAGE=1, to share its cache")
     run_parser.add_argument("--cache", default=os.path.abspath("build/ccache"),
                             help="ccache folder, shared with make test so unchanged files hit")
     run_parser.add_argument("ids", nargs="*")
+    commands.add_parser("check")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "check":
+        return check(args)
     return run(args)
 
 
