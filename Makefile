@@ -4,8 +4,9 @@ SHELL := /bin/bash
 
 BUILD := build
 JOBS ?= 4
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 TESTS ?=
+COVERAGE ?=
 CACHE ?= $(abspath $(BUILD)/ccache)
 UNITS ?=
 
@@ -18,14 +19,18 @@ MODELS_F := dv/models.f
 SHARED_SV := rtl/pkg/bt_pkg.sv $(wildcard rtl/if/*.sv)
 FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: ci lint elab test model format format-check coverage formal mutants equiv synth pnr clean
+.PHONY: ci lint elab test regress model format format-check coverage formal mutants equiv synth pnr \
+  clean
 
-ci: lint elab test mutants
+# CI builds every testbench once, with coverage, and test, coverage and mutants share the builds.
+ci: COVERAGE := 1
+ci: lint elab test coverage formal mutants
 
 # LINT
 lint:
 	@rm -rf $(BUILD)/lint
 	@mkdir -p $(BUILD)/lint
+	@python3 scripts/mutants.py check
 	@scripts/units.sh $(UNITS) > $(BUILD)/lint/units.txt
 	@failed=0; count=0; \
 	if ! $(SLANG) --lint-only -Werror $(SHARED_SV) > $(BUILD)/lint/shared.log 2>&1; then \
@@ -70,10 +75,31 @@ elab:
 	[[ $$failed -eq 0 ]]
 
 # SIMULATION
+COVERAGE_FLAG = $(if $(filter 1,$(COVERAGE)),--coverage)
+
 test:
 	@mkdir -p $(BUILD)/test
-	@python3 scripts/run_tests.py --tests dv/tests.txt --known dv/known_issues.txt \
-	  --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)" --cache $(CACHE)
+	@python3 scripts/run_tests.py --tests dv/tests.txt --other dv/regress.txt \
+	  --known dv/known_issues.txt --build $(BUILD)/test --jobs $(JOBS) --select "$(TESTS)" \
+	  --cache $(CACHE) $(COVERAGE_FLAG)
+
+# Long tests run before each release, outside CI.
+regress:
+	@mkdir -p $(BUILD)/regress
+	@python3 scripts/run_tests.py --tests dv/regress.txt --other dv/tests.txt \
+	  --known dv/known_issues.txt --build $(BUILD)/regress --jobs $(JOBS) --select "$(TESTS)" \
+	  --cache $(CACHE)
+
+# COVERAGE
+# Within make ci the tests have already run on instrumented builds, so only the report is made.
+coverage:
+	@status=0; \
+	if [[ "$(COVERAGE)" != 1 ]]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 TESTS= || status=1; \
+	fi; \
+	python3 scripts/coverage.py --tests dv/tests.txt --manifest $(BUILD)/test/coverage_files.txt \
+	  --build $(BUILD)/coverage || status=1; \
+	exit $$status
 
 # PROTOCOL MODELS
 model:
@@ -97,9 +123,10 @@ format-check:
 # MUTANTS
 # Each row of dv/mutants.tsv is applied to a copy of the tree and run against its test.
 mutants:
+	@python3 scripts/mutants.py check
 	@mkdir -p $(BUILD)/mutants
-	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) --build-jobs 2 \
-	  --cache $(CACHE)
+	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) \
+	  --cache $(CACHE) $(COVERAGE_FLAG)
 
 # EQUIVALENCE PROOFS
 # eqy proves surviving mutants equivalent to the design, one row at a time. ROWS picks rows, and
@@ -110,12 +137,9 @@ equiv:
 	@mkdir -p $(BUILD)/equiv
 	@python3 scripts/equiv.py --build $(abspath $(BUILD)/equiv) $(ROWS)
 
-coverage:
-	@echo "$@: this flow is not set up yet"
-	@exit 1
-
 # FLOWS IN THEIR OWN FILES
 include syn/synth.mk syn/pnr.mk dv/formal/formal.mk
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/model $(BUILD)/mutants $(BUILD)/ccache
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/regress $(BUILD)/coverage \
+	  $(BUILD)/model $(BUILD)/mutants $(BUILD)/ccache
