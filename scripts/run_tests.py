@@ -336,7 +336,7 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.txt")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--select", default="")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--jobserver", default=None,
