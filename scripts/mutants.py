@@ -123,7 +123,13 @@ def draw(args):
     rows = read_table()
     used = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
-    for kind, count in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    # A unit's first draw is half control and half data. A later draw may take one kind only,
+    # to bring the whole table back towards half control.
+    if args.kind == "both":
+        shares = (("control", (args.count + 1) // 2), ("data", args.count // 2))
+    else:
+        shares = ((args.kind, args.count),)
+    for kind, count in shares:
         pool = [item for item in candidates(args.files, kind) if tuple(item.split(":")) not in used]
         for item in shuffle(pool, count, f"{args.seed}-{args.unit}-{kind}"):
             path, number = item.split(":")
@@ -269,6 +275,7 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", default="buttress")
+    draw_parser.add_argument("--kind", choices=("both", "control", "data"), default="both")
     draw_parser.add_argument("files", nargs="+")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--build", default="build/mutants")
