@@ -197,11 +197,13 @@ def build(key, test, root, cache, coverage, shipped, jobserver):
             return False, cpu
 
         # -O1 for the C++ halves the build time of the top-level testbench against -O2,
-        # and the tests run for seconds either way.
+        # and the tests run for seconds either way. -O0 would make the simulation about nine
+        # times slower (tb_mramc), so only the code that runs once (constructors, initial
+        # values) is built without optimization, which compiles it more than ten times faster.
         # Without the precompiled header, because gcc writes a different one in every build
         # folder and the cache would then miss on every file of a mutant's build.
         command = ["make", "-C", obj, "-f", f"V{test['top']}.mk",
-                   "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1",
+                   "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1",
                    "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
         env = jobserver.make_env(os.environ)
         if cache:
