@@ -199,10 +199,12 @@ def main():
     branch_percent = percent(total["branch hit"], total["branch"])
     print(f"{'total':<14} {total['line']:>7} {total['line hit']:>7} {line_percent:>7.1f} "
           f"{total['branch']:>9} {total['branch hit']:>7} {branch_percent:>8.1f}")
-    # Packages, interfaces and pure wiring have no procedural code and so no points.
-    modules = [path for path in unseen if re.search(r"^\s*module\b", open(path).read(), re.M)]
-    if modules:
-        print(f"coverage: modules without a line or branch point: {' '.join(modules)}")
+    # Packages, interfaces and pure wiring have no procedural code and so no points. A file
+    # with an always or initial block and no point was built by no test of the list.
+    unbuilt = [path for path in unseen
+               if re.search(r"^\s*(always\w*|initial)\b", open(path).read(), re.M)]
+    for path in unbuilt:
+        print(f"coverage: no test of the list builds {path}")
     for waiver in waivers:
         if waiver[4] in covered_waived:
             print(f"coverage: {waiver[4]} waives a point that the tests reach")
@@ -216,6 +218,10 @@ def main():
         failed.append(f"lines {line_percent:.1f}% below {args.minimum:.0f}%")
     if branch_percent < args.minimum:
         failed.append(f"branches {branch_percent:.1f}% below {args.minimum:.0f}%")
+    if unbuilt:
+        failed.append(f"{len(unbuilt)} files of the shipped RTL built by no test")
+    if not user:
+        failed.append("no cover points in the coverage data")
     if never:
         failed.append(f"{len(never)} of {len(user)} cover points never hit")
     print(f"coverage: {len(files)} tests, lines {line_percent:.1f}%, branches "
