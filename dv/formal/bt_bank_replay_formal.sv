@@ -13,8 +13,7 @@ module bt_bank_replay_formal
     input logic                      awake,
     input release_t                  releases,
     input logic     [WRITE_SEQ_W-1:0] write_done_count,
-    input logic     [  REPLAY_W-1:0] watched,
-    input logic     [  REPLAY_W-1:0] other
+    input logic     [  REPLAY_W-1:0] watched
 );
 
   localparam int COUNT_W = REPLAY_W + 2;
@@ -120,22 +119,28 @@ module bt_bank_replay_formal
                    || COUNT_W'(REPLAY_ENTRIES) - COUNT_W'(free_count) == inserted_q - freed_q);
   p_replaying_live :
   assert property (@(posedge clk) !rst_n || (replaying_q & ~entry_valid) == '0);
-  for (genvar j = 0; j < REPLAY_ENTRIES; j++) begin : g_entry
-    p_free_column :
-    assert property (@(posedge clk) !rst_n || entry_valid[j] || !older[watched][j]);
-    p_total :
-    assert property (@(posedge clk) !rst_n || !entry_valid[watched] || !entry_valid[j]
-                     || watched == REPLAY_W'(j) || older[watched][j] != older[j][watched]);
-    p_transitive :
-    assert property (@(posedge clk) !rst_n || !entry_valid[watched] || !entry_valid[other]
-                     || !older[watched][other] || !older[other][j] || older[watched][j]);
+  p_inflight :
+  assert property (@(posedge clk) !rst_n || u_replay.inflight == replaying_q);
+
+  for (genvar i = 0; i < REPLAY_ENTRIES; i++) begin : g_row
+    p_irreflexive :
+    assert property (@(posedge clk) !rst_n || !older[i][i]);
+    p_live_only :
+    assert property (@(posedge clk) !rst_n || (older[i] & ~entry_valid) == '0);
+    for (genvar j = 0; j < REPLAY_ENTRIES; j++) begin : g_column
+      if (i != j) begin : g_pair
+        p_total :
+        assert property (@(posedge clk) !rst_n || !entry_valid[i] || !entry_valid[j]
+                         || older[i][j] != older[j][i]);
+        p_transitive :
+        assert property (@(posedge clk) !rst_n || !entry_valid[i] || !entry_valid[j] || !older[i][j]
+                         || (older[j] & ~older[i]) == '0);
+      end
+    end
     p_ahead_shrinks :
-    assert property (@(posedge clk) !rst_n || !watched_live_q || !older[j][watched]
-                     || ahead_q[j]);
+    assert property (@(posedge clk) !rst_n || !watched_live_q || !older[i][watched] || ahead_q[i]);
   end
 
-  p_irreflexive :
-  assert property (@(posedge clk) !rst_n || !older[watched][watched]);
   p_offered :
   assert property (@(posedge clk) !rst_n || !waiting || pick_valid);
   p_pick_awake :

@@ -103,8 +103,11 @@ module bt_ingress_egress_formal
   end
 
   // BANK CONTRACT
-  // A bank holds its message until it is taken, as bt_bank_egress does.
+  // A bank holds its message until it is taken, as bt_bank_egress does. The line data only
+  // travels through the unit, so it is held at zero to keep the proof small.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    a_no_data :
+    assume property (@(posedge clk) msg[bank].data == '0);
     a_numbered :
     assume property (@(posedge clk) !msg_valid[bank]
                      || (msg[bank].id == {BANK_W'(bank), accepted_q[bank]}
@@ -130,7 +133,67 @@ module bt_ingress_egress_formal
   assert property (@(posedge clk) !rst_n || !rsp_start || !snp_start || rsp_bank != snp_bank);
   p_started_accepted :
   assert property (@(posedge clk) !rst_n
-                   || (started_q[0] - finished_q[0] <= 1 && started_q[1] - finished_q[1] <= 1
-                       && started_q[2] - finished_q[2] <= 1 && started_q[3] - finished_q[3] <= 1));
+                   || (SEQ_W'(started_q[0] - finished_q[0]) <= 1 && SEQ_W'(started_q[1] - finished_q[1]) <= 1
+                       && SEQ_W'(started_q[2] - finished_q[2]) <= 1 && SEQ_W'(started_q[3] - finished_q[3]) <= 1));
 
+
+  // INDUCTION INVARIANTS
+  // Each staging queue holds the next numbers of its bank, and a channel holds the bank's last
+  // started one, which makes the properties provable by induction.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_queue
+    logic [1:0] count;
+    logic read_ptr;
+    logic write_ptr;
+    core_msg_t first;
+    core_msg_t second;
+    logic [SEQ_W-1:0] next_seq;
+    logic starting;
+
+    assign count = u_egress.g_stage[bank].u_stage.count_q;
+    assign read_ptr = u_egress.g_stage[bank].u_stage.read_ptr_q;
+    assign write_ptr = u_egress.g_stage[bank].u_stage.write_ptr_q;
+    assign first = u_egress.g_stage[bank].u_stage.entries_q[read_ptr];
+    assign second = u_egress.g_stage[bank].u_stage.entries_q[!read_ptr];
+    assign starting = (rsp_start && rsp_bank == BANK_W'(bank))
+        || (snp_start && snp_bank == BANK_W'(bank));
+    assign next_seq = started_q[bank] + SEQ_W'(starting);
+
+    p_queue_count :
+    assert property (@(posedge clk) !rst_n || (count <= 2 && write_ptr == (read_ptr ^ count[0])
+                     && accepted_q[bank] - next_seq == SEQ_W'(count)));
+    p_queue_first :
+    assert property (@(posedge clk) !rst_n || count == 0
+                     || (first.id == {BANK_W'(bank), next_seq} && first.data == '0
+                         && first.line_addr == LINE_ADDR_W'({BANK_W'(bank), next_seq})));
+    p_queue_second :
+    assert property (@(posedge clk) !rst_n || count < 2
+                     || (second.id == {BANK_W'(bank), next_seq + 1'b1} && second.data == '0
+                         && second.line_addr == LINE_ADDR_W'({BANK_W'(bank), next_seq + 1'b1})));
+    p_held_numbered :
+    assert property (@(posedge clk) !rst_n || !held_q[bank]
+                     || (held_msg_q[bank].id == {BANK_W'(bank), accepted_q[bank]}
+                         && held_msg_q[bank].line_addr
+                            == LINE_ADDR_W'({BANK_W'(bank), accepted_q[bank]})));
+    p_channel_count :
+    assert property (@(posedge clk) !rst_n
+                     || started_q[bank] - finished_q[bank]
+                        == SEQ_W'((rsp_busy_q && rsp_bank == BANK_W'(bank))
+                                  || (snp_busy_q && snp_bank == BANK_W'(bank))));
+  end
+
+  p_rsp_busy :
+  assert property (@(posedge clk) !rst_n || ((!rsp_busy_q || rsp_valid)
+                   && (rsp_busy_q || u_egress.rsp_beat_q == '0)
+                   && (!rsp_valid || rsp_seq == started_q[rsp_bank] - SEQ_W'(rsp_busy_q))
+                   && (!rsp_valid || u_egress.rsp_bank_q == rsp_bank)));
+  p_snp_busy :
+  assert property (@(posedge clk) !rst_n || ((!snp_busy_q || snp_valid)
+                   && (!snp_valid || snp_seq == started_q[snp_bank] - SEQ_W'(snp_busy_q))
+                   && (!snp_valid || snp_addr[ADDR_W-1:OFFSET_W]
+                       == LINE_ADDR_W'({snp_bank, snp_seq}))));
+  p_one_bank :
+  assert property (@(posedge clk) !rst_n || !rsp_valid || !snp_valid || rsp_bank != snp_bank);
+  p_channel_beat :
+  assert property (@(posedge clk) !rst_n || !rsp_valid || rsp_opcode == RSP_DATA
+                   || u_egress.rsp_beat_q == '0);
 endmodule

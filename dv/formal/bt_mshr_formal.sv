@@ -222,8 +222,12 @@ module bt_mshr_formal
         watch_mram_q <= evict_alloc.source == DATA_MRAM;
       end
       if (watch_armed_q && mram_valid && mram_index == watch_slot_q) watch_mram_q <= 1'b0;
-      if (watch_armed_q && write_take && writes_q == watch_number_q) watch_written_q <= 1'b1;
-      if (watch_armed_q && wr_done && dones_q == watch_number_q) watch_done_q <= 1'b1;
+      if (watch_armed_q && !watch_written_q && write_take && writes_q == watch_number_q) begin
+        watch_written_q <= 1'b1;
+      end
+      if (watch_armed_q && !watch_done_q && wr_done && dones_q == watch_number_q) begin
+        watch_done_q <= 1'b1;
+      end
     end
   end
 
@@ -240,23 +244,76 @@ module bt_mshr_formal
   assert property (@(posedge clk) !EVICTIONS || !rst_n
                    || COUNT_W'(EVICT_ENTRIES) - COUNT_W'(evict_free_count) == allocs_q - writes_q);
   p_evict_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(evict_valid) == int'(allocs_q - writes_q));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(evict_valid) == int'(COUNT_W'(allocs_q - writes_q)));
   p_await_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(await_valid) == int'(writes_q - dones_q));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(await_valid) == int'(COUNT_W'(writes_q - dones_q)));
   p_evict_freed :
   assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_freed == write_take);
   p_watch_write :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || !write_take
-                   || writes_q != watch_number_q
-                   || (!watch_written_q && !watch_mram_q && mem_if.wr_line == watch_line_q));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_written_q
+                   || !write_take || writes_q != watch_number_q
+                   || (!watch_mram_q && mem_if.wr_line == watch_line_q));
   p_watch_unique :
   assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || !write_take
-                   || writes_q == watch_number_q || mem_if.wr_line == '0);
+                   || (!watch_written_q && writes_q == watch_number_q) || mem_if.wr_line == '0);
   p_watch_done :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || !wr_done
-                   || dones_q != watch_number_q || (watch_written_q && !watch_done_q));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_done_q
+                   || !wr_done || dones_q != watch_number_q || watch_written_q);
   p_watch_pending :
   assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_written_q
                    || (evict_valid[watch_slot_q] && evict_line[watch_slot_q] == watch_line_q));
 
+
+  // EVICTION INVARIANTS
+  // The design's pointers and counts follow the counters above, which makes the properties
+  // provable by induction.
+  localparam int AWR_W = $clog2(AWR_ENTRIES);
+
+  p_evict_pointers :
+  assert property (@(posedge clk) !EVICTIONS || !rst_n
+                   || (u_mshr.evict_write_ptr == allocs_q[EVICT_W-1:0]
+                       && u_mshr.evict_read_ptr == writes_q[EVICT_W-1:0]
+                       && COUNT_W'(u_mshr.evict_count) == allocs_q - writes_q
+                       && int'(u_mshr.evict_count) <= EVICT_ENTRIES));
+  p_await_pointers :
+  assert property (@(posedge clk) !EVICTIONS || !rst_n
+                   || (u_mshr.await_write_ptr == writes_q[AWR_W-1:0]
+                       && u_mshr.await_read_ptr == dones_q[AWR_W-1:0]
+                       && COUNT_W'(u_mshr.await_count) == writes_q - dones_q
+                       && int'(u_mshr.await_count) <= AWR_ENTRIES));
+
+  for (genvar e = 0; e < EVICT_ENTRIES; e++) begin : g_evict_entry
+    p_entry_valid :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n
+                     || evict_valid[e] == (EVICT_W'(e) - u_mshr.evict_read_ptr
+                                           < EVICT_W'(u_mshr.evict_count)
+                                           || u_mshr.evict_count == (EVICT_W + 1)'(EVICT_ENTRIES)));
+    p_entry_ready :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
+                     || u_mshr.evict_ready[e] == !mram_wait_q[e]);
+    p_entry_idle :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_valid[e] || !mram_wait_q[e]);
+    p_entry_line :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
+                     || evict_line[e] == LINE_ADDR_W'(watch_armed_q && !watch_written_q
+                                                     && watch_slot_q == EVICT_W'(e)));
+  end
+
+  for (genvar a = 0; a < AWR_ENTRIES; a++) begin : g_await_entry
+    p_await_entry :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n
+                     || await_valid[a] == (AWR_W'(a) - u_mshr.await_read_ptr
+                                           < AWR_W'(u_mshr.await_count)
+                                           || u_mshr.await_count == (AWR_W + 1)'(AWR_ENTRIES)));
+  end
+
+  p_watch_state :
+  assert property (@(posedge clk) !EVICTIONS || !rst_n
+                   || (!watch_armed_q && !watch_written_q && !watch_done_q) || (watch_armed_q
+                   && watch_slot_q == watch_number_q[EVICT_W-1:0] && watch_line_q == 1
+                       && (watch_written_q || (watch_number_q - writes_q < allocs_q - writes_q
+                                               && watch_mram_q == mram_wait_q[watch_slot_q]))
+                       && (!watch_written_q || watch_done_q
+                           || watch_number_q - dones_q < writes_q - dones_q)
+                       && (!watch_done_q || watch_written_q)));
 endmodule

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang bt_pkg.sv bt_flop_fifo.sv bt_rr_arbiter.sv bt_ingress_egress.sv bt_ingress_egress_formal.sv --top bt_ingress_egress_formal

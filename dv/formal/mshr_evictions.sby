@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang bt_pkg.sv bt_bank_pkg.sv bt_mem_if.sv bt_mshr.sv bt_mshr_formal.sv --top bt_mshr_formal -G EVICTIONS=1

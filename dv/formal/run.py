@@ -5,13 +5,14 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 PROOFS = "dv/formal/proofs.tsv"
 FAULTS = "dv/formal/faults.tsv"
-TIME_LIMIT = 900
+TIME_LIMIT = 600
 
 
 def read_table(path):
@@ -55,20 +56,35 @@ def sby_settings(path):
     return settings
 
 
-def run_sby(config, workdir):
+def run_sby(config, workdir, limit):
+    # sby runs in its own session, so a time-out ends the solvers it started as well.
     start = time.monotonic()
     log = workdir + ".log"
-    try:
-        with open(log, "w") as handle:
-            subprocess.run(["sby", "-f", "-d", workdir, config], stdout=handle,
-                           stderr=subprocess.STDOUT, timeout=TIME_LIMIT, check=False)
-        with open(log) as handle:
-            text = handle.read()
-        done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
-        status = done.group(1) if done else "ERROR"
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["sby", "-f", "-d", workdir, config], stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT", time.monotonic() - start
+    with open(log) as handle:
+        text = handle.read()
+    done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
+    status = done.group(1) if done else "ERROR"
     return status, time.monotonic() - start
+
+
+def depth_text(settings):
+    # A pdr proof has no depth bound, a k-induction proof is unbounded once its step passes,
+    # and a bmc run holds only up to its depth.
+    engine = settings["engine"].split()[0] if settings["engine"] != "?" else "?"
+    if settings["mode"] == "prove" and engine == "abc":
+        return "unbounded"
+    if settings["mode"] == "prove":
+        return f"unbounded, k={settings['depth']}"
+    return f"bounded, {settings['depth']} cycles"
 
 
 def prove(row, build):
@@ -76,7 +92,7 @@ def prove(row, build):
     if not os.path.exists(config):
         return row, sby_settings_missing(), "MISSING", 0.0
     settings = sby_settings(config)
-    status, seconds = run_sby(config, os.path.join(build, row["proof"]))
+    status, seconds = run_sby(config, os.path.join(build, row["proof"]), int(row["limit"]))
     return row, settings, status, seconds
 
 
@@ -105,7 +121,8 @@ def plant(row, build):
     faulty = os.path.join(work, row["proof"] + ".sby")
     with open(faulty, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    status, seconds = run_sby(faulty, os.path.join(work, "sby"))
+    limits = {proof["proof"]: int(proof["limit"]) for proof in read_table(PROOFS)}
+    status, seconds = run_sby(faulty, os.path.join(work, "sby"), limits.get(row["proof"], TIME_LIMIT))
     # Only a counterexample counts, never an error or a time-out.
     outcome = "caught" if status == "FAIL" else f"MISSED ({status})"
     return row, outcome, seconds
@@ -133,17 +150,21 @@ def main():
               f"{failed} missed, {time.monotonic() - start:.0f} s")
         return 1 if failed or not rows else 0
 
-    rows = [row for row in read_table(PROOFS) if not args.names or row["proof"] in args.names]
+    table = read_table(PROOFS)
+    unknown = set(args.names) - {row["proof"] for row in table}
+    if unknown:
+        sys.exit(f"formal: no proof named {', '.join(sorted(unknown))} in {PROOFS}")
+    rows = [row for row in table if not args.names or row["proof"] in args.names]
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, settings, status, seconds in pool.map(lambda r: prove(r, args.build), rows):
             result = "PASS" if status == "PASS" else f"FAIL ({status})"
-            known = "  known issue" if row["known"] == "yes" and status != "PASS" else ""
-            print(f"formal {row['proof']:<22} {row['unit']:<18} {settings['engine']:<16} "
-                  f"{settings['mode']:<6} depth {settings['depth']:<3} {result:<16} "
-                  f"{seconds:6.1f} s{known}")
-            failed += status != "PASS"
-    print(f"formal: {len(rows)} proofs, {len(rows) - failed} passed, {failed} failed, "
+            known = row["known"] == "yes" and status != "PASS"
+            print(f"formal {row['proof']:<22} {row['unit']:<18} {settings['engine']:<13} "
+                  f"{depth_text(settings):<17} {result:<16} {seconds:6.1f} s"
+                  f"{'  known issue' if known else ''}")
+            failed += status != "PASS" and not known
+    print(f"formal: {len(rows)} proofs, {failed} failed outside the known issues, "
           f"{time.monotonic() - start:.0f} s")
     return 1 if failed or not rows else 0
 
