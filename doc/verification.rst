@@ -721,6 +721,96 @@ words of the sampled entries matched the reference model.
      - 84.91%
      - 23.0%
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.tsv``, two at a time,
+each under the time limit given in its row. Yosys reads the units through ``read_slang``, and
+each proof wraps one unit in a harness under ``dv/formal`` that drives its inputs freely within
+a stated contract, numbers or watches the traffic, and checks each property as a single
+expression in every cycle. A proof passes only when SymbiYosys reports PASS. A counterexample,
+an undecided induction, an error or a time-out fails the target. Every proof is unbounded:
+``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their induction step at
+the depth given. The units keep their shipped sizes, which are already small (four cores, four
+banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
+``bt_bank_decide``, which is proved with 16 sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - property
+     - method
+   * - ``rr_arbiter``
+     - ``bt_rr_arbiter`` (four requesters)
+     - a held request is granted after at most N - 1 = 3 grants to others, grants are one-hot
+       and requested
+     - pdr
+   * - ``bank_replay``
+     - ``bt_bank_replay``
+     - entries are counted in and out, the age order is strict and total, an awake entry is
+       always offered and only older entries pass it, and no entry becomes older than a
+       waiting one
+     - k-induction, k = 2
+   * - ``bank_egress_order``
+     - ``bt_bank_egress``
+     - each core's messages leave once each, in allocation order, and only after their MRAM or
+       late data is in
+     - k-induction, k = 3
+   * - ``ingress_egress_order``
+     - ``bt_ingress_egress``
+     - each bank's responses and snoops start in the bank's order, none twice or skipped, and
+       a snoop starts only after every earlier message of its bank has been fully accepted
+     - k-induction, k = 3
+   * - ``mshr_entries``
+     - ``bt_mshr``
+     - an MSHR is valid exactly from its allocation to its free, ``mshr_freed`` names live
+       entries only, and each entry's memory read is issued once
+     - pdr
+   * - ``mshr_evictions``
+     - ``bt_mshr``
+     - eviction entries match allocations less writes, awaiting-write entries match writes
+       less responses, and a watched eviction is written once, with its own line, and answered
+       once
+     - k-induction, k = 3
+   * - ``bank_filter_exclusive``
+     - ``bt_bank_decide``
+     - a snoop-filter row written by any pass lists each line once and gives an exclusive
+       entry one holder at most, a grant of E names the only holder of an exclusive entry, and
+       a grant of S finds no other core holding the line exclusively
+     - pdr (no state)
+
+The contracts are the assumptions each harness places on the unit's neighbours, and each is
+written beside its ``assume`` in the harness. The ones that carry weight are these:
+
+* ``bt_bank_decide`` gets a filter row that already keeps the rules, and an MSHR pass comes
+  after every snoop of its entry has been answered. A ReadUnique or CleanUnique MSHR serves its
+  requester alone, and an MSHR that will answer a core finds its line in the filter. The passes
+  before and after are not part of this proof, so the simulation assertions in
+  ``bt_bank_checker`` check the same rules on every pass of the bank and top-level tests.
+* The egress harnesses number the messages in their ID and line fields, which the units only
+  copy, and hold the line data at zero.
+* ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
+  a replayed pass once.
+
+The grant bound of the replay buffer is counted in entries rather than cycles, because an older
+entry can be replayed, wait again and wake again while a younger one waits.
+
+The same properties run in simulation as concurrent assertions in the units' bound checkers:
+egress order, MSHR entries, eviction counts and the snoop-filter rules in
+``bt_bank_checker``, and the bank order of both channels in ``bt_ingress_egress_checker``. The
+replay order and the arbiter bound have no simulation counterpart yet.
+
+``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
+per proof) to a copy of its file under ``build/formal/faults`` and expects its proof to find a
+counterexample. A fault that is not caught, or whose run ends in an error or a time-out, fails
+the target.
+
+The MRAM write queue (every accepted line written exactly once, merged or forwarded, and a
+queued write leaving within its bound under a continuous read stream) has no proof yet. Its
+write-age bound is checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
+
 Mutants
 -------
 

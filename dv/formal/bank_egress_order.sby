@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang bt_pkg.sv bt_bank_pkg.sv bt_bank_egress.sv bt_bank_egress_formal.sv --top bt_bank_egress_formal

@@ -7,27 +7,27 @@ module bt_bank_decide_formal
     localparam int SF_SET_W = $clog2(SETS) - 2,
     localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W
 ) (
-    input pass_t                                         pass,
-    input logic                                          commit,
-    input mshr_t                                         current,
-    input logic          [ SF_WAYS-1:0]                  sf_valid,
-    input logic          [ SF_WAYS-1:0]                  sf_exclusive,
-    input logic          [ SF_WAYS-1:0][  NUM_CORES-1:0] sf_presence,
-    input logic          [ SF_WAYS-1:0][   SF_TAG_W-1:0] sf_tag,
-    input logic                                          sf_hit,
-    input logic          [SF_WAY_W-1:0]                  sf_hit_way,
-    input logic                                          sf_free_found,
-    input logic          [SF_WAY_W-1:0]                  sf_free_way,
-    input logic          [ SF_WAYS-1:0]                  new_sf_valid,
-    input logic          [ SF_WAYS-1:0]                  new_sf_exclusive,
-    input logic          [ SF_WAYS-1:0][  NUM_CORES-1:0] new_sf_presence,
-    input logic          [ SF_WAYS-1:0][   SF_TAG_W-1:0] new_sf_tag,
-    input egress_alloc_t [NUM_CORES-1:0]                 egress_first,
-    input egress_alloc_t [NUM_CORES-1:0]                 egress_second
+    input pass_t                                        pass,
+    input logic                                         commit,
+    input mshr_t                                        current,
+    input logic          [  SF_WAYS-1:0]                sf_valid,
+    input logic          [  SF_WAYS-1:0]                sf_exclusive,
+    input logic          [  SF_WAYS-1:0][NUM_CORES-1:0] sf_presence,
+    input logic          [  SF_WAYS-1:0][ SF_TAG_W-1:0] sf_tag,
+    input logic                                         sf_hit,
+    input logic          [ SF_WAY_W-1:0]                sf_hit_way,
+    input logic                                         sf_free_found,
+    input logic          [ SF_WAY_W-1:0]                sf_free_way,
+    input logic          [  SF_WAYS-1:0]                new_sf_valid,
+    input logic          [  SF_WAYS-1:0]                new_sf_exclusive,
+    input logic          [  SF_WAYS-1:0][NUM_CORES-1:0] new_sf_presence,
+    input logic          [  SF_WAYS-1:0][ SF_TAG_W-1:0] new_sf_tag,
+    input egress_alloc_t [NUM_CORES-1:0]                egress_first,
+    input egress_alloc_t [NUM_CORES-1:0]                egress_second
 );
 
   logic [SF_TAG_W-1:0] line_tag;
-  logic [SF_WAYS-1:0] line_match;
+  logic [ SF_WAYS-1:0] line_match;
 
   assign line_tag = pass.line[LINE_ADDR_W-1-:SF_TAG_W];
 

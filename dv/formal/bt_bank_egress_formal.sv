@@ -3,18 +3,18 @@ module bt_bank_egress_formal
   import bt_pkg::*;
   import bt_bank_pkg::*;
 (
-    input logic                                     clk,
-    input egress_alloc_t [    NUM_CORES-1:0]        alloc_first,
-    input egress_alloc_t [    NUM_CORES-1:0]        alloc_second,
-    input logic          [    NUM_CORES-1:0]        sram_hold,
-    input logic                                     mram_valid,
-    input logic          [    NUM_CORES-1:0]        mram_core_select,
-    input logic          [EGRESS_SLOT_W-1:0]        mram_slot,
-    input logic                                     mram_hold,
-    input logic                                     late_valid,
-    input logic          [    NUM_CORES-1:0]        late_core_select,
-    input logic          [EGRESS_SLOT_W-1:0]        late_slot,
-    input logic          [    NUM_CORES-1:0]        msg_ready
+    input logic                              clk,
+    input egress_alloc_t [    NUM_CORES-1:0] alloc_first,
+    input egress_alloc_t [    NUM_CORES-1:0] alloc_second,
+    input logic          [    NUM_CORES-1:0] sram_hold,
+    input logic                              mram_valid,
+    input logic          [    NUM_CORES-1:0] mram_core_select,
+    input logic          [EGRESS_SLOT_W-1:0] mram_slot,
+    input logic                              mram_hold,
+    input logic                              late_valid,
+    input logic          [    NUM_CORES-1:0] late_core_select,
+    input logic          [EGRESS_SLOT_W-1:0] late_slot,
+    input logic          [    NUM_CORES-1:0] msg_ready
 );
 
   localparam int COUNT_W = EGRESS_SLOT_W + 1;
@@ -78,7 +78,7 @@ module bt_bank_egress_formal
       for (int c = 0; c < NUM_CORES; c++) begin
         logic [EGRESS_SLOT_W-1:0] first_slot;
         logic [EGRESS_SLOT_W-1:0] second_slot;
-        first_slot = pushed_q[c][EGRESS_SLOT_W-1:0];
+        first_slot  = pushed_q[c][EGRESS_SLOT_W-1:0];
         second_slot = first_slot + EGRESS_SLOT_W'(alloc_first[c].valid);
         pushed_q[c] <= pushed_q[c] + REQ_ID_W'(alloc_first[c].valid)
             + REQ_ID_W'(alloc_second[c].valid);
@@ -138,4 +138,32 @@ module bt_bank_egress_formal
     assert property (@(posedge clk) !rst_n || !msg_valid[c] || pushed_q[c] != popped_q[c]);
   end
 
+
+  // INDUCTION INVARIANTS
+  // Message k of a core sits in slot k mod EGRESS_DEPTH, and a slot waits for data exactly
+  // while the message in it does, which makes the properties provable by induction.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_state
+    p_pointers :
+    assert property (@(posedge clk) !rst_n
+                     || (u_egress.read_ptr[c] == popped_q[c][EGRESS_SLOT_W-1:0]
+                         && u_egress.write_ptr[c] == pushed_q[c][EGRESS_SLOT_W-1:0]
+                         && int'(u_egress.count[c]) <= EGRESS_DEPTH
+                         && REQ_ID_W'(u_egress.count[c]) == pushed_q[c] - popped_q[c]));
+    for (genvar k = 0; k < EGRESS_DEPTH; k++) begin : g_slot
+      logic live;
+      assign live = EGRESS_SLOT_W'(k) - u_egress.read_ptr[c] < EGRESS_SLOT_W'(u_egress.count[c])
+          || int'(u_egress.count[c]) == EGRESS_DEPTH;
+      p_slot_message :
+      assert property (@(posedge clk) !rst_n || !live
+                       || (u_egress.entry[c][k].id[EGRESS_SLOT_W-1:0] == EGRESS_SLOT_W'(k)
+                           && u_egress.entry[c][k].id - popped_q[c] < pushed_q[c] - popped_q[c]));
+      p_slot_ready :
+      assert property (@(posedge clk) !rst_n || !live
+                       || u_egress.data_ready[c][k] == !(wait_mram_q[c][k] || wait_late_q[c][k]));
+      p_slot_idle :
+      assert property (@(posedge clk) !rst_n || live || (!wait_mram_q[c][k] && !wait_late_q[c][k]));
+      p_wait_one :
+      assert property (@(posedge clk) !rst_n || !wait_mram_q[c][k] || !wait_late_q[c][k]);
+    end
+  end
 endmodule

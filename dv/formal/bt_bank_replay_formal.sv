@@ -3,17 +3,17 @@ module bt_bank_replay_formal
   import bt_pkg::*;
   import bt_bank_pkg::*;
 (
-    input logic                      clk,
-    input logic                      pick_take,
-    input logic                      insert_valid,
-    input logic                      update_valid,
-    input logic                      free_valid,
-    input logic     [  REPLAY_W-1:0] update_index,
-    input blocker_t                  blocker,
-    input logic                      awake,
-    input release_t                  releases,
+    input logic                       clk,
+    input logic                       pick_take,
+    input logic                       insert_valid,
+    input logic                       update_valid,
+    input logic                       free_valid,
+    input logic     [   REPLAY_W-1:0] update_index,
+    input blocker_t                   blocker,
+    input logic                       awake,
+    input release_t                   releases,
     input logic     [WRITE_SEQ_W-1:0] write_done_count,
-    input logic     [  REPLAY_W-1:0] watched
+    input logic     [   REPLAY_W-1:0] watched
 );
 
   localparam int COUNT_W = REPLAY_W + 2;
@@ -101,8 +101,7 @@ module bt_bank_replay_formal
 
   always_ff @(posedge clk) begin
     watched_q <= watched;
-    watched_live_q <= rst_n && entry_valid[watched]
-        && !(free_valid && update_index == watched);
+    watched_live_q <= rst_n && entry_valid[watched] && !(free_valid && update_index == watched);
     for (int j = 0; j < REPLAY_ENTRIES; j++) ahead_q[j] <= older[j][watched];
   end
 

@@ -2,11 +2,11 @@
 module bt_ingress_egress_formal
   import bt_pkg::*;
 (
-    input logic                       clk,
-    input logic      [NUM_BANKS-1:0]  msg_valid,
-    input core_msg_t [NUM_BANKS-1:0]  msg,
-    input logic                       rsp_ready,
-    input logic                       snp_ready
+    input logic                      clk,
+    input logic      [NUM_BANKS-1:0] msg_valid,
+    input core_msg_t [NUM_BANKS-1:0] msg,
+    input logic                      rsp_ready,
+    input logic                      snp_ready
 );
 
   localparam int SEQ_W = REQ_ID_W - BANK_W;
@@ -70,10 +70,10 @@ module bt_ingress_egress_formal
 
   assign rsp_start = rsp_valid && !rsp_busy_q;
   assign snp_start = snp_valid && !snp_busy_q;
-  assign rsp_bank = rsp_id[SEQ_W+:BANK_W];
-  assign rsp_seq = rsp_id[SEQ_W-1:0];
-  assign snp_bank = snp_id[SNP_SLOT_W+:BANK_W];
-  assign snp_seq = snp_addr[OFFSET_W+:SEQ_W];
+  assign rsp_bank  = rsp_id[SEQ_W+:BANK_W];
+  assign rsp_seq   = rsp_id[SEQ_W-1:0];
+  assign snp_bank  = snp_id[SNP_SLOT_W+:BANK_W];
+  assign snp_seq   = snp_addr[OFFSET_W+:SEQ_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,20 +8,20 @@ module bt_mshr_formal
     input logic clk,
 
     // free inputs
-    input mshr_cmd_t                    cmd,
-    input evict_alloc_t                 evict_alloc,
-    input logic                         mram_valid,
-    input logic         [  EVICT_W-1:0] mram_index,
-    input logic                         mram_mshr_valid,
-    input logic         [   MSHR_W-1:0] mram_mshr_index,
-    input logic                         refetch_read,
+    input mshr_cmd_t                      cmd,
+    input evict_alloc_t                   evict_alloc,
+    input logic                           mram_valid,
+    input logic         [    EVICT_W-1:0] mram_index,
+    input logic                           mram_mshr_valid,
+    input logic         [     MSHR_W-1:0] mram_mshr_index,
+    input logic                           refetch_read,
     input logic         [LINE_ADDR_W-1:0] refetch_line,
-    input logic                         rd_ready,
-    input logic                         fill_valid,
-    input logic         [RD_ENTRY_W-1:0] fill_entry,
-    input logic                         wr_ready,
-    input logic                         wr_done,
-    input logic                         watch  // picks the watched eviction
+    input logic                           rd_ready,
+    input logic                           fill_valid,
+    input logic         [ RD_ENTRY_W-1:0] fill_entry,
+    input logic                           wr_ready,
+    input logic                           wr_done,
+    input logic                           watch             // picks the watched eviction
 );
 
   localparam int COUNT_W = 6;
@@ -174,7 +174,7 @@ module bt_mshr_formal
     end else begin
       allocs_q <= allocs_q + COUNT_W'(evict_alloc.valid);
       writes_q <= writes_q + COUNT_W'(write_take);
-      dones_q <= dones_q + COUNT_W'(wr_done);
+      dones_q  <= dones_q + COUNT_W'(wr_done);
       if (mram_valid) mram_wait_q[mram_index] <= 1'b0;
       if (evict_alloc.valid) begin
         mram_wait_q[evict_next_index-1'b1] <= evict_alloc.source == DATA_MRAM;
@@ -215,11 +215,11 @@ module bt_mshr_formal
       watch_slot_q <= '0;
     end else begin
       if (watch_start) begin
-        watch_armed_q <= 1'b1;
+        watch_armed_q  <= 1'b1;
         watch_number_q <= allocs_q;
-        watch_line_q <= evict_alloc.line;
-        watch_slot_q <= evict_next_index - 1'b1;
-        watch_mram_q <= evict_alloc.source == DATA_MRAM;
+        watch_line_q   <= evict_alloc.line;
+        watch_slot_q   <= evict_next_index - 1'b1;
+        watch_mram_q   <= evict_alloc.source == DATA_MRAM;
       end
       if (watch_armed_q && mram_valid && mram_index == watch_slot_q) watch_mram_q <= 1'b0;
       if (watch_armed_q && !watch_written_q && write_take && writes_q == watch_number_q) begin
@@ -244,9 +244,13 @@ module bt_mshr_formal
   assert property (@(posedge clk) !EVICTIONS || !rst_n
                    || COUNT_W'(EVICT_ENTRIES) - COUNT_W'(evict_free_count) == allocs_q - writes_q);
   p_evict_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(evict_valid) == int'(COUNT_W'(allocs_q - writes_q)));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(
+      evict_valid
+  ) == int'(COUNT_W'(allocs_q - writes_q)));
   p_await_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(await_valid) == int'(COUNT_W'(writes_q - dones_q)));
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(
+      await_valid
+  ) == int'(COUNT_W'(writes_q - dones_q)));
   p_evict_freed :
   assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_freed == write_take);
   p_watch_write :
