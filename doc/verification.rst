@@ -779,7 +779,7 @@ banks, eight MSHRs, eviction and replay entries, four egress entries per core), 
      - a snoop-filter row written by any pass lists each line once and gives an exclusive
        entry one holder at most, a grant of E names the only holder of an exclusive entry, and
        a grant of S finds no other core holding the line exclusively
-     - pdr (no state)
+     - k-induction, k = 1 (no state)
 
 The contracts are the assumptions each harness places on the unit's neighbours, and each is
 written beside its ``assume`` in the harness. The ones that carry weight are these:

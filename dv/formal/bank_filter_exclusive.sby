@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang bt_pkg.sv bt_place_pkg.sv bt_migrate_pkg.sv bt_bank_pkg.sv bt_bank_victim.sv bt_bank_step.sv bt_bank_complete.sv bt_bank_request.sv bt_bank_migration.sv bt_bank_decide.sv bt_bank_decide_formal.sv --top bt_bank_decide -G SETS=16
