@@ -118,6 +118,11 @@ def plant(row, build):
     if row["file"] not in lines:
         return row, "file not read by the proof", 0.0
     lines = [copy if line == row["file"] else line for line in lines]
+    # The copy is checked by bmc from reset, so that a caught fault shows a real trace rather
+    # than an induction step that no longer holds.
+    lines = [line for line in lines if not line.startswith("depth ")]
+    lines = [f"mode bmc\ndepth {row['depth']}" if line == "mode prove" else line for line in lines]
+    lines = ["smtbmc yices" if line == "abc pdr" else line for line in lines]
     faulty = os.path.join(work, row["proof"] + ".sby")
     with open(faulty, "w") as handle:
         handle.write("\n".join(lines) + "\n")
