@@ -802,10 +802,14 @@ egress order, MSHR entries, eviction counts and the snoop-filter rules in
 ``bt_bank_checker``, and the bank order of both channels in ``bt_ingress_egress_checker``. The
 replay order and the arbiter bound have no simulation counterpart yet.
 
+With two jobs ``make formal`` took 127 s for the seven proofs on a shared machine, the longest
+being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
+
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
-per proof) to a copy of its file under ``build/formal/faults`` and expects its proof to find a
-counterexample. A fault that is not caught, or whose run ends in an error or a time-out, fails
-the target.
+per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
+it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
+is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
+caught in 90 s.
 
 The MRAM write queue (every accepted line written exactly once, merged or forwarded, and a
 queued write leaving within its bound under a continuous read stream) has no proof yet. Its
