@@ -360,5 +360,145 @@ module bt_bank_checker
                    && p4_pass.opcode == REQ_ATOMIC && mshr_cmd.cmd == MSHR_CMD_FREE
                    |-> !filter_listed);
 
+  // PROOF PROPERTIES
+  // The properties that make formal proves on bt_bank_egress, bt_mshr and bt_bank_decide,
+  // checked here on the whole bank.
+
+  // Egress order
+  // Every message a core's stream sends is the oldest one allocated to it in P4.
+  typedef struct packed {
+    logic                   is_snoop;
+    rsp_op_e                rsp_op;
+    logic [REQ_ID_W-1:0]    id;
+    grant_e                 grant;
+    snp_op_e                snp_op;
+    logic [SNP_SLOT_W-1:0]  snp_slot;
+    logic [LINE_ADDR_W-1:0] line_addr;
+  } stream_msg_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic stream_msg_t stream_msg(input core_msg_t message);
+    stream_msg_t result;
+    result = '0;
+    result.is_snoop = message.is_snoop;
+    if (message.is_snoop) begin
+      result.snp_op = message.snp_op;
+      result.snp_slot = message.snp_slot;
+      result.line_addr = message.line_addr;
+    end else begin
+      result.rsp_op = message.rsp_op;
+      result.id = message.id;
+      result.grant = message.grant;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  stream_msg_t [NUM_CORES-1:0][EGRESS_DEPTH-1:0] stream_q;
+  logic [NUM_CORES-1:0][EGRESS_SLOT_W:0] stream_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_count_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        logic [EGRESS_SLOT_W:0] count;
+        count = stream_count_q[c];
+        if (msg_valid[c] && msg_ready[c] && count != '0) begin
+          for (int k = 0; k < EGRESS_DEPTH - 1; k++) stream_q[c][k] <= stream_q[c][k+1];
+          count = count - 1'b1;
+        end
+        if (egress_first[c].valid && int'(count) < EGRESS_DEPTH) begin
+          stream_q[c][count[EGRESS_SLOT_W-1:0]] <= stream_msg(egress_first[c].msg);
+          count = count + 1'b1;
+        end
+        if (egress_second[c].valid && int'(count) < EGRESS_DEPTH) begin
+          stream_q[c][count[EGRESS_SLOT_W-1:0]] <= stream_msg(egress_second[c].msg);
+          count = count + 1'b1;
+        end
+        stream_count_q[c] <= count;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_stream
+    a_stream_room :
+    assert property (int'(stream_count_q[c]) + int'(egress_first[c].valid)
+                     + int'(egress_second[c].valid) <= EGRESS_DEPTH + int'(msg_valid[c] && msg_ready[c]))
+    else $error("bank: core %0d egress allocated past its depth", c);
+    a_stream_order :
+    assert property (msg_valid[c] |-> stream_count_q[c] != '0 && stream_msg(
+        msg[c]
+    ) == stream_q[c][0])
+    else $error("bank: core %0d egress sent a message out of allocation order", c);
+  end
+
+  // MSHR and eviction entries
+  logic [MSHRS-1:0] mshr_allocated_q;
+  logic [5:0] evict_allocs_q;
+  logic [5:0] evict_writes_q;
+  logic [5:0] evict_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_allocated_q <= '0;
+      evict_allocs_q   <= '0;
+      evict_writes_q   <= '0;
+    end else begin
+      if (mshr_cmd.cmd == MSHR_CMD_ALLOC) mshr_allocated_q[mshr_cmd.index] <= 1'b1;
+      if (mshr_cmd.cmd == MSHR_CMD_FREE) mshr_allocated_q[mshr_cmd.index] <= 1'b0;
+      evict_allocs_q <= evict_allocs_q + 6'(evict_alloc.valid);
+      evict_writes_q <= evict_writes_q + 6'(wr_valid && wr_ready);
+    end
+  end
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_mshr_entry
+    a_mshr_valid :
+    assert property (mshr[m].valid == mshr_allocated_q[m])
+    else $error("bank: MSHR %0d lost or kept past its free", m);
+  end
+
+  assign evict_live = evict_allocs_q - evict_writes_q;
+
+  a_evict_count :
+  assert property (6'(EVICT_ENTRIES) - 6'(evict_free_count) == evict_live && $countones(
+      evict_valid
+  ) == int'(evict_live))
+  else $error("bank: eviction entries do not match allocations less writes");
+
+  // Snoop filter
+  // A written exclusive entry has one holder at most, and a grant of E names the only holder
+  // of an exclusive entry.
+  logic [NUM_CORES-1:0] granted_e;
+  logic [NUM_CORES-1:0] listed_alone;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      granted_e[c] = (egress_first[c].valid && !egress_first[c].msg.is_snoop
+                      && egress_first[c].msg.grant == GRANT_E)
+          || (egress_second[c].valid && !egress_second[c].msg.is_snoop
+              && egress_second[c].msg.grant == GRANT_E);
+      listed_alone[c] = 1'b0;
+      for (int w = 0; w < SF_WAYS; w++) begin
+        if (new_sf_valid[w] && new_sf_tag[w] == p4_pass.line[LINE_ADDR_W-1-:SF_TAG_W]
+            && new_sf_exclusive[w] && new_sf_presence[w] == NUM_CORES'(1) << c) begin
+          listed_alone[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_filter_way
+    a_sf_exclusive_one :
+    assert property (p4_pass.valid && new_sf_valid[w] && new_sf_exclusive[w] |-> $countones(
+        new_sf_presence[w]
+    ) <= 1)
+    else $error("bank: filter way %0d gives two cores a line in E or M", w);
+  end
+
+  a_sf_grant_e :
+  assert property (p4_pass.valid && p4_commit && filter_known |-> (granted_e & ~listed_alone) == '0)
+  else $error("bank: E granted to a core that the filter does not list alone");
+
 endmodule
 `endif
