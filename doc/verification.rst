@@ -793,6 +793,9 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   copy, and hold the line data at zero.
 * ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
   a replayed pass once.
+* The two ``bt_mshr`` proofs each hold the other half of the unit idle, so ``mshr_entries``
+  sees no eviction traffic and ``mshr_evictions`` no MSHR command. The read hazard of an MSHR
+  against the eviction entries is therefore not part of either proof.
 
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
