@@ -802,8 +802,8 @@ entry can be replayed, wait again and wake again while a younger one waits.
 
 The same properties run in simulation as concurrent assertions in the units' bound checkers:
 egress order, MSHR entries, eviction counts and the snoop-filter rules in
-``bt_bank_checker``, and the bank order of both channels in ``bt_ingress_egress_checker``. The
-replay order and the arbiter bound have no simulation counterpart yet.
+``bt_bank_checker``, and the bank order of both channels and the grant bound of their two
+arbiters in ``bt_ingress_egress_checker``. The replay order has no simulation counterpart yet.
 
 With two jobs ``make formal`` took 127 s for the seven proofs on a shared machine, the longest
 being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
