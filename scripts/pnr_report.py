@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Print one line per layout run of syn/pnr/units.txt from its reports in build/pnr/<unit>."""
+import argparse
+import json
+import os
+import re
+import sys
+
+PERIOD_PS = 2083
+
+
+class Missing(Exception):
+    pass
+
+
+def load_json(path):
+    if not os.path.isfile(path):
+        raise Missing(f"no {path}")
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def metric(data, key, path):
+    if key not in data:
+        raise Missing(f"no {key} in {path}")
+    return data[key]
+
+
+def final_checks(path):
+    if not os.path.isfile(path):
+        raise Missing(f"no {path}")
+    values = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"^(setup_wc|hold_bc|setup_bc|hold_wc|unrouted) (-?[0-9.]+)$", line)
+            if match:
+                values[match.group(1)] = float(match.group(2))
+    for key in ("setup_wc", "hold_bc", "unrouted"):
+        if key not in values:
+            raise Missing(f"no {key} line in {path}")
+    return values
+
+
+def drc_count(path):
+    # An empty report means no violation. Each violation starts with a "violation type" line.
+    if not os.path.isfile(path):
+        raise Missing(f"no {path}")
+    with open(path) as handle:
+        return sum(1 for line in handle if line.startswith("violation type"))
+
+
+def unit_line(runs, unit):
+    base = os.path.join(runs, unit, "flow")
+    logs = os.path.join(base, "logs", "asap7", unit, "base")
+    reports = os.path.join(base, "reports", "asap7", unit, "base")
+    finish_path = os.path.join(logs, "6_report.json")
+    route_path = os.path.join(logs, "5_2_route.json")
+    finish = load_json(finish_path)
+    route = load_json(route_path)
+    cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
+    macros = metric(finish, "finish__design__instance__count__macros", finish_path)
+    area = metric(finish, "finish__design__instance__area", finish_path)
+    utilization = metric(finish, "finish__design__instance__utilization", finish_path)
+    route_drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    report_drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+    checks = final_checks(os.path.join(runs, unit, "final.txt"))
+    drc = max(route_drc, report_drc)
+    passed = (checks["setup_wc"] >= 0 and checks["hold_bc"] >= 0 and drc == 0
+              and checks["unrouted"] == 0)
+    return passed, (f"{unit:<16} {cells:>8} {macros:>6} {area:>11.1f} {100 * utilization:>6.1f} "
+                    f"{checks['setup_wc']:>9.1f} {checks['hold_bc']:>8.1f} {drc:>5} "
+                    f"{int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL'}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--unit", help="report only this unit")
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        units = [line.split()[0] for line in handle if line.strip() and not line.startswith("#")]
+    if args.unit:
+        if args.unit not in units:
+            sys.exit(f"pnr_report: {args.unit} is not in {args.table}")
+        units = [args.unit]
+
+    print(f"{'unit':<16} {'cells':>8} {'macros':>6} {'area_um2':>11} {'util%':>6} "
+          f"{'setup_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8}  result   (ps at {PERIOD_PS})")
+    failed = []
+    for unit in units:
+        try:
+            passed, line = unit_line(args.runs, unit)
+        except Missing as error:
+            print(f"{unit:<16} MISSING  {error}")
+            failed.append(unit)
+            continue
+        print(line)
+        if not passed:
+            failed.append(unit)
+    print(f"pnr_report: {len(units) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

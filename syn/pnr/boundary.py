@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Classify the ports of one unit: outputs driven straight from a register, inputs that reach
+registers only, and input-to-output paths through logic alone."""
+import argparse
+import json
+import os
+import subprocess
+import sys
+import tempfile
+
+SEQUENTIAL = ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$aldff",
+              "$aldffe", "$dffsr", "$dffsre")
+# Cells whose outputs follow no input in the same cycle: registers, macros and the clock gate.
+MACRO_PREFIXES = ("fakeram", "fakeregfile", "ICG")
+
+
+def run_yosys(top, params, flist, json_path):
+    settings = " ".join(f"-G {name}={value}" for name, value in params)
+    script = f"""
+read_slang --best-effort-hierarchy --allow-toplevel-iface-ports -D SYNTHESIS \
+  --top {top} {settings} -f {flist} syn/macro_blackboxes.sv
+hierarchy -check -top {top}
+proc
+flatten
+opt -full
+opt_dff
+memory -nomap
+opt_clean -purge
+write_json {json_path}
+"""
+    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"boundary: yosys failed on {top}\n{result.stderr[-3000:]}")
+
+
+def is_sequential(cell):
+    kind = cell["type"]
+    return kind in SEQUENTIAL or kind.startswith("$mem") or kind.startswith(MACRO_PREFIXES)
+
+
+def classify(netlist, top):
+    module = netlist["modules"][top]
+    ports = module["ports"]
+    cells = module["cells"]
+
+    # BIT DRIVERS AND LOADS
+    driver = {}
+    loads = {}
+    for name, cell in cells.items():
+        directions = cell.get("port_directions", {})
+        for pin, bits in cell["connections"].items():
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if directions.get(pin) == "output":
+                    driver[bit] = (name, pin)
+                else:
+                    loads.setdefault(bit, []).append((name, pin))
+
+    def data_pin(cell, pin):
+        return pin in ("D", "EN", "SRST", "CE") or cell["type"].startswith(MACRO_PREFIXES) \
+            or cell["type"].startswith("$mem")
+
+    # INPUTS
+    # An input is register-fed when every load of every bit is a register or macro pin.
+    input_class = {}
+    for name, port in ports.items():
+        if port["direction"] != "input":
+            continue
+        direct = True
+        for bit in port["bits"]:
+            for cell_name, pin in loads.get(bit, []):
+                cell = cells[cell_name]
+                if not (is_sequential(cell) and data_pin(cell, pin)):
+                    direct = False
+        input_class[name] = "register" if direct else "logic"
+
+    # OUTPUTS
+    output_class = {}
+    for name, port in ports.items():
+        if port["direction"] != "output":
+            continue
+        direct = True
+        for bit in port["bits"]:
+            if isinstance(bit, str):
+                continue
+            source = driver.get(bit)
+            if source is None:
+                input_bits = {b for p in ports.values() if p["direction"] == "input"
+                              for b in p["bits"]}
+                direct = direct and bit not in input_bits
+                continue
+            if not is_sequential(cells[source[0]]):
+                direct = False
+        output_class[name] = "register" if direct else "logic"
+
+    # FEEDTHROUGH
+    # Walk forward from each input through combinational cells to the outputs it reaches.
+    output_of_bit = {}
+    for name, port in ports.items():
+        if port["direction"] == "output":
+            for bit in port["bits"]:
+                output_of_bit.setdefault(bit, set()).add(name)
+    through = {}
+    for name, port in ports.items():
+        if port["direction"] != "input" or name == "clk":
+            continue
+        reached = set()
+        seen = set()
+        frontier = [b for b in port["bits"] if not isinstance(b, str)]
+        while frontier:
+            bit = frontier.pop()
+            if bit in seen:
+                continue
+            seen.add(bit)
+            reached |= output_of_bit.get(bit, set())
+            for cell_name, _pin in loads.get(bit, []):
+                cell = cells[cell_name]
+                if is_sequential(cell):
+                    continue
+                for pin, bits in cell["connections"].items():
+                    if cell.get("port_directions", {}).get(pin) == "output":
+                        frontier.extend(b for b in bits if not isinstance(b, str))
+        if reached:
+            through[name] = sorted(reached)
+    return input_class, output_class, through
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--flist", required=True)
+    parser.add_argument("--params", nargs="*", default=[])
+    args = parser.parse_args()
+    if len(args.params) % 2:
+        sys.exit("boundary: parameters come as name and value pairs")
+    params = list(zip(args.params[0::2], args.params[1::2]))
+
+    with tempfile.TemporaryDirectory() as folder:
+        flat = os.path.join(folder, "files.f")
+        listed = subprocess.run([sys.executable, "scripts/flist.py", args.flist, "rtl/lib/synth.f"],
+                                capture_output=True, text=True, check=True).stdout
+        with open(flat, "w") as handle:
+            handle.write(listed)
+        json_path = os.path.join(folder, "netlist.json")
+        run_yosys(args.top, params, flat, json_path)
+        with open(json_path) as handle:
+            netlist = json.load(handle)
+
+    input_class, output_class, through = classify(netlist, args.top)
+    for name in sorted(input_class):
+        print(f"input {input_class[name]} {name}")
+    for name in sorted(output_class):
+        print(f"output {output_class[name]} {name}")
+    for name in sorted(through):
+        print(f"through {name} {' '.join(through[name])}")
+
+
+if __name__ == "__main__":
+    main()
