@@ -45,3 +45,57 @@ else
 	  || { tail -n 30 $$dir/final.txt; echo "pnr: $(UNIT) corner checks failed"; exit 1; }
 	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)
 endif
+
+# GATE-LEVEL TEST
+# make gate synthesizes bt_l2 at GATE_SETS sets per bank, checks in Icarus that every control
+# output is known after reset from an all-X start, and runs GATE_TEST of dv/tests.txt in
+# Verilator against the netlist. GATE_REUSE=1 keeps the netlist of the last run.
+GATE_SETS ?= 16
+GATE_TEST ?= top_flows_small
+GATE_REUSE ?= 0
+GATE_DIR := $(abspath $(BUILD)/gate)
+GATE_NETLIST := $(GATE_DIR)/synth/flow/results/asap7/bt_l2/base/1_2_yosys.v
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SIMPLE_RVT_TT_201020,$(GATE_CELLS)/asap7sc7p5t_$(group).v)
+
+gate:
+	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
+	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_NETLIST) ]]; then \
+	  $(MAKE) --no-print-directory synth BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
+	fi
+	@[[ -f $(GATE_NETLIST) ]] || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@sed 's/^module bt_l2(/module bt_l2_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@grep -q '^module bt_l2_netlist(' $(GATE_DIR)/netlist.v || { echo "gate: no bt_l2 module in the netlist"; exit 1; }
+	@rm -rf $(GATE_DIR)/x && mkdir -p $(GATE_DIR)/x
+	@echo "gate: reset X check in Icarus, log in $(GATE_DIR)/x/sim.log"
+	@iverilog -g2012 -gspecify -o $(GATE_DIR)/x/sim dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/ramsyn/macro_models.sv \
+	  > $(GATE_DIR)/x/build.log 2>&1 || { tail -n 20 $(GATE_DIR)/x/build.log; echo "gate: Icarus build failed"; exit 1; }
+	@vvp -n $(GATE_DIR)/x/sim > $(GATE_DIR)/x/sim.log 2>&1; \
+	  grep -E "^(FAIL|l2_ready|[0-9]+ control)" $(GATE_DIR)/x/sim.log; \
+	  grep -qx "TEST PASSED" $(GATE_DIR)/x/sim.log || { echo "gate: X check failed"; exit 1; }
+	@rm -rf $(GATE_DIR)/test && mkdir -p $(GATE_DIR)/test
+	@line="$$(awk -v name=$(GATE_TEST) '$$1 == name' dv/tests.txt)"; \
+	[[ -n "$$line" ]] || { echo "gate: $(GATE_TEST) is not in dv/tests.txt"; exit 1; }; \
+	set -- $$line; shift 3; seed=1; plusargs=""; \
+	for arg in "$$@"; do \
+	  case $$arg in +verilator+seed+*) seed=$${arg#+verilator+seed+};; *) plusargs="$$plusargs $$arg";; esac; \
+	done; \
+	python3 scripts/flist.py dv/gate/tb_gate.f > $(GATE_DIR)/test/files.f || exit 1; \
+	echo "gate: $(GATE_TEST) in Verilator, log in $(GATE_DIR)/test/sim.log"; \
+	verilator --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign unique --x-initial unique \
+	  --top-module tb_top --Mdir $(GATE_DIR)/test/obj -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) \
+	  +define+BT_GATE_SETS_PER_BANK=$(GATE_SETS) -f $(GATE_DIR)/test/files.f $(GATE_DIR)/netlist.v \
+	  $(GATE_COMB_CELLS) > $(GATE_DIR)/test/build.log 2>&1 \
+	  && make -C $(GATE_DIR)/test/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
+	  >> $(GATE_DIR)/test/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/test/build.log; echo "gate: Verilator build failed"; exit 1; }; \
+	/usr/bin/time -v -o $(GATE_DIR)/test/time.txt $(GATE_DIR)/test/obj/sim +verilator+rand+reset+2 \
+	  +verilator+seed+$$seed $$plusargs > $(GATE_DIR)/test/sim.log 2>&1; status=$$?; \
+	tail -n 5 $(GATE_DIR)/test/sim.log; \
+	if [[ $$status != 0 ]] || ! grep -q "TEST PASSED" $(GATE_DIR)/test/sim.log \
+	  || grep -qE "^%(Error|Fatal)|Assertion failed" $(GATE_DIR)/test/sim.log; then \
+	  echo "gate: $(GATE_TEST) failed against the netlist"; exit 1; \
+	fi; \
+	echo "gate: passed"
