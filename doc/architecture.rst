@@ -1109,3 +1109,60 @@ the restore and tag-read registers behind the banks' ``tag_rd_ready``, ``tag_wr_
 ``tag_rsp_valid`` had -269 to -622 ps, so the late part is in the banks. The engine now sends
 its tag reads and writes through two-entry queues, and those three signals reach only queue
 pointers and a registered count. The full-size netlist has not been rerun since.
+
+Boundary timing
+---------------
+
+The block is laid out unit by unit (``make pnr``), so each unit is timed against budgets at its
+ports rather than against its neighbours. A path between two units is split at the port by what
+each side holds. Every port falls into one of the classes below, and the same budgets apply to
+every unit and every run (``syn/pnr/constraints.sdc``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port class
+     - unit side
+     - maximum delay outside the unit
+     - minimum delay outside the unit
+   * - output launched by a register or macro
+     - clock to output
+     - 1,458 ps (70% of 2,083 ps)
+     - 0 ps
+   * - output behind logic
+     - half the period
+     - 1,042 ps (50%)
+     - 0 ps
+   * - input that reaches registers and macro pins only
+     - setup at the register
+     - 1,458 ps (70%)
+     - 0 ps
+   * - input that reaches logic
+     - half the period
+     - 1,042 ps (50%)
+     - 0 ps
+   * - input or output on a path that crosses the unit through logic alone
+     - 40% of the period
+     - 625 ps (30%) on each side
+     - 0 ps
+
+A register-launched output leaves most of the period to the receiver, and an input that feeds
+only registers does the same for the sender. Two units that meet with logic on both sides of a
+port take half each. Where a unit has a register on one side of a port and its neighbour has
+logic on the other, the two budgets add up to 80% of the period, so the split is safe in
+either direction. A path that crosses a unit combinationally is charged twice, once at each
+neighbour. We give it 30% of the period on each side and leave 40% for the crossing. This split
+is not safe when both neighbours also take half the period for logic of their own, and such
+paths (``paddr`` to ``maint_cmd`` in ``bt_regs``, for example) need a check on the assembled
+block.
+
+The minimum delays give no credit for the neighbour's clock-to-output time or for clock skew.
+Hold is then met at every port even with the launching or capturing register right at the
+boundary. Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 3.9 fF.
+
+The class of each port is read from the elaborated RTL of the unit (``syn/pnr/boundary.py``)
+at the start of every run and written to ``boundary.txt`` in the run folder. An output counts
+as register-launched when every bit is driven by a flip-flop or a macro output. An input counts
+as register-fed when every load of every bit is a data, enable or reset pin of a flip-flop or a
+pin of a macro. The crossing paths are found by walking forward from each input through
+combinational cells. A port without a class stops the run.
