@@ -18,17 +18,18 @@ ifeq ($(UNIT),)
 else
 	@line="$$(awk -v unit=$(UNIT) '$$1 == unit' $(PNR_TABLE))"; \
 	[[ -n "$$line" ]] || { echo "pnr: $(UNIT) is not in $(PNR_TABLE)"; exit 1; }; \
-	set -- $$line; top=$$2; flist=$$3; utilization=$$4; shift 4; \
+	set -- $$line; top=$$2; flist=$$3; utilization=$$4; blackboxes=$${5//,/ }; shift 5; \
+	[[ $$blackboxes != - ]] || blackboxes=""; \
 	dir=$(PNR_ROOT)/$(UNIT); rm -rf $$dir; mkdir -p $$dir/src $$dir/flow; \
-	echo "$$*" > $$dir/params.txt; \
+	echo "$$*" > $$dir/params.txt; echo "$$blackboxes" > $$dir/blackboxes.txt; \
 	python3 scripts/flist.py $$flist rtl/lib/synth.f > $$dir/sources.txt || exit 1; \
 	while read -r file; do \
 	  mkdir -p $$dir/src/$$(dirname $$file); cp $$file $$dir/src/$$file; echo $$dir/src/$$file; \
 	done < $$dir/sources.txt > $$dir/files.txt; \
-	python3 syn/pnr/boundary.py --top $$top --flist $$flist --params $$* > $$dir/boundary.txt \
-	  || { echo "pnr: $(UNIT) port classes failed"; exit 1; }; \
+	python3 syn/pnr/boundary.py --top $$top --flist $$flist --params $$* --blackboxes $$blackboxes \
+	  > $$dir/boundary.txt || { echo "pnr: $(UNIT) port classes failed"; exit 1; }; \
 	cp syn/config.mk $$dir/synth_config.mk; \
-	cp syn/pnr/config.mk syn/pnr/constraints.sdc $$dir/; \
+	cp syn/pnr/config.mk syn/pnr/constraints.sdc syn/pnr/glue.tcl $$dir/; \
 	cp syn/share_bank.tcl $$dir/; \
 	echo "pnr: $(UNIT) ($$top $$*), log in $$dir/flow/flow.log"; \
 	cd $$dir/flow && TMPDIR=/tmp TERM=xterm /usr/bin/time -v -o $$dir/flow/time.txt \

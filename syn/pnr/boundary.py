@@ -14,12 +14,14 @@ SEQUENTIAL = ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", 
 MACRO_PREFIXES = ("fakeram", "fakeregfile", "ICG")
 
 
-def run_yosys(top, params, flist, json_path):
+def run_yosys(top, params, flist, blackboxes, folder, json_path):
     settings = " ".join(f"-G {name}={value}" for name, value in params)
+    glue = "tcl syn/pnr/glue.tcl" if blackboxes else ""
     script = f"""
-read_slang --best-effort-hierarchy --allow-toplevel-iface-ports -D SYNTHESIS \
+read_slang --keep-hierarchy --allow-toplevel-iface-ports -D SYNTHESIS \
   --top {top} {settings} -f {flist} syn/macro_blackboxes.sv
 hierarchy -check -top {top}
+{glue}
 proc
 flatten
 opt -full
@@ -28,7 +30,10 @@ memory -nomap
 opt_clean -purge
 write_json {json_path}
 """
-    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
+    environment = dict(os.environ, PNR_GLUE_TOP=top, PNR_BLACKBOXES=" ".join(blackboxes),
+                       PNR_GLUE_WIRES=os.path.join(folder, "wires.txt"))
+    result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True,
+                            env=environment)
     if result.returncode != 0:
         sys.exit(f"boundary: yosys failed on {top}\n{result.stderr[-3000:]}")
 
@@ -131,6 +136,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--flist", required=True)
     parser.add_argument("--params", nargs="*", default=[])
+    parser.add_argument("--blackboxes", nargs="*", default=[],
+                        help="parts of the unit left out as black boxes")
     args = parser.parse_args()
     if len(args.params) % 2:
         sys.exit("boundary: parameters come as name and value pairs")
@@ -143,7 +150,7 @@ def main():
         with open(flat, "w") as handle:
             handle.write(listed)
         json_path = os.path.join(folder, "netlist.json")
-        run_yosys(args.top, params, flat, json_path)
+        run_yosys(args.top, params, flat, args.blackboxes, folder, json_path)
         with open(json_path) as handle:
             netlist = json.load(handle)
 

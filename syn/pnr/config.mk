@@ -9,6 +9,20 @@ include $(PNR_DIR)/synth_config.mk
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SDC_FILE = $(PNR_DIR)/constraints.sdc
 
+# Every run, bt_l2 included, takes its parameters from the unit table, and the banks of bt_l2
+# are black boxes here, so the shared bank body of make synth does not apply.
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_CANONICALIZE_TCL =
+
+# GLUE
+export PNR_BLACKBOXES := $(shell cat $(PNR_DIR)/blackboxes.txt)
+ifneq ($(strip $(PNR_BLACKBOXES)),)
+export PNR_GLUE_TOP = $(PNR_TOP)
+export PNR_GLUE_WIRES = $(PNR_DIR)/wires_only.txt
+export SYNTH_CANONICALIZE_TCL = $(PNR_DIR)/glue.tcl
+endif
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
