@@ -7,6 +7,8 @@ PNR_ROOT := $(abspath $(BUILD)/pnr)
 UNIT ?=
 PNR_STEP ?= finish
 
+.PHONY: pnr-checks gate
+
 pnr:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "pnr: no flow scripts in $(FLOW_HOME)"; exit 1; }
 ifeq ($(UNIT),)
@@ -35,7 +37,15 @@ else
 	cd $$dir/flow && TMPDIR=/tmp TERM=xterm /usr/bin/time -v -o $$dir/flow/time.txt \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$dir/config.mk PNR_DIR=$$dir PNR_UNIT=$(UNIT) \
 	  PNR_TOP=$$top CORE_UTILIZATION=$$utilization $(PNR_STEP) > $$dir/flow/flow.log 2>&1 \
-	  || { tail -n 30 $$dir/flow/flow.log; echo "pnr: $(UNIT) flow failed"; exit 1; }; \
+	  || { tail -n 30 $$dir/flow/flow.log; echo "pnr: $(UNIT) flow failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-checks UNIT=$(UNIT)
+endif
+
+# Both corners and the unrouted nets on a finished run, and its line of the report.
+pnr-checks:
+	@line="$$(awk -v unit=$(UNIT) '$$1 == unit' $(PNR_TABLE))"; \
+	[[ -n "$$line" ]] || { echo "pnr: $(UNIT) is not in $(PNR_TABLE)"; exit 1; }; \
+	set -- $$line; top=$$2; dir=$(PNR_ROOT)/$(UNIT); \
 	flow="make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$dir/config.mk PNR_DIR=$$dir PNR_UNIT=$(UNIT) PNR_TOP=$$top"; \
 	wc_libs="$$(cd $$dir/flow && $$flow --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
 	bc_libs="$$(cd $$dir/flow && $$flow --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"; \
@@ -45,7 +55,6 @@ else
 	  openroad -no_init -no_splash -exit syn/pnr/final_checks.tcl > $$dir/final.txt 2>&1 \
 	  || { tail -n 30 $$dir/final.txt; echo "pnr: $(UNIT) corner checks failed"; exit 1; }
 	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)
-endif
 
 # GATE-LEVEL TEST
 # make gate synthesizes bt_l2 at GATE_SETS sets per bank, checks in Icarus that every control
