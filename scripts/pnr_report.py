@@ -65,11 +65,13 @@ def unit_line(runs, unit):
     report_drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
     checks = final_checks(os.path.join(runs, unit, "final.txt"))
     drc = max(route_drc, report_drc)
+    tree_path = os.path.join(runs, unit, "tree.txt")
+    tree = open(tree_path).read().strip() if os.path.isfile(tree_path) else "-"
     passed = (checks["setup_wc"] >= 0 and checks["hold_bc"] >= 0 and drc == 0
               and checks["unrouted"] == 0)
     return passed, (f"{unit:<16} {cells:>8} {macros:>6} {area:>11.1f} {100 * utilization:>6.1f} "
                     f"{checks['setup_wc']:>9.1f} {checks['hold_bc']:>8.1f} {drc:>5} "
-                    f"{int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL'}")
+                    f"{int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL':<6} {tree}")
 
 
 def main():
@@ -87,7 +89,7 @@ def main():
         units = [args.unit]
 
     print(f"{'unit':<16} {'cells':>8} {'macros':>6} {'area_um2':>11} {'util%':>6} "
-          f"{'setup_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8}  result   (ps at {PERIOD_PS})")
+          f"{'setup_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8}  result tree   (ps at {PERIOD_PS})")
     failed = []
     for unit in units:
         try:

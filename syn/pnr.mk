@@ -24,6 +24,9 @@ else
 	[[ $$blackboxes != - ]] || blackboxes=""; \
 	dir=$(PNR_ROOT)/$(UNIT); rm -rf $$dir; mkdir -p $$dir/src $$dir/flow; \
 	echo "$$*" > $$dir/params.txt; echo "$$blackboxes" > $$dir/blackboxes.txt; \
+	tree="$$(git rev-parse --short=12 HEAD 2>/dev/null || echo unknown)"; \
+	[[ -z "$$(git status --porcelain -- rtl syn 2>/dev/null)" ]] || tree="$$tree+changes"; \
+	echo "$$tree" > $$dir/tree.txt; \
 	python3 scripts/flist.py $$flist rtl/lib/synth.f > $$dir/sources.txt || exit 1; \
 	while read -r file; do \
 	  mkdir -p $$dir/src/$$(dirname $$file); cp $$file $$dir/src/$$file; echo $$dir/src/$$file; \
