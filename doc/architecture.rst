@@ -1165,4 +1165,5 @@ at the start of every run and written to ``boundary.txt`` in the run folder. An 
 as register-launched when every bit is driven by a flip-flop or a macro output. An input counts
 as register-fed when every load of every bit is a data, enable or reset pin of a flip-flop or a
 pin of a macro. The crossing paths are found by walking forward from each input through
-combinational cells. A port without a class stops the run.
+combinational cells. A port without a class stops the run. In a glue run the pins of the
+black-boxed parts become ports of the glue and are classed in the same way, from the glue side.
