@@ -60,9 +60,10 @@ pnr-checks:
 	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)
 
 # GATE-LEVEL TEST
-# make gate synthesizes bt_l2 at GATE_SETS sets per bank, checks in Icarus that every control
-# output is known after reset from an all-X start, and runs GATE_TEST of dv/tests.txt in
-# Verilator against the netlist. GATE_REUSE=1 keeps the netlist of the last run.
+# make gate synthesizes bt_l2 at GATE_SETS sets per bank (the netlist only, without the timing
+# steps of make synth), checks in Icarus that every control output is known after reset from an
+# all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against the netlist.
+# GATE_REUSE=1 keeps the netlist of the last run.
 GATE_SETS ?= 16
 GATE_TEST ?= top_flows_small
 GATE_REUSE ?= 0
@@ -75,7 +76,7 @@ GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_
 gate:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
 	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_NETLIST) ]]; then \
-	  $(MAKE) --no-print-directory synth BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
+	  $(MAKE) --no-print-directory synth-flow BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
 	fi
 	@[[ -f $(GATE_NETLIST) ]] || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
 	@sed 's/^module bt_l2(/module bt_l2_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
