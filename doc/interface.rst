@@ -777,17 +777,23 @@ difference, the request updates its stream as follows.
      - none
    * - ``D`` equals the stride
      - last ``L``, confidence + 1, saturating at 3
-   * - any other ``D`` from -63 to 63
+   * - any other ``D``, confidence 2 or 3
+     - confidence - 1, last and stride kept
+   * - any other ``D`` from -63 to 63, confidence 0 or 1
      - last ``L``, stride ``D``, confidence 1
-   * - ``D`` below -63 or above 63
+   * - ``D`` below -63 or above 63, confidence 0 or 1
      - last ``L``, stride 0, confidence 0
 
-When the confidence after the update is 2 or more, the request asks for a prefetch of line
-``T = L + 2 * stride``, as long as ``T`` is in the same 4 KB page as ``L`` (``T[33:6]`` equals
-``L[33:6]``). The prefetcher does not cross a page because the L2 sees physical addresses, and
-the next page may belong to another mapping. A stream that has seen the line addresses ``A``,
-``A + s`` and ``A + 2s`` therefore asks for ``A + 4s``, and every further step of the stream asks
-for the line two strides ahead.
+The rows are taken in order, and the confidence in a condition is the one before the update. A
+single access off the stride therefore costs an established stream one step of confidence and
+leaves its last line where it was, so the next access on the stride matches again.
+
+A request whose ``D`` equals the stride and that leaves the confidence at 2 or more asks for a
+prefetch of line ``T = L + 2 * stride``, as long as ``T`` is in the same 4 KB page as ``L``
+(``T[33:6]`` equals ``L[33:6]``). No other request asks for a prefetch. The prefetcher does not
+cross a page because the L2 sees physical addresses, and the next page may belong to another
+mapping. A stream that has seen the line addresses ``A``, ``A + s`` and ``A + 2s`` therefore asks
+for ``A + 4s``, and every further step of the stream asks for the line two strides ahead.
 
 Every stream is invalid after reset and in every cycle in which ``prefetch_en`` is 0. Software
 changes ``prefetch_en`` while the cores have no request in flight, because a ReadShared accepted
@@ -803,9 +809,14 @@ needs.
 * A prefetch is sent to a bank only in a cycle in which no demand request goes to that bank, and
   only while the core holds at least two credits for it, so a demand request of that core always
   finds a slot.
-* A prefetch that is not sent within two cycles, or that is displaced by the core's next
-  prefetch, is dropped. Prefetches are never queued.
-* While ``prefetch_en`` is 0 no prefetch is sent, and one not yet sent is discarded without
+* Each stream holds at most one prefetch waiting to be sent, from the third cycle after the
+  ReadShared that asked for it was accepted. It waits until it is sent, or until its stream asks
+  for the next prefetch, which displaces it. A displaced prefetch is dropped.
+* A core offers one waiting prefetch per cycle and takes its streams in turn. The offer goes to
+  the first waiting stream after the one offered in the last cycle that had an offer, in the
+  order 0, 1, 2, 3 and around. Stream 0 comes first after reset and after ``prefetch_en`` was 0.
+  An offer that is not sent leaves its prefetch waiting.
+* While ``prefetch_en`` is 0 no prefetch is sent, and the waiting ones are discarded without
   being counted.
 
 ``PERF[2]`` counts the prefetches sent to a bank and ``PERF[3]`` those dropped, over all cores.
