@@ -134,20 +134,31 @@ registered steps:
   taken, with its range check;
 * cycle ``t + 2``: the stream is written, and the target line and its bank are formed. The target
   only adds twice the stride to the line within the 4 KB page, an 8-bit add;
-* cycles ``t + 3`` and ``t + 4``: the prefetch is offered from a one-entry issue slot.
+* from cycle ``t + 3``: the prefetch waits in its stream's entry and can be offered.
 
-The update step writes the owner and the last line on every trigger, so a trigger one cycle
-behind another on the same stream takes both from the update step. Stride and confidence are
-read only in the update step, one cycle after the previous write, and need no forwarding.
+The update step writes the owner on every trigger and the last line on every trigger except an
+access off the stride of a stream with confidence 2 or 3, which keeps it. A trigger one cycle
+behind another on the same stream therefore takes the owner from the update step, and the last
+line from the update step unless that step keeps it, in which case the stream's own copy is
+already right. The choice is made from the update step's registers before the 34-bit
+subtraction. Stride and confidence are read only in the update step, one cycle after the previous
+write, and need no forwarding.
+
+Each stream has one entry for a waiting prefetch (line, bank and PC, 48 bits). A new prefetch of
+the stream replaces the entry, and if the old one was not taken in that cycle it is counted as
+dropped. The core offers the first waiting entry at or after a turn pointer, and the pointer
+moves past the offered stream in every cycle with an offer, so a prefetch that its bank refuses
+does not hold back the core's other streams. An offer is a 4-way select from registers, and the
+ingress answers it in the same cycle.
 
 Each bank has a second round-robin arbiter for prefetches. It grants only in a cycle in which no
 demand slot of any core asks for the bank, and only to a core that holds at least two credits for
-it. A sent prefetch takes a credit, which the bank returns at P4 like any other. A prefetch that
-is not granted in its two offer cycles, or that a newer prefetch of the core displaces, is dropped.
+it. A sent prefetch takes a credit, which the bank returns at P4 like any other.
 ``prefetch_issued`` pulses in the cycle after the grant and ``prefetch_dropped`` in the cycle
-after the last offer. While ``prefetch_en`` is 0 the streams, the steps and the slot are cleared
-and no drop is counted. The demand path is unchanged, so the unloaded hit latencies stay as they
-were.
+after the displacement, and both can pulse in the same cycle for two streams. While
+``prefetch_en`` is 0 the streams, the steps and the waiting entries are cleared, the turn returns
+to stream 0 and no drop is counted. The demand path is unchanged, so the unloaded hit latencies
+stay as they were.
 
 Each bank keeps one ordered stream per core for its responses and snoops. An entry is allocated
 in P4 in decision order and its data may arrive later (two cycles for SRAM, about fifteen for

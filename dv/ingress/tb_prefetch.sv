@@ -5,8 +5,8 @@ module tb_prefetch;
   import bt_tb_pkg::*;
 
   localparam int History = 64;  // cycles of bank-side history kept for the issue checks
-  localparam int OfferCycles = 2;
-  localparam int OfferDelay = 3;  // trigger accept to the first offer cycle
+  localparam int UpdateDelay = 2;  // trigger accept to the cycle that displaces or fills a stream
+  localparam int IdleLimit = 50_000;  // cycles wait_idle waits before it reports a stuck prefetch
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -116,12 +116,19 @@ module tb_prefetch;
   } stream_t;
 
   typedef struct {
+    int     stream;
     longint line;
     int     pc;
-    longint first;  // first offer cycle
-    longint last;   // last offer cycle, shortened when the next candidate arrives
     int     bank;
+    longint at;      // cycle in which it reaches its stream
   } candidate_t;
+
+  typedef struct {
+    bit     valid;
+    longint line;
+    int     pc;
+    int     bank;
+  } waiting_t;
 
   typedef struct {
     int     opcode;
@@ -138,10 +145,12 @@ module tb_prefetch;
     int     gap;     // idle cycles before the request
   } command_t;
 
-  stream_t    streams[NUM_CORES][4];
-  candidate_t candidates[NUM_CORES][$];
-  demand_t    pending[NUM_CORES][NUM_BANKS][$];
-  command_t   commands[NUM_CORES][$];
+  stream_t streams[NUM_CORES][4];
+  candidate_t candidates[NUM_CORES][$];  // asked for, not yet at their stream
+  waiting_t waiting[NUM_CORES][4];
+  int turn[NUM_CORES];  // first stream the next offer looks at
+  demand_t pending[NUM_CORES][NUM_BANKS][$];
+  command_t commands[NUM_CORES][$];
 
   function automatic int spec_bank(input longint addr);
     int bank;
@@ -161,14 +170,17 @@ module tb_prefetch;
 
   function automatic void model_clear();
     for (int core = 0; core < NUM_CORES; core++) begin
-      for (int stream = 0; stream < 4; stream++) streams[core][stream].valid = 0;
+      for (int stream = 0; stream < 4; stream++) begin
+        streams[core][stream].valid = 0;
+        waiting[core][stream].valid = 0;
+      end
+      turn[core] = 0;
     end
   endfunction
 
-  // Returns 1 and the target line when the ReadShared asks for a prefetch.
+  // Returns 1, the stream and the target line when the ReadShared asks for a prefetch.
   function automatic bit model_train(input int core, input longint line, input int pc,
-                                     output longint target);
-    int     index;
+                                     output int index, output longint target);
     longint difference;
     index  = spec_stream(pc);
     target = 0;
@@ -178,15 +190,22 @@ module tb_prefetch;
     end
     difference = line - streams[core][index].last;
     if (difference == 0) return 0;
-    streams[core][index].last = line;
     if (difference == streams[core][index].stride) begin
+      streams[core][index].last = line;
       if (streams[core][index].confidence < 3) streams[core][index].confidence++;
+    end else if (streams[core][index].confidence >= 2) begin
+      streams[core][index].confidence--;
+      return 0;
     end else if (difference >= -63 && difference <= 63) begin
+      streams[core][index].last = line;
       streams[core][index].stride = difference;
       streams[core][index].confidence = 1;
+      return 0;
     end else begin
+      streams[core][index].last = line;
       streams[core][index].stride = 0;
       streams[core][index].confidence = 0;
+      return 0;
     end
     if (streams[core][index].confidence < 2) return 0;
     target = line + 2 * streams[core][index].stride;
@@ -227,25 +246,6 @@ module tb_prefetch;
     slot = slot_of(at);
     return enable_history[slot] && credit_history[slot][core][bank] >= 2 &&
         !demand_history[slot][bank];
-  endfunction
-
-  // A prefetch that could go in a cycle and did not must have lost its bank to another core's
-  // prefetch in that cycle.
-  function automatic void check_missed_offers(input int core, input candidate_t candidate,
-                                              input longint last_cycle);
-    for (longint at = candidate.first; at <= last_cycle; at++) begin
-      if (sendable(at, core, candidate.bank)) begin
-        int winner;
-        winner = prefetch_core_history[slot_of(at+1)][candidate.bank];
-        check(winner >= 0 && winner != core, $sformatf(
-              "core %0d prefetch of line %0h could go to bank %0d in cycle %0d and did not",
-              core,
-              candidate.line,
-              candidate.bank,
-              at
-              ));
-      end
-    end
   endfunction
 
   // MONITOR AND DRIVERS
@@ -318,65 +318,91 @@ module tb_prefetch;
       end
 
       // PREFETCH OUTCOMES
+      // The pulses of this cycle report the offer and the stream update of the last cycle,
+      // which the model replays from the rules.
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (prefetch_dropped[core]) begin
-          dropped_total[core]++;
-          if (candidates[core].size() == 0) begin
-            check(0, $sformatf("core %0d drop pulse without a prefetch", core));
-          end else begin
-            candidate_t candidate;
-            candidate = candidates[core].pop_front();
-            check(candidate.last == cycle - 1, $sformatf(
-                  "core %0d prefetch of line %0h dropped in cycle %0d, offer ended in %0d",
-                  core,
-                  candidate.line,
-                  cycle,
-                  candidate.last
-                  ));
-            check_missed_offers(core, candidate, candidate.last);
-          end
+        longint previous;
+        int offered;
+        bit expect_drop;
+        bit arriving;
+        candidate_t candidate;
+        previous = cycle - 1;
+        offered  = -1;
+        for (int step = 3; step >= 0; step--) begin
+          int stream;
+          stream = (turn[core] + step) % 4;
+          if (waiting[core][stream].valid) offered = stream;
         end
         if (prefetch_issued[core]) begin
           issued_total[core]++;
-          if (candidates[core].size() == 0) begin
-            check(0, $sformatf("core %0d issue pulse without a prefetch", core));
+          if (offered < 0) begin
+            check(0, $sformatf("core %0d issue pulse without a waiting prefetch", core));
           end else begin
-            candidate_t candidate;
-            candidate = candidates[core].pop_front();
-            check(arrived_prefetch_bank[core] == candidate.bank, $sformatf(
-                  "core %0d issue pulse without its prefetch at bank %0d", core, candidate.bank));
+            waiting_t offer;
+            offer = waiting[core][offered];
+            check(arrived_prefetch_bank[core] == offer.bank, $sformatf(
+                  "core %0d issue pulse without its prefetch at bank %0d", core, offer.bank));
             if (arrived_prefetch_bank[core] >= 0) begin
               bank_req_t req;
               req = port_req[arrived_prefetch_bank[core]];
-              check(
-                  longint'(req.addr) == candidate.line << OFFSET_W && int'(req.pc) == candidate.pc,
-                  $sformatf(
-                  "core %0d prefetch of %0h pc %0h, expected line %0h pc %0h",
-                  core,
-                  req.addr,
-                  req.pc,
-                  candidate.line,
-                  candidate.pc
-                  ));
+              check(longint'(req.addr) == offer.line << OFFSET_W && int'(req.pc) == offer.pc,
+                    $sformatf(
+                    "core %0d prefetch of %0h pc %0h, expected stream %0d line %0h pc %0h",
+                    core,
+                    req.addr,
+                    req.pc,
+                    offered,
+                    offer.line,
+                    offer.pc
+                    ));
             end
-            check(cycle - 1 >= candidate.first && cycle - 1 <= candidate.last, $sformatf(
-                  "core %0d prefetch of line %0h sent in cycle %0d outside its offer %0d-%0d",
-                  core,
-                  candidate.line,
-                  cycle - 1,
-                  candidate.first,
-                  candidate.last
-                  ));
-            check_missed_offers(core, candidate, cycle - 2);
           end
         end else begin
           check(arrived_prefetch_bank[core] < 0, $sformatf(
                 "core %0d prefetch at a bank without an issue pulse", core));
+          // an offer that could go and did not must have lost its bank to another core
+          if (offered >= 0 && sendable(previous, core, waiting[core][offered].bank)) begin
+            int winner;
+            winner = prefetch_core_history[slot][waiting[core][offered].bank];
+            check(winner >= 0 && winner != core, $sformatf(
+                  "core %0d prefetch of line %0h could go to bank %0d in cycle %0d and did not",
+                  core,
+                  waiting[core][offered].line,
+                  waiting[core][offered].bank,
+                  previous
+                  ));
+          end
         end
-        if (candidates[core].size() != 0 && candidates[core][0].last < cycle - 1) begin
-          check(0, $sformatf(
-                "core %0d prefetch of line %0h has no outcome", core, candidates[core][0].line));
+
+        arriving = candidates[core].size() != 0 && candidates[core][0].at == previous;
+        expect_drop = 0;
+        if (arriving) begin
+          candidate = candidates[core].pop_front();
+          expect_drop = waiting[core][candidate.stream].valid &&
+              !(prefetch_issued[core] && offered == candidate.stream);
+        end
+        if (candidates[core].size() != 0 && candidates[core][0].at < previous) begin
+          check(0, $sformatf("model: core %0d candidate missed its cycle", core));
           void'(candidates[core].pop_front());
+        end
+        if (prefetch_dropped[core]) dropped_total[core]++;
+        check(prefetch_dropped[core] == expect_drop, $sformatf(
+              "core %0d drop pulse %0d in cycle %0d, the model expects %0d",
+              core,
+              prefetch_dropped[core],
+              cycle,
+              expect_drop
+              ));
+
+        // stream state after the last cycle
+        if (offered >= 0) turn[core] = (offered + 1) % 4;
+        if (prefetch_issued[core] && offered >= 0) waiting[core][offered].valid = 0;
+        if (arriving) begin
+          waiting[core][candidate.stream] = '{1, candidate.line, candidate.pc, candidate.bank};
+        end
+        if (previous >= 0 && !enable_history[slot_of(previous)]) begin
+          for (int stream = 0; stream < 4; stream++) waiting[core][stream].valid = 0;
+          turn[core] = 0;
         end
       end
 
@@ -408,20 +434,14 @@ module tb_prefetch;
           pending[core][bank].push_back('{int'(core_req_opcode[core]), int'(core_req_id[core]),
                                         addr, int'(core_req_pc[core]), cycle});
           if (model_enable && core_req_opcode[core] == REQ_READ_SHARED) begin
-            if (model_train(core, addr >> OFFSET_W, int'(core_req_pc[core]), target)) begin
+            int stream;
+            if (model_train(core, addr >> OFFSET_W, int'(core_req_pc[core]), stream, target)) begin
               candidate_t candidate;
-              candidate.line  = target;
-              candidate.pc    = int'(core_req_pc[core]);
-              candidate.first = cycle + longint'(OfferDelay);
-              candidate.last  = candidate.first + longint'(OfferCycles - 1);
-              candidate.bank  = spec_bank(target << OFFSET_W);
-              if (candidates[core].size() != 0) begin
-                int newest;
-                newest = candidates[core].size() - 1;
-                if (candidates[core][newest].last >= candidate.first) begin
-                  candidates[core][newest].last = candidate.first - 1;
-                end
-              end
+              candidate.stream = stream;
+              candidate.line   = target;
+              candidate.pc     = int'(core_req_pc[core]);
+              candidate.bank   = spec_bank(target << OFFSET_W);
+              candidate.at     = cycle + longint'(UpdateDelay);
               candidates[core].push_back(candidate);
               candidates_total[core]++;
             end
@@ -495,7 +515,9 @@ module tb_prefetch;
 
   task automatic wait_idle();
     int quiet;
-    quiet = 0;
+    int waited;
+    quiet  = 0;
+    waited = 0;
     while (quiet < 12) begin
       bit busy;
       @(posedge clk);
@@ -503,11 +525,24 @@ module tb_prefetch;
       for (int core = 0; core < NUM_CORES; core++) begin
         if (commands[core].size() != 0 || candidates[core].size() != 0 || core_req_valid[core])
           busy = 1;
+        for (int stream = 0; stream < 4; stream++) begin
+          if (waiting[core][stream].valid) busy = 1;
+        end
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
           if (pending[core][bank].size() != 0) busy = 1;
         end
       end
-      quiet = busy ? 0 : quiet + 1;
+      quiet  = busy ? 0 : quiet + 1;
+      waited = busy ? waited + 1 : 0;
+      if (waited == IdleLimit) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          $display("core %0d: commands %0d, candidates %0d, waiting %p, valid %0d", core,
+                   commands[core].size(), candidates[core].size(), waiting[core],
+                   core_req_valid[core]);
+        end
+        check(0, $sformatf("requests or prefetches still waiting after %0d cycles", IdleLimit));
+        break;
+      end
     end
   endtask
 
@@ -567,7 +602,8 @@ module tb_prefetch;
     check(stream_asked[3] == 0, "model: stride 63 never stays in the page");
   endtask
 
-  // Core 0 keeps a single credit per bank, so every prefetch it asks for is dropped.
+  // Core 0 keeps a single credit per bank, so its prefetches wait. The second prefetch of the
+  // stream displaces the first, and the survivor goes once the credits come back.
   task automatic phase_credits();
     int issued[NUM_CORES], dropped[NUM_CORES], asked[NUM_CORES];
     set_enable(1);
@@ -585,9 +621,64 @@ module tb_prefetch;
     repeat (12) @(posedge clk);
     check(candidates_total[0] - asked[0] == 2, "model: four steps ask for two prefetches");
     check(issued_total[0] == issued[0], "prefetch sent with one credit left");
-    check(dropped_total[0] - dropped[0] == 2, "prefetch without credits not counted as dropped");
+    check(dropped_total[0] - dropped[0] == 1, "displaced prefetch not counted as dropped");
     for (int bank = 0; bank < NUM_BANKS; bank++) hold_credit[0][bank] = 0;
     wait_idle();
+    check(issued_total[0] - issued[0] == 1, "waiting prefetch not sent after the credits returned");
+  endtask
+
+  function automatic int pc_of_stream(input int base, input int stream);
+    int pc;
+    pc = base;
+    while (spec_stream(pc) != stream) pc++;
+    return pc;
+  endfunction
+
+  // Two streams per core, the two loads of a step back to back and the block idle between
+  // steps, as a core walking two arrays. No prefetch may be lost.
+  task automatic phase_pairs(input int steps);
+    int issued[NUM_CORES], dropped[NUM_CORES], asked[NUM_CORES];
+    set_enable(1);
+    snapshot(issued, dropped, asked);
+    for (int step = 0; step < steps; step++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        send(core, REQ_READ_SHARED, 'hc0000 + 'h100 * core + 3 + step * (1 + core % 2),
+             pc_of_stream('h200 * core + 'h40, 0), 0);
+        send(core, REQ_READ_SHARED, 'hc0040 + 'h100 * core + 60 - step * (1 + core / 2),
+             pc_of_stream('h200 * core + 'h80, 1), 0);
+      end
+      wait_idle();
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      $display("pairs: core %0d asked %0d issued %0d dropped %0d", core,
+               candidates_total[core] - asked[core], issued_total[core] - issued[core],
+               dropped_total[core] - dropped[core]);
+      check(candidates_total[core] - asked[core] == 2 * (steps - 2),
+            "model: two streams of a core ask for two prefetches per step from the third");
+      check(dropped_total[core] == dropped[core], "prefetch dropped in an idle block");
+      check(issued_total[core] - issued[core] == candidates_total[core] - asked[core],
+            "prefetch count differs from the model");
+    end
+  endtask
+
+  // An established stream meets one access off its stride and carries on from its last line.
+  task automatic phase_odd();
+    int issued[NUM_CORES], dropped[NUM_CORES], asked[NUM_CORES];
+    longint base;
+    set_enable(1);
+    snapshot(issued, dropped, asked);
+    base = 'hd0002;
+    stride_stream(0, base, 2, 6, 'h3a0, 8);
+    send(0, REQ_READ_SHARED, base + 40, 'h3a0, 8);
+    stride_stream(0, base + 12, 2, 2, 'h3a0, 8);
+    wait_idle();
+    check(candidates_total[0] - asked[0] == 6,
+          "model: six steps, one odd access and two more steps ask for six prefetches");
+    check(
+        issued_total[0] - issued[0] == 6, $sformatf(
+        "stream after one odd access: %0d prefetches sent, 6 expected", issued_total[0] - issued[0]
+        ));
+    check(dropped_total[0] == dropped[0], "prefetch dropped in an idle block");
   endtask
 
   // A request that waits for one bank's credit must not hold a later request to another bank.
@@ -703,6 +794,8 @@ module tb_prefetch;
     phase_disabled();
     phase_strides();
     phase_credits();
+    phase_pairs(12);
+    phase_odd();
     phase_slots();
     phase_busy(requests / 30);
     phase_random(requests);

@@ -70,9 +70,23 @@ module bt_ingress_checker
                       prefetch_send[2][core] || prefetch_send[3][core]) |->
                      offer_valid[core] && prefetch_en);
 
-    a_prefetch_issued_or_dropped :
+    // A send and a drop of two streams may fall in one cycle, so only the send is paired.
+    a_prefetch_issue_follows_send :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     !(prefetch_issued[core] && prefetch_dropped[core]));
+                     (prefetch_send[0][core] || prefetch_send[1][core] ||
+                      prefetch_send[2][core] || prefetch_send[3][core]) |=>
+                     prefetch_issued[core]);
+
+    a_prefetch_drop_while_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_dropped[core] |-> $past(
+        prefetch_en
+    ));
+
+    a_prefetch_issue_after_send :
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_issued[core] |-> $past(
+        prefetch_send[0][core] || prefetch_send[1][core] ||
+        prefetch_send[2][core] || prefetch_send[3][core]
+    ));
 
     a_ports_closed_until_ready :
     assert property (@(posedge clk) !(&bank_ready) |-> !core_req_ready[core] &&

@@ -1,4 +1,4 @@
-// Stride prefetcher of one core: four PC-indexed streams and a one-entry issue slot.
+// Stride prefetcher of one core: four PC-indexed streams, each with one waiting prefetch.
 module bt_ingress_prefetch
   import bt_pkg::*;
 (
@@ -64,9 +64,10 @@ module bt_ingress_prefetch
   end
 
   // LINE DIFFERENCE
-  // The update stage writes owner and last on every trigger, so a trigger right behind another
-  // on the same stream takes both from the update stage. Stride and confidence are read only in
-  // the update stage, after the earlier write has landed.
+  // The update stage writes the owner on every trigger and the last line on every trigger but an
+  // odd access, so a trigger right behind another on the same stream takes both from the update
+  // stage unless that one keeps the last line. Stride and confidence are read only in the update
+  // stage, after the earlier write has landed.
   logic                   update_valid_q;
   logic [    StreamW-1:0] update_stream_q;
   logic [LINE_ADDR_W-1:0] update_line_q;
@@ -77,6 +78,7 @@ module bt_ingress_prefetch
   logic [    StrideW-1:0] update_delta_q;
 
   logic                   forward;
+  logic                   keep_last;  // the update stage keeps its stream's last line
   logic                   owner_valid;
   logic [       PC_W-1:0] owner_pc;
   logic [LINE_ADDR_W-1:0] owner_last;
@@ -86,7 +88,7 @@ module bt_ingress_prefetch
   assign forward = update_valid_q && update_stream_q == trigger_stream_q;
   assign owner_valid = forward || stream_valid_q[trigger_stream_q];
   assign owner_pc = forward ? update_pc_q : stream_q[trigger_stream_q].owner;
-  assign owner_last = forward ? update_line_q : stream_q[trigger_stream_q].last;
+  assign owner_last = forward && !keep_last ? update_line_q : stream_q[trigger_stream_q].last;
   assign difference = trigger_line_q - owner_last;
 
   // -63 to 63: the bits above the stride all copy its sign, and -64 is left out
@@ -123,7 +125,8 @@ module bt_ingress_prefetch
   logic                          candidate;
 
   assign current = stream_q[update_stream_q];
-  assign match   = update_in_range_q && !update_zero_q && update_delta_q == current.stride;
+  assign match = update_in_range_q && !update_zero_q && update_delta_q == current.stride;
+  assign keep_last = update_owned_q && !update_zero_q && !match && current.confidence[1];
 
   always_comb begin
     next = current;
@@ -136,6 +139,9 @@ module bt_ingress_prefetch
       next = current;
     end else if (match) begin
       next.confidence = (&current.confidence) ? current.confidence : current.confidence + 1'b1;
+    end else if (keep_last) begin
+      next.last = current.last;
+      next.confidence = current.confidence - 1'b1;
     end else if (update_in_range_q) begin
       next.stride = update_delta_q;
       next.confidence = ConfidenceW'(1);
@@ -173,51 +179,73 @@ module bt_ingress_prefetch
     end
   end
 
-  // ISSUE SLOT
-  // A prefetch is offered for two cycles and is then dropped, and the next candidate displaces
-  // it, so nothing ever waits behind demand traffic.
-  logic                   slot_valid_q;
-  logic                   slot_second_q;  // second and last cycle of the offer
-  logic [     BANK_W-1:0] slot_bank_q;
-  logic [LINE_ADDR_W-1:0] slot_line_q;
-  logic [       PC_W-1:0] slot_pc_q;
-  logic                   issued_q;
-  logic                   dropped_q;
+  // WAITING PREFETCHES
+  // Every stream keeps its newest prefetch until the bank takes it. A core offers one per cycle
+  // and takes its waiting streams in turn, so an offer that a busy bank refuses does not stop the
+  // others.
+  typedef struct packed {
+    logic [BANK_W-1:0]      bank;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [PC_W-1:0]        pc;
+  } prefetch_t;
+
+  logic      [Streams-1:0] waiting_q;
+  prefetch_t [Streams-1:0] prefetch_q;
+  logic      [StreamW-1:0] turn_q;  // first stream to look at
+  logic                    offer_any;
+  logic      [StreamW-1:0] offer_stream;
+  logic                    displaced;
+  logic                    issued_q;
+  logic                    dropped_q;
+
+  always_comb begin
+    offer_any = 1'b0;
+    offer_stream = turn_q;
+    for (int step = Streams - 1; step >= 0; step--) begin
+      logic [StreamW-1:0] stream;
+      stream = turn_q + StreamW'(step);
+      if (waiting_q[stream]) begin
+        offer_any = 1'b1;
+        offer_stream = stream;
+      end
+    end
+  end
+
+  assign displaced = candidate && waiting_q[update_stream_q] &&
+      !(offer_taken && offer_stream == update_stream_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid_q <= 1'b0;
-      slot_second_q <= 1'b0;
-      issued_q <= 1'b0;
+      waiting_q <= '0;
+      turn_q    <= '0;
+      issued_q  <= 1'b0;
       dropped_q <= 1'b0;
     end else begin
-      issued_q  <= slot_valid_q && offer_taken;
-      dropped_q <= enable && slot_valid_q && !offer_taken && (candidate || slot_second_q);
+      issued_q  <= offer_any && offer_taken;
+      dropped_q <= displaced;
       if (!enable) begin
-        slot_valid_q <= 1'b0;
-      end else if (candidate) begin
-        slot_valid_q  <= 1'b1;
-        slot_second_q <= 1'b0;
-      end else if (offer_taken || slot_second_q) begin
-        slot_valid_q <= 1'b0;
-      end else if (slot_valid_q) begin
-        slot_second_q <= 1'b1;
+        waiting_q <= '0;
+        turn_q    <= '0;
+      end else begin
+        if (offer_any) turn_q <= offer_stream + 1'b1;
+        if (offer_taken) waiting_q[offer_stream] <= 1'b0;
+        if (candidate) waiting_q[update_stream_q] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (candidate) begin
-      slot_bank_q <= bank_of({target_line, OFFSET_W'(0)});
-      slot_line_q <= target_line;
-      slot_pc_q   <= update_pc_q;
+      prefetch_q[update_stream_q].bank <= bank_of({target_line, OFFSET_W'(0)});
+      prefetch_q[update_stream_q].line <= target_line;
+      prefetch_q[update_stream_q].pc   <= update_pc_q;
     end
   end
 
-  assign offer_valid = slot_valid_q;
-  assign offer_bank = slot_bank_q;
-  assign offer_line = slot_line_q;
-  assign offer_pc = slot_pc_q;
+  assign offer_valid = offer_any;
+  assign offer_bank = prefetch_q[offer_stream].bank;
+  assign offer_line = prefetch_q[offer_stream].line;
+  assign offer_pc = prefetch_q[offer_stream].pc;
   assign issued = issued_q;
   assign dropped = dropped_q;
 
