@@ -65,10 +65,9 @@ module bt_pwr_shadow
   localparam int ValidityRow = DataRows;
   localparam int Rows = DataRows + 1;
   localparam int RowW = $clog2(Rows);
-  localparam int WordW = $clog2(TotalWords);
   localparam int KW = Words > 1 ? $clog2(Words) : 1;
   localparam int JW = Records > 1 ? $clog2(Records) : 1;
-  localparam int CountW = $clog2(SETS + 1);
+
 
   if (SeqLsb + SEQ_W > CrcLsb) begin : g_record_error
     $error("bt_pwr_shadow: record fields do not fit");
@@ -96,7 +95,6 @@ module bt_pwr_shadow
 
   shadow_state_e state_q;
   logic wake_q;
-  logic phase_q;  // shadow reads issue on even cycles only
   logic touched_q;  // a valid record may be in the shadow
   logic [SEQ_W-1:0] seq_q;
   logic [SEQ_W-1:0] generation_q;
@@ -156,39 +154,6 @@ module bt_pwr_shadow
 
   assign slots_free = &load_ready;
 
-  // RECORD LAYOUT
-  function automatic int first_record(input int k);
-    return (k * LINE_W) / RecordW;
-  endfunction
-
-  function automatic int last_record(input int k);
-    return (k * LINE_W + LINE_W - 1) / RecordW;
-  endfunction
-
-  function automatic logic [Words-1:0][JW-1:0] first_records();
-    logic [Words-1:0][JW-1:0] table_value;
-    for (int k = 0; k < Words; k++) table_value[k] = JW'(first_record(k));
-    return table_value;
-  endfunction
-
-  function automatic logic [Words-1:0][JW-1:0] last_records();
-    logic [Words-1:0][JW-1:0] table_value;
-    for (int k = 0; k < Words; k++) table_value[k] = JW'(last_record(k));
-    return table_value;
-  endfunction
-
-  localparam logic [Words-1:0][JW-1:0] FirstRecord = first_records();
-  localparam logic [Words-1:0][JW-1:0] LastRecord = last_records();
-
-  function automatic logic [Words-1:0] record_words(input int j);
-    logic [Words-1:0] mask;
-    mask = '0;
-    for (int k = 0; k < Words; k++) begin
-      if (first_record(k) <= j && j <= last_record(k)) mask[k] = 1'b1;
-    end
-    return mask;
-  endfunction
-
   // VALIDITY RECORDS
   validity_kind_e                       validity_kind_q;
   logic                                 validity_issued_q;
@@ -225,206 +190,77 @@ module bt_pwr_shadow
   assign validity_done = |(done_valid & done_validity);
   assign validity_ok   = !(|(done_valid & done_validity & done_fail));
 
-  // CHECKPOINT: TAG READS AND RECORDS
+  // CHECKPOINT
   logic [GroupW-1:0] group_q[2];  // checkpoint uses buffer 0, restore both
-  logic [SET_W:0] group_base_q;  // first set of the group being read
-  logic [JW:0] read_count_q;
-  logic [JW:0] record_count_q;
-  logic [CountW-1:0] tag_outstanding_q;  // issued and not yet answered, queued ones included
-  logic emitting_q;
-  logic last_group;
-  logic issue_tag_read;
-  logic read_full;
-  logic read_head_valid;
-  logic rsp_seen_q;
-
-  logic response_q;
-  logic [JW-1:0] response_slot_q;
-  logic [SET_W-1:0] response_set_q;
-  logic [SeqLsb-1:0] response_entries_q;
-  logic [CrcLsb-1:0] packed_record;
-  logic [31:0] packed_crc;
-
-  assign last_group = group_base_q == (SET_W + 1)'(SETS - Records);
-  assign issue_tag_read = state_q == SH_CHECKPOINT && !abort && !emitting_q &&
-                          read_count_q != (JW + 1)'(Records) && !read_full;
-
-  // Tag reads leave through a two-entry queue and are counted when they are queued, so the
-  // bank's tag_rd_ready and tag_rsp_valid reach only the queue pointers and a registered
-  // decrement. The count can stay one high for a cycle, which only delays the drain.
-  bt_flop_fifo #(
-      .T    (logic [SET_W-1:0]),
-      .DEPTH(2)
-  ) u_tag_reads (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (issue_tag_read),
-      .push_data (group_base_q[SET_W-1:0] + SET_W'(read_count_q)),
-      .full      (read_full),
-      .pop       (read_head_valid && tag_rd_ready),
-      .head_valid(read_head_valid),
-      .head      (tag_rd_set)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_seen_q <= 1'b0;
-      tag_outstanding_q <= '0;
-    end else begin
-      rsp_seen_q <= tag_rsp_valid;
-      tag_outstanding_q <= tag_outstanding_q + CountW'(issue_tag_read) - CountW'(rsp_seen_q);
-    end
-  end
-
-  assign tag_rd_valid = read_head_valid;
-
-  // responses are registered, then packed with their CRC into the group buffer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      response_q <= 1'b0;
-    end else begin
-      response_q <= tag_rsp_valid && state_q == SH_CHECKPOINT;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag_rsp_valid) begin
-      response_slot_q <= record_count_q[JW-1:0];
-      response_set_q  <= group_base_q[SET_W-1:0] + SET_W'(record_count_q);
-      for (int i = 0; i < MRAM_WAYS; i++) begin
-        response_entries_q[i*EntryW+:EntryW] <= {
-          tag_rsp_retired[i],
-          tag_rsp_poison[i],
-          tag_rsp_dirty[i],
-          tag_rsp_line_valid[i],
-          tag_rsp_tag[i]
-        };
-      end
-    end
-  end
-
-  always_comb begin
-    packed_record = '0;
-    packed_record[SeqLsb-1:0] = response_entries_q;
-    packed_record[SeqLsb+:SEQ_W] = seq_q;
-  end
-
-  bt_pwr_crc32 #(
-      .DATA_W(CrcLsb + 16)
-  ) u_pack_crc (
-      .data_i({16'(response_set_q), packed_record}),
-      .crc_o (packed_crc)
-  );
-
-  // CHECKPOINT: WORDS
-  logic [WordW-1:0] word_q;  // next word to write
-  logic [KW-1:0] emit_k_q;
-  logic [LINE_W-1:0] emit_word;
-  logic [1:0] emit_sub;
+  logic record_write;
+  logic [JW-1:0] record_slot;
+  logic [RecordW-1:0] record;
+  logic [KW-1:0] emit_k;
   logic emit;
-  logic [MRAM_CHECK_W-1:0] check;
-  logic [LINE_W-1:0] encode_word;
+  logic [1:0] emit_sub;
+  logic [RowW-1:0] emit_row;
+  logic [SET_W-1:0] emit_set_first;
+  logic [SET_W-1:0] emit_set_last;
+  logic last_emit;
+  logic tags_idle;
+  logic fail_empty;
 
-  assign emit_word = group_q[0][emit_k_q*LINE_W+:LINE_W];
-  assign emit_sub = word_q[1:0];
-  assign emit = state_q == SH_CHECKPOINT && emitting_q && !abort && load_ready[emit_sub];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_count_q   <= '0;
-      record_count_q <= '0;
-      emitting_q     <= 1'b0;
-      group_base_q   <= '0;
-      word_q         <= '0;
-      emit_k_q       <= '0;
-    end else if (state_q == SH_READY) begin
-      read_count_q   <= '0;
-      record_count_q <= '0;
-      emitting_q     <= 1'b0;
-      group_base_q   <= '0;
-      word_q         <= '0;
-      emit_k_q       <= '0;
-    end else begin
-      if (issue_tag_read) read_count_q <= read_count_q + 1'b1;
-      if (tag_rsp_valid && state_q == SH_CHECKPOINT) record_count_q <= record_count_q + 1'b1;
-      if (response_q && response_slot_q == JW'(Records - 1)) emitting_q <= 1'b1;
-      if (emit) begin
-        word_q <= word_q + 1'b1;
-        if (emit_k_q == KW'(Words - 1)) begin
-          emit_k_q       <= '0;
-          emitting_q     <= 1'b0;
-          read_count_q   <= '0;
-          record_count_q <= '0;
-          group_base_q   <= group_base_q + (SET_W + 1)'(Records);
-        end else begin
-          emit_k_q <= emit_k_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  // FAILED WORDS
-  localparam int FailDepth = 4;
-  logic [FailDepth-1:0][SET_W-1:0] fail_first_q;
-  logic [FailDepth-1:0][SET_W-1:0] fail_last_q;
-  logic [1:0] fail_head_q;
-  logic [1:0] fail_tail_q;
-  logic [2:0] fail_count_q;
-  logic fail_push;
-  logic [1:0] fail_sub;
-  logic fail_pop;
-
-  always_comb begin
-    fail_push  = 1'b0;
-    fail_sub   = '0;
-    done_ready = '0;
-    for (int s = MRAM_SUBARRAYS - 1; s >= 0; s--) begin
-      if (done_valid[s] && !done_validity[s] && done_fail[s] && state_q != SH_DRAIN) begin
-        fail_push = 1'b1;
-        fail_sub  = 2'(s);
-      end
-    end
-    for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
-      done_ready[s] = done_validity[s] || !done_fail[s] || state_q == SH_DRAIN;
-    end
-    if (fail_push && fail_count_q != 3'(FailDepth)) begin
-      done_ready[fail_sub] = 1'b1;
-    end else begin
-      fail_push = 1'b0;
-    end
-  end
-
-  assign clean_valid = fail_count_q != '0 && state_q != SH_DRAIN;
-  assign clean_set_first = fail_first_q[fail_head_q];
-  assign clean_set_last = fail_last_q[fail_head_q];
-  assign fail_pop = (clean_valid && clean_ready) || (state_q == SH_DRAIN && fail_count_q != '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fail_head_q  <= '0;
-      fail_tail_q  <= '0;
-      fail_count_q <= '0;
-    end else begin
-      if (fail_push) fail_tail_q <= fail_tail_q + 1'b1;
-      if (fail_pop) fail_head_q <= fail_head_q + 1'b1;
-      fail_count_q <= fail_count_q + 3'(fail_push) - 3'(fail_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fail_push) begin
-      fail_first_q[fail_tail_q] <= done_set_first[fail_sub];
-      fail_last_q[fail_tail_q]  <= done_set_last[fail_sub];
-    end
-  end
+  bt_pwr_shadow_checkpoint #(
+      .SETS (SETS),
+      .SET_W(SET_W),
+      .TAG_W(TAG_W),
+      .ROWS (Rows)
+  ) u_checkpoint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active            (state_q == SH_CHECKPOINT),
+      .clear             (state_q == SH_READY),
+      .drain             (state_q == SH_DRAIN),
+      .abort             (abort),
+      .seq               (seq_q),
+      .last_emit         (last_emit),
+      .tags_idle         (tags_idle),
+      .fail_empty        (fail_empty),
+      .tag_rd_valid      (tag_rd_valid),
+      .tag_rd_ready      (tag_rd_ready),
+      .tag_rd_set        (tag_rd_set),
+      .tag_rsp_valid     (tag_rsp_valid),
+      .tag_rsp_tag       (tag_rsp_tag),
+      .tag_rsp_line_valid(tag_rsp_line_valid),
+      .tag_rsp_dirty     (tag_rsp_dirty),
+      .tag_rsp_poison    (tag_rsp_poison),
+      .tag_rsp_retired   (tag_rsp_retired),
+      .record_write      (record_write),
+      .record_slot       (record_slot),
+      .record            (record),
+      .emit_k            (emit_k),
+      .load_ready        (load_ready),
+      .emit              (emit),
+      .emit_sub          (emit_sub),
+      .emit_row          (emit_row),
+      .emit_set_first    (emit_set_first),
+      .emit_set_last     (emit_set_last),
+      .done_valid        (done_valid),
+      .done_ready        (done_ready),
+      .done_fail         (done_fail),
+      .done_validity     (done_validity),
+      .done_set_first    (done_set_first),
+      .done_set_last     (done_set_last),
+      .clean_valid       (clean_valid),
+      .clean_ready       (clean_ready),
+      .clean_set_first   (clean_set_first),
+      .clean_set_last    (clean_set_last)
+  );
 
   // SLOT LOADS
   // Validity records and words share the encoder, and never load in the same cycle.
+  logic [MRAM_CHECK_W-1:0] check;
+  logic [LINE_W-1:0] encode_word;
   logic load_validity_now;
 
   assign load_validity_now = state_q == SH_VALIDITY && !validity_issued_q &&
                              load_ready[{1'b0, validity_target}];
-  assign encode_word = load_validity_now ? validity_word : emit_word;
+  assign encode_word = load_validity_now ? validity_word : group_q[0][emit_k*LINE_W+:LINE_W];
 
   bt_ecc_bch_enc u_encode (
       .data_i (encode_word),
@@ -438,58 +274,10 @@ module bt_pwr_shadow
   end
 
   assign load_data      = {check, encode_word};
-
-  assign load_row       = load_validity_now ? RowW'(ValidityRow) : RowW'(word_q >> 2);
+  assign load_row       = load_validity_now ? RowW'(ValidityRow) : emit_row;
   assign load_validity  = load_validity_now;
-  assign load_set_first = group_base_q[SET_W-1:0] + SET_W'(FirstRecord[emit_k_q]);
-  assign load_set_last  = group_base_q[SET_W-1:0] + SET_W'(LastRecord[emit_k_q]);
-
-  // SHADOW READS
-  logic [WordW-1:0] read_word_q;  // next word to read
-  logic [KW-1:0] read_k_q;
-  logic read_buffer_q;
-  logic read_done_q;
-  logic [1:0] claimed_q;  // buffer holds or awaits a group not yet unpacked
-  logic read_validity;
-  logic read_data;
-  logic [1:0] read_sub;
-  logic [1:0] validity_reads_q;
-
-  assign read_sub = state_q == SH_WAKE_READ ? {1'b0, validity_reads_q[0]} : read_word_q[1:0];
-  assign read_validity = state_q == SH_WAKE_READ && !phase_q && !validity_reads_q[1] &&
-                         read_ready[read_sub];
-  assign read_data = state_q == SH_RESTORE && !phase_q && !read_done_q &&
-                     (read_k_q != '0 || !claimed_q[read_buffer_q]) && read_ready[read_sub];
-  assign read_row = read_validity ? RowW'(ValidityRow) : RowW'(read_word_q >> 2);
-
-  always_comb begin
-    read_valid = '0;
-    if (read_validity || read_data) read_valid[read_sub] = 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      phase_q          <= 1'b0;
-      validity_reads_q <= '0;
-      read_word_q      <= '0;
-      read_k_q         <= '0;
-      read_buffer_q    <= 1'b0;
-      read_done_q      <= 1'b0;
-    end else begin
-      phase_q <= !phase_q;
-      if (read_validity) validity_reads_q <= {validity_reads_q[0], 1'b1};
-      if (read_data) begin
-        read_word_q <= read_word_q + 1'b1;
-        if (read_word_q == WordW'(TotalWords - 1)) read_done_q <= 1'b1;
-        if (read_k_q == KW'(Words - 1)) begin
-          read_k_q      <= '0;
-          read_buffer_q <= !read_buffer_q;
-        end else begin
-          read_k_q <= read_k_q + 1'b1;
-        end
-      end
-    end
-  end
+  assign load_set_first = emit_set_first;
+  assign load_set_last  = emit_set_last;
 
   // DECODE
   // Reads come back in issue order, so the response counters give each word its place.
@@ -571,207 +359,68 @@ module bt_pwr_shadow
   assign decoded_k      = out_tag[KW-1:0];
   assign decoded_data   = out_data;
 
+  // WAKE AND RESTORE
+  logic clear_failed;
+  logic wake_reads_done;
+  logic wake_got;
+  logic wake_found;
+  logic wake_newest;
+  logic [SEQ_W-1:0] wake_generation;
+  logic [SEQ_W-1:0] wake_seq;
+  logic wake_valid;
+  logic restore_done;
+
+  bt_pwr_shadow_restore #(
+      .SETS (SETS),
+      .SET_W(SET_W),
+      .TAG_W(TAG_W),
+      .ROWS (Rows)
+  ) u_restore (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .wake_read            (state_q == SH_WAKE_READ),
+      .restoring            (state_q == SH_RESTORE),
+      .seq                  (seq_q),
+      .clear_failed         (clear_failed),
+      .wake_reads_done      (wake_reads_done),
+      .wake_got             (wake_got),
+      .wake_found           (wake_found),
+      .wake_newest          (wake_newest),
+      .wake_generation      (wake_generation),
+      .wake_seq             (wake_seq),
+      .wake_valid           (wake_valid),
+      .restore_done         (restore_done),
+      .restored             (restored),
+      .restore_error        (restore_error),
+      .read_valid           (read_valid),
+      .read_ready           (read_ready),
+      .read_row             (read_row),
+      .decoded_word         (decoded_word),
+      .decoded_buffer       (decoded_buffer),
+      .decoded_k            (decoded_k),
+      .decoded_validity     (out_valid && out_tag[DecodeTagW-1]),
+      .decoded_record       (out_tag[0]),
+      .decoded_data         (out_data),
+      .decoded_uncorrectable(ecc_status_e'(out_status) == ECC_UNCORRECTABLE),
+      .group                (group_q),
+      .tag_wr_valid         (tag_wr_valid),
+      .tag_wr_ready         (tag_wr_ready),
+      .tag_wr_set           (tag_wr_set),
+      .tag_wr_tag           (tag_wr_tag),
+      .tag_wr_line_valid    (tag_wr_line_valid),
+      .tag_wr_dirty         (tag_wr_dirty),
+      .tag_wr_poison        (tag_wr_poison),
+      .tag_wr_retired       (tag_wr_retired)
+  );
+
   // GROUP BUFFERS
   always_ff @(posedge clk) begin
-    if (response_q) begin
-      group_q[0][response_slot_q*RecordW+:RecordW] <= {packed_crc, packed_record};
+    if (record_write) begin
+      group_q[0][record_slot*RecordW+:RecordW] <= record;
     end else if (decoded_word) begin
       group_q[decoded_buffer][decoded_k*LINE_W+:LINE_W] <= decoded_data;
     end
   end
-
-  // VALIDITY RECORDS AT WAKE
-  logic [1:0] validity_got_q;
-  logic [1:0][VALIDITY_BODY_W+CRC_W-1:0] validity_read_q;
-  logic [1:0] validity_clean_q;  // decoded and the rest of the word zero
-  logic [1:0][CRC_W-1:0] validity_read_crc;
-  logic [1:0] readable;
-  logic [1:0] read_valid_flag;
-  logic [1:0][SEQ_W-1:0] read_generation;
-  logic [1:0][SEQ_W-1:0] read_seq;
-  logic newer_one;
-  logic [SEQ_W-1:0] generation_gap;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      validity_got_q <= '0;
-    end else if (out_valid && out_tag[DecodeTagW-1]) begin
-      validity_got_q[out_tag[0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_valid && out_tag[DecodeTagW-1]) begin
-      validity_read_q[out_tag[0]] <= out_data[VALIDITY_BODY_W+CRC_W-1:0];
-      validity_clean_q[out_tag[0]] <= ecc_status_e'(out_status) != ECC_UNCORRECTABLE &&
-                                      out_data[LINE_W-1:VALIDITY_BODY_W+CRC_W] == '0;
-    end
-  end
-
-  for (genvar r = 0; r < 2; r++) begin : g_validity_check
-    bt_pwr_crc32 #(
-        .DATA_W(VALIDITY_BODY_W)
-    ) u_crc (
-        .data_i(validity_read_q[r][VALIDITY_BODY_W-1:0]),
-        .crc_o (validity_read_crc[r])
-    );
-
-    assign readable[r] = validity_clean_q[r] && validity_read_q[r][31:0] == VALIDITY_MAGIC &&
-                         validity_read_q[r][80:65] == 16'(SETS) &&
-                         validity_read_q[r][95:81] == '0 &&
-                         validity_read_q[r][VALIDITY_BODY_W+:CRC_W] == validity_read_crc[r];
-    assign read_generation[r] = validity_read_q[r][47:32];
-    assign read_seq[r] = validity_read_q[r][63:48];
-    assign read_valid_flag[r] = validity_read_q[r][64];
-  end
-
-  assign generation_gap = read_generation[1] - read_generation[0];
-  assign newer_one = readable[1] && (!readable[0] || (!generation_gap[SEQ_W-1] &&
-                                                       generation_gap != '0));
-
-  // RESTORE: GROUP BUFFERS
-  logic record_valid_q;
-  logic [RecordW-1:0] record_q;
-  logic [SET_W-1:0] record_set_q;
-  logic record_bad_q;
-  logic record_advance;
-  logic record_good;
-  logic [CRC_W-1:0] record_crc;
-  logic [CountW-1:0] records_done_q;
-  logic clear_failed;
-  logic [1:0][Words-1:0] present_q;
-  logic [1:0][Words-1:0] bad_q;  // word uncorrectable
-  logic unpack_buffer_q;
-  logic [JW-1:0] unpack_j_q;
-  logic [SET_W-1:0] unpack_set_q;
-  logic unpack;
-  logic unpack_last;
-
-  assign unpack = state_q == SH_RESTORE && &present_q[unpack_buffer_q] &&
-                  (!record_valid_q || record_advance);
-  assign unpack_last = unpack_j_q == JW'(Records - 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      present_q       <= '0;
-      claimed_q       <= '0;
-      unpack_buffer_q <= 1'b0;
-      unpack_j_q      <= '0;
-      unpack_set_q    <= '0;
-    end else begin
-      if (read_data && read_k_q == '0) claimed_q[read_buffer_q] <= 1'b1;
-      if (decoded_word) present_q[decoded_buffer][decoded_k] <= 1'b1;
-      if (unpack) begin
-        unpack_set_q <= unpack_set_q + 1'b1;
-        if (unpack_last) begin
-          unpack_j_q                 <= '0;
-          unpack_buffer_q            <= !unpack_buffer_q;
-          present_q[unpack_buffer_q] <= '0;
-          claimed_q[unpack_buffer_q] <= 1'b0;
-        end else begin
-          unpack_j_q <= unpack_j_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (decoded_word) begin
-      bad_q[decoded_buffer][decoded_k] <= ecc_status_e'(out_status) == ECC_UNCORRECTABLE;
-    end
-  end
-
-  // RESTORE: RECORD CHECK AND TAG WRITES
-
-  function automatic logic [Records-1:0][Words-1:0] words_of_records();
-    logic [Records-1:0][Words-1:0] table_value;
-    for (int j = 0; j < Records; j++) table_value[j] = record_words(j);
-    return table_value;
-  endfunction
-
-  localparam logic [Records-1:0][Words-1:0] RecordWords = words_of_records();
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_valid_q <= 1'b0;
-    end else if (unpack) begin
-      record_valid_q <= 1'b1;
-    end else if (record_advance) begin
-      record_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (unpack) begin
-      record_q     <= group_q[unpack_buffer_q][unpack_j_q*RecordW+:RecordW];
-      record_set_q <= unpack_set_q;
-      record_bad_q <= |(bad_q[unpack_buffer_q] & RecordWords[unpack_j_q]);
-    end
-  end
-
-  bt_pwr_crc32 #(
-      .DATA_W(CrcLsb + 16)
-  ) u_check_crc (
-      .data_i({16'(record_set_q), record_q[CrcLsb-1:0]}),
-      .crc_o (record_crc)
-  );
-
-  assign record_good = !record_bad_q && record_q[SeqLsb+:SEQ_W] == seq_q &&
-                       record_q[CrcLsb+:CRC_W] == record_crc;
-
-  // Tag writes leave through a two-entry queue, so the bank's tag_wr_ready moves only the
-  // queue pointers. Taken straight into the record stage it was too late for the unpack
-  // enables at full size.
-  typedef struct packed {
-    logic [SET_W-1:0]  set;
-    logic [SeqLsb-1:0] entries;
-  } tag_write_t;
-
-  logic       write_push;
-  logic       write_full;
-  logic       write_pop;
-  logic       write_head_valid;
-  tag_write_t write_head;
-
-  assign record_advance = record_valid_q && !write_full;
-  assign write_push = record_advance && record_good;
-  assign write_pop = write_head_valid && tag_wr_ready;
-
-  bt_flop_fifo #(
-      .T    (tag_write_t),
-      .DEPTH(2)
-  ) u_tag_writes (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (write_push),
-      .push_data ({record_set_q, record_q[SeqLsb-1:0]}),
-      .full      (write_full),
-      .pop       (write_pop),
-      .head_valid(write_head_valid),
-      .head      (write_head)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      records_done_q <= '0;
-      restored       <= 1'b0;
-      restore_error  <= 1'b0;
-    end else begin
-      restore_error <= (record_advance && !record_good) || clear_failed;
-      if (record_advance) records_done_q <= records_done_q + 1'b1;
-      if (write_pop) restored <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    tag_wr_set = write_head.set;
-    for (int i = 0; i < MRAM_WAYS; i++) begin
-      {tag_wr_retired[i], tag_wr_poison[i], tag_wr_dirty[i], tag_wr_line_valid[i],
-       tag_wr_tag[i]} = write_head.entries[i*EntryW+:EntryW];
-    end
-  end
-
-  assign tag_wr_valid = write_head_valid;
 
   // SEQUENCE
   assign clear_failed = state_q == SH_VALIDITY && validity_kind_q == VALIDITY_CLEAR &&
@@ -791,18 +440,18 @@ module bt_pwr_shadow
     end else begin
       case (state_q)
         SH_WAKE_READ: begin
-          if (validity_reads_q[1]) state_q <= SH_WAKE_WAIT;
+          if (wake_reads_done) state_q <= SH_WAKE_WAIT;
         end
         SH_WAKE_WAIT: begin
-          if (&validity_got_q) state_q <= SH_WAKE_DECIDE;
+          if (wake_got) state_q <= SH_WAKE_DECIDE;
         end
         SH_WAKE_DECIDE: begin
-          if (|readable) begin
-            newest_q     <= newer_one;
-            generation_q <= read_generation[newer_one];
-            seq_q        <= read_seq[newer_one];
+          if (wake_found) begin
+            newest_q     <= wake_newest;
+            generation_q <= wake_generation;
+            seq_q        <= wake_seq;
           end
-          if (|readable && read_valid_flag[newer_one]) begin
+          if (wake_found && wake_valid) begin
             state_q <= SH_RESTORE;
           end else begin
             state_q <= SH_READY;
@@ -810,7 +459,7 @@ module bt_pwr_shadow
           end
         end
         SH_RESTORE: begin
-          if (records_done_q == CountW'(SETS) && !write_head_valid) begin
+          if (restore_done) begin
             state_q           <= SH_VALIDITY;
             validity_kind_q   <= VALIDITY_CLEAR;
             validity_issued_q <= 1'b0;
@@ -853,14 +502,14 @@ module bt_pwr_shadow
         SH_CHECKPOINT: begin
           if (abort) begin
             state_q <= SH_DRAIN;
-          end else if (emit && last_group && emit_k_q == KW'(Words - 1)) begin
+          end else if (last_emit) begin
             state_q <= SH_FINISH;
           end
         end
         SH_FINISH: begin
           if (abort) begin
             state_q <= SH_DRAIN;
-          end else if (slots_free && fail_count_q == '0 && !walk_busy && steps_idle) begin
+          end else if (slots_free && fail_empty && !walk_busy && steps_idle) begin
             state_q           <= SH_VALIDITY;
             validity_kind_q   <= VALIDITY_FINAL;
             validity_issued_q <= 1'b0;
@@ -871,7 +520,7 @@ module bt_pwr_shadow
           if (abort) state_q <= SH_DRAIN;
         end
         SH_DRAIN: begin
-          if (slots_free && tag_outstanding_q == '0 && !response_q) begin
+          if (slots_free && tags_idle) begin
             if (touched_q) begin
               state_q           <= SH_VALIDITY;
               validity_kind_q   <= VALIDITY_CLEAR;

@@ -6,6 +6,8 @@ rtl/pwr/bt_pwr_gate.sv
 rtl/pwr/bt_pwr_walk.sv
 rtl/pwr/bt_pwr_pair.sv
 rtl/pwr/bt_pwr_slot.sv
+rtl/pwr/bt_pwr_shadow_checkpoint.sv
+rtl/pwr/bt_pwr_shadow_restore.sv
 rtl/pwr/bt_pwr_shadow.sv
 rtl/pwr/bt_pwr.sv
 rtl/pwr/bt_pwr_checker.sv
