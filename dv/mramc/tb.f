@@ -9,6 +9,7 @@ rtl/lib/bt_mram_macro.sv
 rtl/mramc/bt_mramc_pkg.sv
 rtl/mramc/bt_mramc_fifo.sv
 rtl/mramc/bt_mramc_subarray.sv
+rtl/mramc/bt_mramc_read.sv
 rtl/mramc/bt_mramc.sv
 rtl/mramc/bt_mramc_checker.sv
 rtl/mramc/bt_mramc_subarray_checker.sv
