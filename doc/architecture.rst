@@ -360,6 +360,8 @@ ends. Fills write every word. A write into a line already in MRAM reads it first
 the 64-bit words that changed. An entry frees only after its array write has verified. A failing
 write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire the way, pairing the
 entry's current data with the tag the bank holds at that moment.
+The read slots, read issue, line decoder and response port are in ``bt_mramc_read``, and each
+sub-array's write engine is a ``bt_mramc_subarray``.
 
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
 pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
@@ -835,8 +837,13 @@ the power-down and answers ``pwr_req``.
    * - ``bt_pwr_walk``
      - set/way steps over a range of sets and ways, one step per cycle
    * - ``bt_pwr_shadow``
-     - tag-shadow sub-arrays, checkpoint writes with verify and retry, validity records, restore
-       reads and tag-row writes
+     - tag-shadow sub-arrays, validity records, group buffers, word encoder and decoder, and the
+       engine's sequence
+   * - ``bt_pwr_shadow_checkpoint``
+     - tag-row reads, record packing with CRC-32, word loads into the sub-arrays, clean jobs for
+       words that failed
+   * - ``bt_pwr_shadow_restore``
+     - reads of the validity records and the shadow rows, record checks and tag-row writes
    * - ``bt_pwr_crc32``
      - combinational CRC-32 of a record
 
@@ -1030,7 +1037,7 @@ there is one instance per bank.
      - 16 x 533 = 8,528
      - read in one cycle for the issue head, a read hit and a retirement, and merged by later
        writes. Whether it moves to a single-port RAM is decided with the MRAM controller.
-   * - MRAM read slots (``bt_mramc``, ``slot_data_q``)
+   * - MRAM read slots (``bt_mramc_read``, ``slot_data_q``)
      - 16 x 533 = 8,528
      - written from the write queue or the array and read for the decoder and for forwarding in
        the same cycle
