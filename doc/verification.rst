@@ -693,12 +693,12 @@ Energy testbench
 
 ``dv/energy/tb_energy.sv`` plays one trace through the four L1 models of the top-level testbench
 into ``bt_l2``, first in static mode and then again from reset in learned mode
-(``CTRL.place_mode`` = 1), with the same seed. Every other register keeps its reset value. Each
-run is measured between two quiet points: after initialization, once no array or memory access
-has happened for 100 cycles, and after the trace, once the cores are idle, 2,000 cycles have
-passed and no access has happened for 400 cycles. At both points the testbench reads the event
-counters through APB and the access counts of the array models and the AXI memory
-(``dv/top/tb_array_energy.svh``, see Counters and energy).
+(``CTRL.place_mode`` = 1), with the same seed. The four traces run in ``make regress``. Every
+other register keeps its reset value. Each run is measured between two quiet points: after
+initialization, once no array or memory access has happened for 100 cycles, and after the trace,
+once the cores are idle, 2,000 cycles have passed and no access has happened for 400 cycles. At
+both points the testbench reads the event counters through APB and the access counts of the array
+models and the AXI memory (``dv/top/tb_array_energy.svh``, see Counters and energy).
 
 The energy of a run is the weighted sum of those accesses with the reset weights of E_SRAM_RD to
 E_MEM_WR, not counter 15. The miss rate is counter 4 over the sum of counters 0 to 4. The test
