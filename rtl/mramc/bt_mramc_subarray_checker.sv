@@ -46,3 +46,91 @@ module bt_mramc_subarray_checker (
 endmodule
 
 `endif
+
+// Write-once and write-bound properties of one sub-array engine, also proved on the unit.
+`ifndef SYNTHESIS
+module bt_mramc_subarray_write_checker
+  import bt_mramc_pkg::*;
+#(
+    parameter int ENTRY_W = 4,
+    parameter int WRITE_BOUND = 154  // cycles from start to finish, 158 less accept and hand-over
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                start_o,
+    input logic [ENTRY_W-1:0]  head_entry_i,
+    input logic [ENTRY_W-1:0]  active_entry_o,
+    input logic                finish_o,
+    input finish_e             finish_kind_o,
+    input logic                write_issue,
+    input logic                skip_o,
+    input logic                restart_i,
+    input logic                verify_fail_o
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ATTEMPT TRACKING
+  logic               active_q;
+  logic [ENTRY_W-1:0] entry_q;
+  int unsigned        age_q;
+  int unsigned        writes_q;
+  int unsigned        fails_q;
+  logic               restarted_q;
+  logic               failed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q    <= 1'b0;
+      age_q       <= 0;
+      writes_q    <= 0;
+      fails_q     <= 0;
+      restarted_q <= 1'b0;
+      failed_q    <= 1'b0;
+    end else if (start_o) begin
+      active_q    <= 1'b1;
+      entry_q     <= head_entry_i;
+      age_q       <= 0;
+      writes_q    <= 0;
+      fails_q     <= 0;
+      restarted_q <= 1'b0;
+      failed_q    <= 1'b0;
+    end else if (finish_o) begin
+      active_q <= 1'b0;
+    end else if (active_q) begin
+      age_q <= age_q + 1;
+      if (write_issue) writes_q <= writes_q + 1;
+      if (verify_fail_o) fails_q <= fails_q + 1;
+      if (restart_i) restarted_q <= 1'b1;
+      if (verify_fail_o) failed_q <= 1'b1;
+    end
+  end
+
+  // ENTRIES
+  a_start_when_free :
+  assert property (start_o |-> !active_q)
+  else $error("mramc: sub-array started an entry before the last one finished");
+
+  a_finish_started :
+  assert property (finish_o |-> active_q && active_entry_o == entry_q)
+  else $error("mramc: sub-array finished an entry it did not start");
+
+  // WRITES
+  a_free_written_once :
+  assert property (finish_o && finish_kind_o == FINISH_FREE && !restarted_q && !skip_o |->
+                   writes_q - fails_q - 32'(verify_fail_o) == 1)
+  else $error("mramc: freed entry has %0d verified writes", writes_q - fails_q - 32'(verify_fail_o));
+
+  a_skip_not_written :
+  assert property (finish_o && skip_o |-> writes_q == 0)
+  else $error("mramc: skipped entry was written");
+
+  a_write_bound :
+  assert property (active_q && !restarted_q && !failed_q |-> age_q <= WRITE_BOUND)
+  else $error("mramc: write still in its sub-array after %0d cycles", age_q);
+
+endmodule
+`endif
