@@ -121,7 +121,8 @@ def plant(row, build):
     # The copy is checked by bmc from reset, so that a caught fault shows a real trace rather
     # than an induction step that no longer holds.
     lines = [line for line in lines if not line.startswith("depth ")]
-    lines = [f"mode bmc\ndepth {row['depth']}" if line == "mode prove" else line for line in lines]
+    lines = [f"mode bmc\ndepth {row['depth']}" if line in ("mode prove", "mode bmc") else line
+             for line in lines]
     lines = ["smtbmc yices" if line == "abc pdr" else line for line in lines]
     faulty = os.path.join(work, row["proof"] + ".sby")
     with open(faulty, "w") as handle:
