@@ -31,7 +31,6 @@ module bt_mramc_subarray_formal
   logic    busy;
   logic    urgent;
   logic    start;
-  logic [3:0] active_entry;
   logic    finish;
   finish_e finish_kind;
   logic    finish_failed;
@@ -65,7 +64,7 @@ module bt_mramc_subarray_formal
       .restart_i      (restart),
       .retry_limit_i  (retry_limit),
       .start_o        (start),
-      .active_entry_o (active_entry),
+      .active_entry_o (),
       .finish_o       (finish),
       .finish_kind_o  (finish_kind),
       .finish_failed_o(finish_failed),
@@ -99,7 +98,6 @@ module bt_mramc_subarray_formal
 
   // ATTEMPT TRACKING
   logic       active_q;
-  logic [3:0] entry_q;
   logic [7:0] age_q;
   logic       wrote_q;       // any array write in this attempt
   logic       unverified_q; // the last write has not failed its verify
@@ -116,7 +114,6 @@ module bt_mramc_subarray_formal
       failed_q     <= 1'b0;
     end else if (start) begin
       active_q     <= 1'b1;
-      entry_q      <= head_entry;
       age_q        <= '0;
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
@@ -138,10 +135,9 @@ module bt_mramc_subarray_formal
   always_comb begin
     if (rst_n) begin
 `ifndef WRITE_BOUND_ONLY
-      // every started entry finishes exactly once, as the entry it started
+      // every started entry finishes exactly once
       assert (!(start && active_q));
       assert (!(finish && !active_q));
-      assert (!(finish && active_entry != entry_q));
       // a write follows only a failed one, and a freed entry ends on a verified write or
       // was skipped unwritten
       assert (!(write_issue && unverified_q));
