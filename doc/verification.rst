@@ -810,9 +810,11 @@ each under the time limit given in its row. Yosys reads the units through ``read
 each proof wraps one unit in a harness under ``dv/formal`` that drives its inputs freely within
 a stated contract, numbers or watches the traffic, and checks each property as a single
 expression in every cycle. A proof passes only when SymbiYosys reports PASS. A counterexample,
-an undecided induction, an error or a time-out fails the target. Every proof is unbounded:
-``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their induction step at
-the depth given. The units keep their shipped sizes, which are already small (four cores, four
+an undecided induction, an error or a time-out fails the target. Every proof but one is
+unbounded: ``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their
+induction step at the depth given. ``mramc_write_bound`` is bounded, because pdr did not close
+it within ten minutes. Its bmc covers every trace of 170 cycles from reset, so it holds for an
+entry started in the first 15 cycles and says nothing about later ones. The units keep their shipped sizes, which are already small (four cores, four
 banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
 ``bt_bank_decide``, which is proved with 16 sets.
 
@@ -861,6 +863,16 @@ banks, eight MSHRs, eviction and replay entries, four egress entries per core), 
        entry one holder at most, a grant of E names the only holder of an exclusive entry, and
        a grant of S finds no other core holding the line exclusively
      - k-induction, k = 1 (no state)
+   * - ``mramc_write``
+     - ``bt_mramc_subarray`` (four rows)
+     - an entry starts only when the engine is free and finishes once, a write follows only a
+       failed one, and a freed entry ends on a verified write or was skipped unwritten
+     - pdr
+   * - ``mramc_write_bound``
+     - ``bt_mramc_subarray`` (four rows)
+     - with no restart or verify failure, an entry finishes within 154 cycles of its start
+       under a read stream
+     - bmc, 170 cycles from reset
 
 The contracts are the assumptions each harness places on the unit's neighbours, and each is
 written beside its ``assume`` in the harness. The ones that carry weight are these:
@@ -874,6 +886,12 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   copy, and hold the line data at zero.
 * ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
   a replayed pass once.
+* ``mramc_write`` replaces the MRAM macro with a timing model (one read every two cycles, a
+  13-cycle read, a 40-cycle write) whose read data and verify result are free. The read side
+  issues only to a free macro, and once the engine's command is aged exactly the reads counted
+  ahead of it issue, one as soon as the macro is free. That is a read stream aimed at this
+  sub-array alone. Reads of the other sub-arrays share the read issue of ``bt_mramc_read`` and
+  can delay these reads, which is not part of the proof.
 * The two ``bt_mshr`` proofs each hold the other half of the unit idle, so ``mshr_entries``
   sees no eviction traffic and ``mshr_evictions`` no MSHR command. The read hazard of an MSHR
   against the eviction entries is therefore not part of either proof.
@@ -884,20 +902,27 @@ entry can be replayed, wait again and wake again while a younger one waits.
 The same properties run in simulation as concurrent assertions in the units' bound checkers:
 egress order, MSHR entries, eviction counts and the snoop-filter rules in
 ``bt_bank_checker``, and the bank order of both channels and the grant bound of their two
-arbiters in ``bt_ingress_egress_checker``. The replay order has no simulation counterpart yet.
+arbiters in ``bt_ingress_egress_checker``, and the sub-array write properties in
+``bt_mramc_subarray_write_checker``. The replay order has no simulation counterpart yet.
 
-With two jobs ``make formal`` took 127 s for the seven proofs on a shared machine, the longest
-being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
+With two jobs ``make formal`` took 127 s for the first seven proofs on a shared machine, the
+longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
+``make formal PROOFS="mramc_write mramc_write_bound"`` took 79 s with two jobs (``mramc_write``
+17.4 s, ``mramc_write_bound`` 79.4 s).
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
 per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
 it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
 is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
-caught in 90 s.
+caught in 90 s, and the two MRAM faults were caught in 22 s and 7 s, each run alone.
 
-The MRAM write queue (every accepted line written exactly once, merged or forwarded, and a
-queued write leaving within its bound under a continuous read stream) has no proof yet. Its
-write-age bound is checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
+The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
+started is checked only by the simulation assertion ``a_finish_started``, because pdr did not
+close it reliably within the time limit. The 154 cycles are the bound of 158 for a
+write with no other queued write, less the two cycles of accept and start and the two of the
+hand-over. The write queue of ``bt_mramc`` around the engines (merging into an entry, the restart
+of an active entry, forwarding to reads and the per-sub-array arrival order) has no proof. It is
+checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
 
 Mutants
 -------
