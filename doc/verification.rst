@@ -914,7 +914,8 @@ longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_ban
 per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
 it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
 is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
-caught in 90 s, and the two MRAM faults were caught in 22 s and 7 s, each run alone.
+caught in 90 s, and the two MRAM faults were caught in 10 s and 7 s, each run alone (``python3 dv/formal/run.py
+--faults``, which ``make formal-faults`` calls).
 
 The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
 started is checked only by the simulation assertion ``a_finish_started``, because pdr did not
