@@ -134,20 +134,31 @@ registered steps:
   taken, with its range check;
 * cycle ``t + 2``: the stream is written, and the target line and its bank are formed. The target
   only adds twice the stride to the line within the 4 KB page, an 8-bit add;
-* cycles ``t + 3`` and ``t + 4``: the prefetch is offered from a one-entry issue slot.
+* from cycle ``t + 3``: the prefetch waits in its stream's entry and can be offered.
 
-The update step writes the owner and the last line on every trigger, so a trigger one cycle
-behind another on the same stream takes both from the update step. Stride and confidence are
-read only in the update step, one cycle after the previous write, and need no forwarding.
+The update step writes the owner on every trigger and the last line on every trigger except an
+access off the stride of a stream with confidence 2 or 3, which keeps it. A trigger one cycle
+behind another on the same stream therefore takes the owner from the update step, and the last
+line from the update step unless that step keeps it, in which case the stream's own copy is
+already right. The choice is made from the update step's registers before the 34-bit
+subtraction. Stride and confidence are read only in the update step, one cycle after the previous
+write, and need no forwarding.
+
+Each stream has one entry for a waiting prefetch (line, bank and PC, 48 bits). A new prefetch of
+the stream replaces the entry, and if the old one was not taken in that cycle it is counted as
+dropped. The core offers the first waiting entry at or after a turn pointer, and the pointer
+moves past the offered stream in every cycle with an offer, so a prefetch that its bank refuses
+does not hold back the core's other streams. An offer is a 4-way select from registers, and the
+ingress answers it in the same cycle.
 
 Each bank has a second round-robin arbiter for prefetches. It grants only in a cycle in which no
 demand slot of any core asks for the bank, and only to a core that holds at least two credits for
-it. A sent prefetch takes a credit, which the bank returns at P4 like any other. A prefetch that
-is not granted in its two offer cycles, or that a newer prefetch of the core displaces, is dropped.
+it. A sent prefetch takes a credit, which the bank returns at P4 like any other.
 ``prefetch_issued`` pulses in the cycle after the grant and ``prefetch_dropped`` in the cycle
-after the last offer. While ``prefetch_en`` is 0 the streams, the steps and the slot are cleared
-and no drop is counted. The demand path is unchanged, so the unloaded hit latencies stay as they
-were.
+after the displacement, and both can pulse in the same cycle for two streams. While
+``prefetch_en`` is 0 the streams, the steps and the waiting entries are cleared, the turn returns
+to stream 0 and no drop is counted. The demand path is unchanged, so the unloaded hit latencies
+stay as they were.
 
 Each bank keeps one ordered stream per core for its responses and snoops. An entry is allocated
 in P4 in decision order and its data may arrive later (two cycles for SRAM, about fifteen for
@@ -349,6 +360,8 @@ ends. Fills write every word. A write into a line already in MRAM reads it first
 the 64-bit words that changed. An entry frees only after its array write has verified. A failing
 write is retried up to ``RETRY_LIMIT`` times and then asks the bank to retire the way, pairing the
 entry's current data with the tag the bank holds at that moment.
+The read slots, read issue, line decoder and response port are in ``bt_mramc_read``, and each
+sub-array's write engine is a ``bt_mramc_subarray``.
 
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
 pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
@@ -824,8 +837,13 @@ the power-down and answers ``pwr_req``.
    * - ``bt_pwr_walk``
      - set/way steps over a range of sets and ways, one step per cycle
    * - ``bt_pwr_shadow``
-     - tag-shadow sub-arrays, checkpoint writes with verify and retry, validity records, restore
-       reads and tag-row writes
+     - tag-shadow sub-arrays, validity records, group buffers, word encoder and decoder, and the
+       engine's sequence
+   * - ``bt_pwr_shadow_checkpoint``
+     - tag-row reads, record packing with CRC-32, word loads into the sub-arrays, clean jobs for
+       words that failed
+   * - ``bt_pwr_shadow_restore``
+     - reads of the validity records and the shadow rows, record checks and tag-row writes
    * - ``bt_pwr_crc32``
      - combinational CRC-32 of a record
 
@@ -1019,7 +1037,7 @@ there is one instance per bank.
      - 16 x 533 = 8,528
      - read in one cycle for the issue head, a read hit and a retirement, and merged by later
        writes. Whether it moves to a single-port RAM is decided with the MRAM controller.
-   * - MRAM read slots (``bt_mramc``, ``slot_data_q``)
+   * - MRAM read slots (``bt_mramc_read``, ``slot_data_q``)
      - 16 x 533 = 8,528
      - written from the write queue or the array and read for the decoder and for forwarding in
        the same cycle
@@ -1109,3 +1127,61 @@ the restore and tag-read registers behind the banks' ``tag_rd_ready``, ``tag_wr_
 ``tag_rsp_valid`` had -269 to -622 ps, so the late part is in the banks. The engine now sends
 its tag reads and writes through two-entry queues, and those three signals reach only queue
 pointers and a registered count. The full-size netlist has not been rerun since.
+
+Boundary timing
+---------------
+
+The block is laid out unit by unit (``make pnr``), so each unit is timed against budgets at its
+ports rather than against its neighbours. A path between two units is split at the port by what
+each side holds. Every port falls into one of the classes below, and the same budgets apply to
+every unit and every run (``syn/pnr/constraints.sdc``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port class
+     - unit side
+     - maximum delay outside the unit
+     - minimum delay outside the unit
+   * - output launched by a register or macro
+     - clock to output
+     - 1,458 ps (70% of 2,083 ps)
+     - 0 ps
+   * - output behind logic
+     - half the period
+     - 1,042 ps (50%)
+     - 0 ps
+   * - input that reaches registers and macro pins only
+     - setup at the register
+     - 1,458 ps (70%)
+     - 0 ps
+   * - input that reaches logic
+     - half the period
+     - 1,042 ps (50%)
+     - 0 ps
+   * - input or output on a path that crosses the unit through logic alone
+     - 40% of the period
+     - 625 ps (30%) on each side
+     - 0 ps
+
+A register-launched output leaves most of the period to the receiver, and an input that feeds
+only registers does the same for the sender. Two units that meet with logic on both sides of a
+port take half each. Where a unit has a register on one side of a port and its neighbour has
+logic on the other, the two budgets add up to 80% of the period, so the split is safe in
+either direction. A path that crosses a unit combinationally is charged twice, once at each
+neighbour. We give it 30% of the period on each side and leave 40% for the crossing. This split
+is not safe when both neighbours also take half the period for logic of their own, and such
+paths (``paddr`` to ``maint_cmd`` in ``bt_regs``, for example) need a check on the assembled
+block.
+
+The minimum delays give no credit for the neighbour's clock-to-output time or for clock skew.
+Hold is then met at every port even with the launching or capturing register right at the
+boundary. Inputs are driven by a ``BUFx2_ASAP7_75t_R`` and outputs carry 3.9 fF.
+
+The class of each port is read from the elaborated RTL of the unit (``syn/pnr/boundary.py``)
+at the start of every run and written to ``boundary.txt`` in the run folder. An output counts
+as register-launched when every bit is driven by a flip-flop or a macro output. An input counts
+as register-fed when every load of every bit is a data, enable or reset pin of a flip-flop or a
+pin of a macro. The crossing paths are found by walking forward from each input through
+combinational cells. A port without a class stops the run. In a glue run the pins of the
+black-boxed parts become ports of the glue and are classed in the same way, from the glue side.

@@ -1,4 +1,115 @@
 # PLACE AND ROUTE
+# make pnr UNIT=<unit> runs one line of syn/pnr/units.txt through the OpenROAD flow, and make pnr
+# with no UNIT runs every line in turn. Each run lands in build/pnr/<unit>.
+PNR_TABLE := syn/pnr/units.txt
+PNR_UNITS := $(shell awk '!/^\#/ && NF {print $$1}' $(PNR_TABLE))
+PNR_ROOT := $(abspath $(BUILD)/pnr)
+UNIT ?=
+PNR_STEP ?= finish
+
+.PHONY: pnr-checks gate
+
 pnr:
-	@echo "pnr: this flow is not set up yet"
-	@exit 1
+	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "pnr: no flow scripts in $(FLOW_HOME)"; exit 1; }
+ifeq ($(UNIT),)
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || status=1; \
+	done; \
+	python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) || status=1; \
+	exit $$status
+else
+	@line="$$(awk -v unit=$(UNIT) '$$1 == unit' $(PNR_TABLE))"; \
+	[[ -n "$$line" ]] || { echo "pnr: $(UNIT) is not in $(PNR_TABLE)"; exit 1; }; \
+	set -- $$line; top=$$2; flist=$$3; utilization=$$4; blackboxes=$${5//,/ }; shift 5; \
+	[[ $$blackboxes != - ]] || blackboxes=""; \
+	dir=$(PNR_ROOT)/$(UNIT); rm -rf $$dir; mkdir -p $$dir/src $$dir/flow; \
+	echo "$$*" > $$dir/params.txt; echo "$$blackboxes" > $$dir/blackboxes.txt; \
+	tree="$$(git rev-parse --short=12 HEAD 2>/dev/null || echo unknown)"; \
+	[[ -z "$$(git status --porcelain -- rtl syn 2>/dev/null)" ]] || tree="$$tree+changes"; \
+	echo "$$tree" > $$dir/tree.txt; \
+	python3 scripts/flist.py $$flist rtl/lib/synth.f > $$dir/sources.txt || exit 1; \
+	while read -r file; do \
+	  mkdir -p $$dir/src/$$(dirname $$file); cp $$file $$dir/src/$$file; echo $$dir/src/$$file; \
+	done < $$dir/sources.txt > $$dir/files.txt; \
+	python3 syn/pnr/boundary.py --top $$top --flist $$flist --params $$* --blackboxes $$blackboxes \
+	  > $$dir/boundary.txt || { echo "pnr: $(UNIT) port classes failed"; exit 1; }; \
+	cp syn/config.mk $$dir/synth_config.mk; \
+	cp syn/pnr/config.mk syn/pnr/constraints.sdc syn/pnr/glue.tcl $$dir/; \
+	cp syn/share_bank.tcl $$dir/; \
+	echo "pnr: $(UNIT) ($$top $$*), log in $$dir/flow/flow.log"; \
+	cd $$dir/flow && TMPDIR=/tmp TERM=xterm /usr/bin/time -v -o $$dir/flow/time.txt \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$dir/config.mk PNR_DIR=$$dir PNR_UNIT=$(UNIT) \
+	  PNR_TOP=$$top CORE_UTILIZATION=$$utilization $(PNR_STEP) > $$dir/flow/flow.log 2>&1 \
+	  || { tail -n 30 $$dir/flow/flow.log; echo "pnr: $(UNIT) flow failed"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-checks UNIT=$(UNIT)
+endif
+
+# Both corners and the unrouted nets on a finished run, and its line of the report.
+pnr-checks:
+	@line="$$(awk -v unit=$(UNIT) '$$1 == unit' $(PNR_TABLE))"; \
+	[[ -n "$$line" ]] || { echo "pnr: $(UNIT) is not in $(PNR_TABLE)"; exit 1; }; \
+	set -- $$line; top=$$2; dir=$(PNR_ROOT)/$(UNIT); \
+	flow="make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$dir/config.mk PNR_DIR=$$dir PNR_UNIT=$(UNIT) PNR_TOP=$$top"; \
+	wc_libs="$$(cd $$dir/flow && $$flow --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	bc_libs="$$(cd $$dir/flow && $$flow --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"; \
+	[[ -n "$$wc_libs" && -n "$$bc_libs" ]] || { echo "pnr: no corner libraries"; exit 1; }; \
+	echo "pnr: $(UNIT) corner checks, log in $$dir/final.txt"; \
+	PNR_RESULTS=$$dir/flow/results/asap7/$(UNIT)/base PNR_WC_LIBS="$$wc_libs" PNR_BC_LIBS="$$bc_libs" \
+	  openroad -no_init -no_splash -exit syn/pnr/final_checks.tcl > $$dir/final.txt 2>&1 \
+	  || { tail -n 30 $$dir/final.txt; echo "pnr: $(UNIT) corner checks failed"; exit 1; }
+	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)
+
+# GATE-LEVEL TEST
+# make gate synthesizes bt_l2 at GATE_SETS sets per bank (the netlist only, without the timing
+# steps of make synth), checks in Icarus that every control output is known after reset from an
+# all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against the netlist.
+# GATE_REUSE=1 keeps the netlist of the last run.
+GATE_SETS ?= 16
+GATE_TEST ?= top_flows_small
+GATE_REUSE ?= 0
+GATE_DIR := $(abspath $(BUILD)/gate)
+GATE_NETLIST := $(GATE_DIR)/synth/flow/results/asap7/bt_l2/base/1_2_yosys.v
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SIMPLE_RVT_TT_201020,$(GATE_CELLS)/asap7sc7p5t_$(group).v)
+
+gate:
+	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
+	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_NETLIST) ]]; then \
+	  $(MAKE) --no-print-directory synth-flow BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
+	fi
+	@[[ -f $(GATE_NETLIST) ]] || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@sed 's/^module bt_l2(/module bt_l2_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	@grep -q '^module bt_l2_netlist(' $(GATE_DIR)/netlist.v || { echo "gate: no bt_l2 module in the netlist"; exit 1; }
+	@rm -rf $(GATE_DIR)/x && mkdir -p $(GATE_DIR)/x
+	@echo "gate: reset X check in Icarus, log in $(GATE_DIR)/x/sim.log"
+	@iverilog -g2012 -gspecify -o $(GATE_DIR)/x/sim dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/ramsyn/macro_models.sv \
+	  > $(GATE_DIR)/x/build.log 2>&1 || { tail -n 20 $(GATE_DIR)/x/build.log; echo "gate: Icarus build failed"; exit 1; }
+	@vvp -n $(GATE_DIR)/x/sim > $(GATE_DIR)/x/sim.log 2>&1; \
+	  grep -E "^(FAIL|l2_ready|[0-9]+ control)" $(GATE_DIR)/x/sim.log; \
+	  grep -qx "TEST PASSED" $(GATE_DIR)/x/sim.log || { echo "gate: X check failed"; exit 1; }
+	@rm -rf $(GATE_DIR)/test && mkdir -p $(GATE_DIR)/test
+	@line="$$(awk -v name=$(GATE_TEST) '$$1 == name' dv/tests.txt)"; \
+	[[ -n "$$line" ]] || { echo "gate: $(GATE_TEST) is not in dv/tests.txt"; exit 1; }; \
+	set -- $$line; shift 3; seed=1; plusargs=""; \
+	for arg in "$$@"; do \
+	  case $$arg in +verilator+seed+*) seed=$${arg#+verilator+seed+};; *) plusargs="$$plusargs $$arg";; esac; \
+	done; \
+	python3 scripts/flist.py dv/gate/tb_gate.f > $(GATE_DIR)/test/files.f || exit 1; \
+	echo "gate: $(GATE_TEST) in Verilator, log in $(GATE_DIR)/test/sim.log"; \
+	verilator --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign unique --x-initial unique \
+	  --top-module tb_top --Mdir $(GATE_DIR)/test/obj -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) \
+	  +define+BT_GATE_SETS_PER_BANK=$(GATE_SETS) -f $(GATE_DIR)/test/files.f $(GATE_DIR)/netlist.v \
+	  $(GATE_COMB_CELLS) > $(GATE_DIR)/test/build.log 2>&1 \
+	  && make -C $(GATE_DIR)/test/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
+	  >> $(GATE_DIR)/test/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/test/build.log; echo "gate: Verilator build failed"; exit 1; }; \
+	/usr/bin/time -v -o $(GATE_DIR)/test/time.txt $(GATE_DIR)/test/obj/sim +verilator+rand+reset+2 \
+	  +verilator+seed+$$seed $$plusargs > $(GATE_DIR)/test/sim.log 2>&1; status=$$?; \
+	tail -n 5 $(GATE_DIR)/test/sim.log; \
+	if [[ $$status != 0 ]] || ! grep -q "TEST PASSED" $(GATE_DIR)/test/sim.log \
+	  || grep -qE "^%(Error|Fatal)|Assertion failed" $(GATE_DIR)/test/sim.log; then \
+	  echo "gate: $(GATE_TEST) failed against the netlist"; exit 1; \
+	fi; \
+	echo "gate: passed"
