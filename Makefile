@@ -22,9 +22,8 @@ FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 .PHONY: ci lint elab test regress model format format-check coverage formal mutants equiv synth \
   synth-flow synth-timing pnr clean
 
-# CI builds every testbench once, with coverage, and test, coverage and mutants share the builds.
-ci: COVERAGE := 1
-ci: lint elab test coverage formal mutants
+# Coverage stays out of CI until a whole run of it fits the CI time, see the README.
+ci: lint elab test formal mutants
 
 # LINT
 lint:
