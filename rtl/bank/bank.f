@@ -28,3 +28,6 @@ rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_bind.sv
+rtl/bank/bt_bank_cover.sv
+rtl/bank/bt_bank_decision_cover.sv
+rtl/bank/bt_bank_cover_bind.sv

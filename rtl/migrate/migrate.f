@@ -4,3 +4,5 @@ rtl/migrate/bt_migrate_pkg.sv
 rtl/migrate/bt_migrate.sv
 rtl/migrate/bt_migrate_checker.sv
 rtl/migrate/bt_migrate_bind.sv
+rtl/migrate/bt_migrate_cover.sv
+rtl/migrate/bt_migrate_cover_bind.sv

@@ -6,3 +6,5 @@ rtl/mramc/bt_mramc_fifo_checker.sv
 rtl/mramc/bt_mramc_subarray_checker.sv
 rtl/mramc/bt_mramc_checker.sv
 rtl/mramc/bt_mramc_bind.sv
+rtl/mramc/bt_mramc_cover.sv
+rtl/mramc/bt_mramc_cover_bind.sv

@@ -11,3 +11,8 @@ rtl/pwr/bt_pwr.sv
 rtl/pwr/bt_pwr_checker.sv
 rtl/pwr/bt_pwr_shadow_checker.sv
 rtl/pwr/bt_pwr_bind.sv
+rtl/pwr/bt_pwr_cover.sv
+rtl/pwr/bt_pwr_pair_cover.sv
+rtl/pwr/bt_pwr_shadow_cover.sv
+rtl/pwr/bt_pwr_gate_cover.sv
+rtl/pwr/bt_pwr_cover_bind.sv
