@@ -1577,6 +1577,7 @@ module tb_top;
   `BT_TOP_TEST("stress_race", test_stress_race())
   `BT_TOP_TEST("gate_scrub", test_gate_scrub())
   `BT_TOP_TEST("snoop_count", test_snoop_count())
+  `include "tb_top_cover.svh"
 
 `undef BT_TOP_TEST
 
