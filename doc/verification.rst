@@ -721,6 +721,182 @@ words of the sampled entries matched the reference model.
      - 84.91%
      - 23.0%
 
+Cover points
+------------
+
+The functional cover points are ``cover property`` statements in cover modules, which are bound
+into their units as the checkers are (``rtl/<unit>/bt_*_cover.sv`` with
+``bt_*_cover_bind.sv``). They sit inside ```ifndef SYNTHESIS``, so elab and synthesis never
+read them. Each point is written once, in the unit whose signals it samples, and Verilator
+counts it with ``--coverage-user``. A point of a module with several instances, such as the four
+banks, is one point whose count is the sum over the instances. ``make coverage`` runs every test
+of ``dv/tests.txt`` on builds with coverage, merges the counts and fails if any point was never
+hit. Every point samples on the rising clock edge and is off while ``rst_n`` is low.
+
+We prefer a directed phase in a test to a waiver when the tests do not reach a point.
+``top_cover_regions_small`` (``dv/top/tb_top_cover.svh``) restricts every core to one SRAM way
+and then to one MRAM way and runs each request flow there: hits with each kind of holder, misses
+in which the L2 has dropped a line a core still holds, four cores loading one new line in the
+same cycle so that three requests merge, and prefetch streams whose first prefetches find their
+lines in the L2. Every response, grant and atomic result is checked by the reference model.
+
+Request outcomes
+~~~~~~~~~~~~~~~~
+
+``bt_bank_decision_cover`` counts every request pass from a core or from replay that commits in
+P3 with a legal opcode (reserved opcodes and refused atomics are answered with an error and
+count nowhere). A hit is placed by the region of its way, a miss by the region of the way its
+MSHR fills, and a merge by the region of the MSHR it joins. A miss that bypasses the L2 and a
+merge into an MSHR that allocates nothing count in no region. Prefetches are ReadShared passes
+with the prefetch bit and have their own row. Only ReadShared and prefetches merge, and Evict,
+CleanShared and CleanInvalid allocate nothing on a miss, so these have one miss point each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - hit
+     - miss
+     - merge
+   * - ReadShared
+     - ``c_read_shared_hit_sram``, ``c_read_shared_hit_mram``
+     - ``c_read_shared_miss_sram``, ``c_read_shared_miss_mram``
+     - ``c_read_shared_merge_sram``, ``c_read_shared_merge_mram``
+   * - prefetch
+     - ``c_prefetch_hit_sram``, ``c_prefetch_hit_mram``
+     - ``c_prefetch_miss_sram``, ``c_prefetch_miss_mram``
+     - ``c_prefetch_merge_sram``, ``c_prefetch_merge_mram``
+   * - ReadUnique
+     - ``c_read_unique_hit_sram``, ``c_read_unique_hit_mram``
+     - ``c_read_unique_miss_sram``, ``c_read_unique_miss_mram``
+     -
+   * - CleanUnique
+     - ``c_clean_unique_hit_sram``, ``c_clean_unique_hit_mram``
+     - ``c_clean_unique_miss_sram``, ``c_clean_unique_miss_mram``
+     -
+   * - WriteBack
+     - ``c_write_back_hit_sram``, ``c_write_back_hit_mram``
+     - ``c_write_back_miss_sram``, ``c_write_back_miss_mram``
+     -
+   * - Evict
+     - ``c_evict_hit_sram``, ``c_evict_hit_mram``
+     - ``c_evict_miss``
+     -
+   * - Atomic
+     - ``c_atomic_hit_sram``, ``c_atomic_hit_mram``
+     - ``c_atomic_miss_sram``, ``c_atomic_miss_mram``
+     -
+   * - CleanShared
+     - ``c_clean_shared_hit_sram``, ``c_clean_shared_hit_mram``
+     - ``c_clean_shared_miss``
+     -
+   * - CleanInvalid
+     - ``c_clean_invalid_hit_sram``, ``c_clean_invalid_hit_mram``
+     - ``c_clean_invalid_miss``
+     -
+
+Each atomic operation has a point for each size, ``c_atomic_<op>_32`` and ``c_atomic_<op>_64``
+for swap, add, and, or, xor, smin, smax, umin, umax and cas (20 points). It counts the MSHR pass
+that sends the atomic's response.
+
+Snoop filter
+~~~~~~~~~~~~
+
+A filter entry is in one of four classes: none (invalid, or valid with no holder), one sharer,
+several sharers, or owned (one core in E or M). ``bt_bank_decision_cover`` compares every way of
+the row read in P2 with the row written in P3 and counts a transition when the class changes, or
+when the class stays and the holders change. A way whose new tag differs from its old one holds
+another line, which is a filter eviction and not a transition. None to one does not exist,
+because a lone reader is granted E, and one to one would need the sole sharer to change without
+a request that adds or removes a holder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - points
+   * - none
+     - ``c_filter_none_to_owned``, ``c_filter_none_to_many``
+   * - one sharer
+     - ``c_filter_one_to_many``, ``c_filter_one_to_owned``, ``c_filter_one_to_none``
+   * - several sharers
+     - ``c_filter_many_to_many``, ``c_filter_many_to_one``, ``c_filter_many_to_owned``,
+       ``c_filter_many_to_none``
+   * - owned
+     - ``c_filter_owned_to_owned``, ``c_filter_owned_to_one``, ``c_filter_owned_to_many``,
+       ``c_filter_owned_to_none``
+
+A request that evicts a listed filter entry starts a back-invalidation. ``c_backinv_shared``,
+``c_backinv_owned`` and ``c_backinv_many`` count it by the victim's holders (shared, owned, more
+than one core), and ``c_backinv_done`` counts the pass that ends one.
+
+Bank structures and scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+   * - ``c_mshr_full``, ``c_evict_full``, ``c_replay_full``, ``c_backinv_full``, ``c_await_full``
+     - all 8 MSHRs, 8 eviction entries, 8 replay entries, 4 back-invalidation entries or 16
+       entries of the awaiting-write-response list are valid (``bt_bank_cover``)
+   * - ``c_walk``, ``c_bank_ready``
+     - the initialization walk runs, and the bank becomes ready
+   * - ``c_write_queue_full``, ``c_read_queue_full``, ``c_over_threshold``
+     - the MRAM write queue holds 16 lines, the read slots have no space, the queue is above
+       WQ_THRESHOLD (``bt_mramc_cover``)
+   * - ``c_compare_skip``, ``c_verify_fail``, ``c_retire``, ``c_forward``
+     - a compare-before-write skips a sub-array write, a write-verify fails, a retirement is
+       requested, a read is forwarded from the write queue
+   * - ``c_scrub_corrected``, ``c_scrub_dropped``, ``c_scrub_poisoned``
+     - a scrub pass rewrites a corrected line, drops an uncorrectable clean line, or poisons an
+       uncorrectable dirty line (``bt_bank_decision_cover``)
+
+Migration, maintenance and power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+   * - ``c_swap``, ``c_demotion``
+     - a commit step of a swap or of a demotion is done (``bt_migrate_cover``)
+   * - ``c_give_up``
+     - a give-up step is done
+   * - ``c_cancel_read``, ``c_cancel_swap``, ``c_cancel_demotion``
+     - the bank cancels a read step, the commit of a swap or the commit of a demotion
+   * - ``c_retry``
+     - the bank asks for a step again
+   * - ``c_swap_backoff_end``, ``c_demotion_backoff_end``
+     - a commit held above the write-queue threshold reaches the end of its backoff
+   * - ``c_clean_set_way``, ``c_clean_invalidate_set_way``, ``c_invalidate_set_way``,
+       ``c_clean_address``, ``c_clean_invalidate_address``, ``c_flush_all``
+     - the maintenance sequencer accepts that operation (``bt_maint_cover``)
+   * - ``c_refused``, ``c_done``
+     - a command is written while the sequencer is busy, and an operation finishes
+   * - ``c_quiesce``, ``c_drain_start``, ``c_drain``, ``c_checkpoint``, ``c_accept``
+     - the power sequencer is in that phase (``bt_pwr_cover``)
+   * - ``c_deny_at_request``
+     - a power-down request is denied at once
+   * - ``c_abort_in_quiesce``, ``c_abort_in_drain``, ``c_abort_in_checkpoint``
+     - a power-down is abandoned in that phase
+   * - ``c_deny_after_abort``
+     - an abandoned power-down ends in a deny because the request is still high
+   * - ``c_pair_drain_wait``, ``c_pair_drain_busy``, ``c_pair_off_job``, ``c_pair_off_run``,
+       ``c_pair_gated``, ``c_pair_on_job``, ``c_pair_on_run``
+     - a way pair waits for its drain (and an MSHR still holds it), is cleaned and switched off,
+       or is switched on and invalidated (``bt_pwr_pair_cover``)
+   * - ``c_wake_empty``, ``c_restore``, ``c_restore_error``
+     - a wake finds no valid checkpoint, restores one, or cannot restore a set
+       (``bt_pwr_shadow_cover``)
+   * - ``c_validity``, ``c_checkpoint``, ``c_finish``, ``c_sealed``, ``c_failed``, ``c_drain``
+     - the tag-shadow engine writes a validity record, checkpoints, finishes, seals, fails, or
+       drains after an abort
+   * - ``c_gate_stop``, ``c_gate_wake``
+     - an idle bank's clock stops, and a request wakes it (``bt_pwr_gate_cover``)
+
 Mutants
 -------
 
