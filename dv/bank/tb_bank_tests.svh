@@ -984,6 +984,7 @@
       "maint_addr": test_maint_addr();
       "maint_flush": test_maint_flush();
       "scrub": test_scrub();
+      "cover": test_cover();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

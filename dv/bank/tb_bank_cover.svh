@@ -1,0 +1,129 @@
+// COVER: FULL TABLES
+// Slow memory fills or drains the bank's tables one at a time. The scoreboard checks every
+// response, and the lines are read back at the end.
+
+  task automatic restore_memory();
+    fill_latency_min = 20;
+    fill_latency_max = 60;
+    done_latency_min = 4;
+    done_latency_max = 40;
+    rd_ready_percent = 80;
+    wr_ready_percent = 80;
+  endtask
+
+  // Sixteen loads of new lines in different sets against fills of 300 cycles.
+  task automatic cover_mshr_full(ref line_t every[$]);
+    int unsigned reads_before = total_reads;
+    fill_latency_min = 300;
+    fill_latency_max = 400;
+    for (int core = 0; core < NUM_CORES; core++)
+      for (int i = 0; i < 4; i++) begin
+        line_t line = make_line(4 * core + i, 1100 + i);
+        every.push_back(line);
+        push_kind(core, OP_LOAD, line);
+      end
+    wait_all();
+    restore_memory();
+    expect_that(total_reads - reads_before == 16, $sformatf(
+                "cover_mshr_full: %0d memory reads for 16 new lines", total_reads - reads_before));
+  endtask
+
+  // Core 0 stores four new lines, and the other cores store the same lines while the fills are
+  // out, so twelve requests wait in replay behind the MSHRs.
+  task automatic cover_replay_full(ref line_t every[$]);
+    int unsigned responses_before = responses;
+    line_t lines[4];
+    fill_latency_min = 300;
+    fill_latency_max = 400;
+    foreach (lines[i]) begin
+      lines[i] = make_line(2 + 4 * i, 1200);
+      every.push_back(lines[i]);
+      push_kind(0, OP_STORE, lines[i]);
+    end
+    tick(40);
+    for (int core = 1; core < NUM_CORES; core++)
+      foreach (lines[i]) push_kind(core, OP_STORE, lines[i]);
+    wait_all();
+    restore_memory();
+    expect_that(responses - responses_before >= 16, $sformatf(
+                "cover_replay_full: %0d responses to 16 stores", responses - responses_before));
+  endtask
+
+  // Two MRAM ways per set hold dirty lines. New loads then evict all 32 while memory takes no
+  // write, and once it does, every write response is held back for 800 cycles.
+  task automatic cover_evictions(ref line_t every[$]);
+    int unsigned writes_before;
+    foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = 12'b0000_0000_0011;
+    for (int set = 0; set < SETS && set < 16; set++)
+      for (int tag = 1; tag <= 2; tag++) begin
+        line_t line = make_line(set, 1300 + tag);
+        int core = (set + tag) % NUM_CORES;
+        every.push_back(line);
+        push_kind(core, OP_LOAD, line);
+        push_kind(core, OP_STORE, line);
+        push_kind(core, OP_EVICT, line);
+      end
+    wait_all();
+
+    writes_before = total_writes;
+    wr_ready_percent = 0;
+    done_latency_min = 800;
+    done_latency_max = 900;
+    for (int set = 0; set < SETS && set < 16; set++)
+      for (int tag = 3; tag <= 4; tag++) begin
+        line_t line = make_line(set, 1300 + tag);
+        every.push_back(line);
+        push_kind((set + tag) % NUM_CORES, OP_LOAD, line);
+      end
+    tick(400);
+    wr_ready_percent = 100;
+    wait_all();
+    restore_memory();
+    foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
+    expect_that(total_writes - writes_before >= 32, $sformatf(
+                "cover_evictions: %0d memory writes for 32 dirty victims",
+                total_writes - writes_before));
+  endtask
+
+  // Eight lines of one filter set are each held by a core, and four new lines of the set are
+  // read while no core answers a snoop, so four back-invalidations wait at once.
+  task automatic cover_backinv_full(ref line_t every[$]);
+    int unsigned snoops_before;
+    int unsigned filter_sets = SETS / SF_SETS_DIVISOR;
+    evict_all();
+    for (int i = 0; i < 8; i++) begin
+      line_t line = make_line(1 + filter_sets * (i % 4), 1400 + i / 4);
+      every.push_back(line);
+      push_kind(i % NUM_CORES, OP_LOAD, line);
+    end
+    wait_all();
+
+    snoops_before = snoops;
+    answer_hold = '1;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      line_t line = make_line(1 + filter_sets * core, 1410);
+      every.push_back(line);
+      push_kind(core, OP_LOAD, line);
+    end
+    tick(300);
+    answer_hold = '0;
+    wait_all();
+    expect_that(snoops - snoops_before >= 4, $sformatf(
+                "cover_backinv_full: %0d snoops for four back-invalidations",
+                snoops - snoops_before));
+  endtask
+
+  task automatic test_cover();
+    line_t every[$];
+    send_percent = 100;
+    cover_mshr_full(every);
+    evict_all();
+    cover_replay_full(every);
+    evict_all();
+    cover_evictions(every);
+    evict_all();
+    cover_backinv_full(every);
+    evict_all();
+    read_back(every);
+    evict_all();
+  endtask
