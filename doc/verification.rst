@@ -739,6 +739,11 @@ and then to one MRAM way and runs each request flow there: hits with each kind o
 in which the L2 has dropped a line a core still holds, four cores loading one new line in the
 same cycle so that three requests merge, and prefetch streams whose first prefetches find their
 lines in the L2. Every response, grant and atomic result is checked by the reference model.
+``bank_cover`` (``dv/bank/tb_bank_cover.svh``) fills the bank's tables against slow memory:
+16 loads of new lines against fills of 300 cycles, twelve stores waiting behind the MSHRs of
+four stores of the same lines, 32 dirty MRAM victims evicted while memory accepts no write and
+then answers each write after 800 cycles, and four reads that need filter entries of a full
+filter set while no core answers a snoop.
 
 Request outcomes
 ~~~~~~~~~~~~~~~~
