@@ -113,6 +113,43 @@
                 snoops - snoops_before));
   endtask
 
+  // COVER: MERGES AND PREFETCHES
+  // Core 0 misses on a line, and two demand reads and a prefetch of the same line follow while
+  // the fill is out. A prefetch of a new line and of a resident line follow. With every MRAM way
+  // masked, reads fill SRAM.
+  task automatic cover_merges(ref line_t every[$]);
+    for (int sram = 0; sram < 2; sram++) begin
+      line_t line = make_line(7, 1500 + sram);
+      line_t fresh = make_line(11, 1510 + sram);
+      int unsigned reads_before;
+      if (sram) foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '0;
+      every.push_back(line);
+      every.push_back(fresh);
+      fill_latency_min = 300;
+      fill_latency_max = 400;
+      reads_before = memory_reads(line);
+      push_kind(0, OP_LOAD, line);
+      tick(30);
+      push_kind(1, OP_LOAD, line);
+      push_kind(2, OP_LOAD, line);
+      send_prefetch(3, line);
+      wait_all();
+      wait_credits();
+      expect_that(memory_reads(line) == reads_before + 1, $sformatf(
+                  "cover_merges: %0d memory reads of %h for three reads and a prefetch",
+                  memory_reads(line) - reads_before, line));
+      restore_memory();
+      send_prefetch(3, fresh);
+      wait_credits();
+      tick(200);
+      send_prefetch(3, line);
+      wait_credits();
+      tick(200);
+      evict_all();
+      foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
+    end
+  endtask
+
   task automatic test_cover();
     line_t every[$];
     send_percent = 100;
@@ -124,6 +161,7 @@
     evict_all();
     cover_backinv_full(every);
     evict_all();
+    cover_merges(every);
     read_back(every);
     evict_all();
   endtask
