@@ -742,8 +742,9 @@ lines in the L2. Every response, grant and atomic result is checked by the refer
 ``bank_cover`` (``dv/bank/tb_bank_cover.svh``) fills the bank's tables against slow memory:
 16 loads of new lines against fills of 300 cycles, twelve stores waiting behind the MSHRs of
 four stores of the same lines, 32 dirty MRAM victims evicted while memory accepts no write and
-then answers each write after 800 cycles, and four reads that need filter entries of a full
-filter set while no core answers a snoop.
+then answers each write after 800 cycles, four reads that need filter entries of a full
+filter set while no core answers a snoop, and in each region two reads and a prefetch that
+follow a miss on the same line.
 
 Request outcomes
 ~~~~~~~~~~~~~~~~
