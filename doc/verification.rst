@@ -741,10 +741,13 @@ same cycle so that three requests merge, and prefetch streams whose first prefet
 lines in the L2. Every response, grant and atomic result is checked by the reference model.
 ``bank_cover`` (``dv/bank/tb_bank_cover.svh``) fills the bank's tables against slow memory:
 16 loads of new lines against fills of 300 cycles, twelve stores waiting behind the MSHRs of
-four stores of the same lines, 32 dirty MRAM victims evicted while memory accepts no write and
-then answers each write after 800 cycles, four reads that need filter entries of a full
-filter set while no core answers a snoop, and in each region two reads and a prefetch that
-follow a miss on the same line.
+four stores of the same lines, 30 dirty MRAM victims evicted while memory accepts no write and
+then answers each write after 800 cycles, and four reads that need entries of a full filter set
+while no core answers a snoop. A request always leaves one eviction entry spare, so the test
+takes the last one with cleans by set/way. It then sends two reads and a prefetch after a miss
+on the same line in each region, and runs the misses of ``top_cover_regions_small`` whose fill
+goes to the other region: an atomic and a WriteBack with SRAM masked, and a CleanUnique with
+MRAM masked from a core whose copy a racing CleanUnique invalidated.
 
 Request outcomes
 ~~~~~~~~~~~~~~~~

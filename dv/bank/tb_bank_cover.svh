@@ -49,15 +49,17 @@
                 "cover_replay_full: %0d responses to 16 stores", responses - responses_before));
   endtask
 
-  // Two MRAM ways per set hold dirty lines. New loads then evict all 32 while memory takes no
-  // write, and once it does, every write response is held back for 800 cycles.
+  // Two MRAM ways per set hold dirty lines. New loads then evict those of sets 0 to 14 while
+  // memory takes no write, and once it does, every write response is held back for 800 cycles.
+  // A request leaves one eviction entry spare, so cleans by set/way of set 15 take the last one.
   task automatic cover_evictions(ref line_t every[$]);
     int unsigned writes_before;
+    int unsigned last_set = SETS < 16 ? SETS - 1 : 15;
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = 12'b0000_0000_0011;
-    for (int set = 0; set < SETS && set < 16; set++)
+    for (int unsigned set = 0; set <= last_set; set++)
       for (int tag = 1; tag <= 2; tag++) begin
         line_t line = make_line(set, 1300 + tag);
-        int core = (set + tag) % NUM_CORES;
+        int core = (int'(set) + tag) % NUM_CORES;
         every.push_back(line);
         push_kind(core, OP_LOAD, line);
         push_kind(core, OP_STORE, line);
@@ -69,20 +71,31 @@
     wr_ready_percent = 0;
     done_latency_min = 800;
     done_latency_max = 900;
-    for (int set = 0; set < SETS && set < 16; set++)
+    for (int unsigned set = 0; set < last_set; set++)
       for (int tag = 3; tag <= 4; tag++) begin
         line_t line = make_line(set, 1300 + tag);
         every.push_back(line);
-        push_kind((set + tag) % NUM_CORES, OP_LOAD, line);
+        push_kind((int'(set) + tag) % NUM_CORES, OP_LOAD, line);
       end
-    tick(400);
-    wr_ready_percent = 100;
+    tick(200);
+    fork
+      begin
+        longint unsigned accepted, done;
+        for (int way = SRAM_WAYS; way < SRAM_WAYS + 2; way++)
+          run_maint(MAINT_CLEAN_SET_WAY, last_set, way, make_line(last_set, 1301), accepted,
+                    done);
+      end
+      begin
+        tick(200);
+        wr_ready_percent = 100;
+      end
+    join
     wait_all();
     restore_memory();
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
-    expect_that(total_writes - writes_before >= 32, $sformatf(
-                "cover_evictions: %0d memory writes for 32 dirty victims",
-                total_writes - writes_before));
+    expect_that(total_writes - writes_before >= 2 * last_set, $sformatf(
+                "cover_evictions: %0d memory writes for %0d dirty victims",
+                total_writes - writes_before, 2 * last_set));
   endtask
 
   // Eight lines of one filter set are each held by a core, and four new lines of the set are
@@ -150,6 +163,59 @@
     end
   endtask
 
+  // COVER: MISSES IN ONE WAY
+  // Every core may allocate in one way only, so a new line of a set pushes the last one out
+  // while cores still hold it. SRAM is masked for the atomic and the WriteBack, so both fill
+  // MRAM, and MRAM is masked for the CleanUnique, so it fills SRAM.
+  task automatic one_way(input bit mram);
+    foreach (cfg.sram_way_mask[core]) cfg.sram_way_mask[core] = mram ? 4'b0000 : 4'b0001;
+    foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = mram ? 12'b0000_0000_0001 : '0;
+  endtask
+
+  task automatic cover_one_way(ref line_t every[$]);
+    line_t x, y, z;
+    op_t op;
+    int unsigned responses_before;
+
+    one_way(1);
+    x = make_line(9, 1600);
+    y = make_line(9, 1601);
+    z = make_line(9, 1602);
+    every.push_back(x);
+    every.push_back(y);
+    every.push_back(z);
+    do_op(1, OP_STORE, x);
+    do_op(2, OP_STORE, y);
+    do_op(1, OP_EVICT, x);
+    op = new_op(OP_ATOMIC, z);
+    op.amo = AMO_XOR;
+    op.size64 = 1;
+    op.offset = 16;
+    push(3, op);
+    wait_core(3);
+    evict_all();
+
+    one_way(0);
+    x = make_line(10, 1610);
+    y = make_line(10, 1611);
+    every.push_back(x);
+    every.push_back(y);
+    do_op(0, OP_LOAD, x);
+    do_op(1, OP_LOAD, x);
+    do_op(2, OP_LOAD, y);
+    responses_before = responses;
+    push_kind(1, OP_STORE, x);
+    push_kind(0, OP_STORE, x);
+    wait_all();
+    expect_that(responses - responses_before == 2, $sformatf(
+                "cover_one_way: %0d responses to two stores", responses - responses_before));
+    expect_that(state_of(0, x) == ST_M || state_of(1, x) == ST_M,
+                "cover_one_way: neither store left its core in M");
+    evict_all();
+    foreach (cfg.sram_way_mask[core]) cfg.sram_way_mask[core] = '1;
+    foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
+  endtask
+
   task automatic test_cover();
     line_t every[$];
     send_percent = 100;
@@ -162,6 +228,7 @@
     cover_backinv_full(every);
     evict_all();
     cover_merges(every);
+    cover_one_way(every);
     read_back(every);
     evict_all();
   endtask
