@@ -907,6 +907,50 @@ Migration, maintenance and power
    * - ``c_gate_stop``, ``c_gate_wake``
      - an idle bank's clock stops, and a request wakes it (``bt_pwr_gate_cover``)
 
+Results
+~~~~~~~
+
+We counted the points with ``make test COVERAGE=1`` on the bank, power, migration, maintenance
+and MRAM controller testbenches and merged the counts with ``verilator_coverage``. The
+top-level testbench was not part of this run, so ``top_cover_regions_small`` has not run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover modules
+     - tests
+     - points
+     - hit
+   * - ``bt_bank_cover``, ``bt_bank_decision_cover``
+     - ``bank_cover``, ``bank_smoke``, ``bank_o2``, ``bank_o2_migrate``,
+       ``bank_random16_seed11``, ``bank_random16_busy``, ``bank_errors``, ``bank_refetch``,
+       ``bank_prefetch``, ``bank_maint_ops``, ``bank_scrub``, ``bank_pwr_pairs`` and the five
+       ``bank_migrate_*`` tests
+     - 80
+     - 80
+   * - ``bt_migrate_cover``
+     - the bank tests above and the six ``migrate_*`` tests
+     - 9
+     - 9
+   * - ``bt_mramc_cover``
+     - the bank tests above and ``tb_mramc_small``
+     - 7
+     - 7
+   * - ``bt_maint_cover``
+     - ``maint_flush``, ``maint_set_way``, ``maint_address``, ``maint_refuse``,
+       ``maint_random_s5``
+     - 8
+     - 8
+   * - ``bt_pwr_cover``, ``bt_pwr_pair_cover``, ``bt_pwr_shadow_cover``, ``bt_pwr_gate_cover``
+     - the seven ``pwr_small_*`` tests
+     - 28
+     - 27
+
+``c_failed`` of ``bt_pwr_shadow_cover`` was not hit. The shadow engine fails only when a
+validity record write fails its verify twice, and no test injects a fault there. The bank tests
+alone leave four migration points (``c_cancel_swap``, ``c_cancel_demotion``, ``c_retry``,
+``c_swap_backoff_end``) and ``c_read_queue_full`` to the unit testbenches.
+
 Mutants
 -------
 

@@ -14,6 +14,8 @@ rtl/mramc/bt_mramc_checker.sv
 rtl/mramc/bt_mramc_subarray_checker.sv
 rtl/mramc/bt_mramc_fifo_checker.sv
 rtl/mramc/bt_mramc_bind.sv
+rtl/mramc/bt_mramc_cover.sv
+rtl/mramc/bt_mramc_cover_bind.sv
 dv/mramc/tb_mramc_ref.sv
 dv/mramc/tb_mramc.sv
 dv/mramc/tb_mramc_small.sv
