@@ -121,7 +121,7 @@ task automatic region_prefetches(input bit mram);
   result_t r;
   longint page;
   page = mram ? 64'h6_0100 : 64'h6_0200;
-  foreach (prefetch_streams[c, s]) prefetch_streams[c][s].valid = 0;
+  prefetch_clear();
   for (int k = 1; k < 6; k++) begin
     load(1, line_t'(page * 64 + 4 + k), r);
     evict(1, line_t'(page * 64 + 4 + k), r);
