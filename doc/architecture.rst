@@ -1145,6 +1145,10 @@ every unit and every run (``syn/pnr/constraints.sdc``).
      - 40% of the period
      - 625 ps (30%) on each side
      - 0 ps
+   * - gated clock output (the bank clocks of ``bt_l2``)
+     - clock tree
+     - none
+     - none
 
 A register-launched output leaves most of the period to the receiver, and an input that feeds
 only registers does the same for the sender. Two units that meet with logic on both sides of a
@@ -1155,6 +1159,11 @@ neighbour. We give it 30% of the period on each side and leave 40% for the cross
 is not safe when both neighbours also take half the period for logic of their own, and such
 paths (``paddr`` to ``maint_cmd`` in ``bt_regs``, for example) need a check on the assembled
 block.
+
+A gated bank clock leaves ``bt_l2`` as the clock of its bank and is timed as a clock in the
+bank's own runs, so it takes no output delay. The clock-gating cell and its output buffer make
+a bank's clock arrive later than the ungated clock of the other units (about 100 ps in
+``bt_l2_glue``), and the budgets above do not include that skew.
 
 The minimum delays give no credit for the neighbour's clock-to-output time or for clock skew.
 Hold is then met at every port even with the launching or capturing register right at the

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Classify the ports of one unit: outputs driven straight from a register, inputs that reach
-registers only, and input-to-output paths through logic alone."""
+"""Classify the ports of one unit: outputs driven straight from a register, gated clock outputs,
+inputs that reach registers only, and input-to-output paths through logic alone."""
 import argparse
 import json
 import os
@@ -81,9 +81,14 @@ def classify(netlist, top):
         input_class[name] = "register" if direct else "logic"
 
     # OUTPUTS
+    # An output driven by a clock-gating cell is a gated clock, not data.
     output_class = {}
     for name, port in ports.items():
         if port["direction"] != "output":
+            continue
+        sources = [driver.get(bit) for bit in port["bits"] if not isinstance(bit, str)]
+        if sources and all(source and cells[source[0]]["type"].startswith("ICG") for source in sources):
+            output_class[name] = "clock"
             continue
         direct = True
         for bit in port["bits"]:

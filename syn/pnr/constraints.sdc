@@ -56,10 +56,15 @@ foreach port $input_ports {
   set_input_delay -clock clk -min $input_min $port
 }
 
+# A gated bank clock leaves the glue of bt_l2 as the clock of its bank, and the bank's own run
+# times it as its clock, so it takes no output delay here.
 foreach port [all_outputs] {
   set base [port_base [get_full_name $port]]
   if {![dict exists $classes $base]} {
     error "constraints.sdc: output $base has no class in boundary.txt"
+  }
+  if {[dict get $classes $base] eq "clock"} {
+    continue
   }
   if {[dict exists $through_ports $base]} {
     set delay $through_side
