@@ -18,13 +18,18 @@ rtl/bank/bt_bank_step.sv
 rtl/bank/bt_bank_complete.sv
 rtl/bank/bt_bank_request.sv
 rtl/bank/bt_bank_migration.sv
+rtl/bank/bt_bank_lookup.sv
+rtl/bank/bt_bank_flow_if.sv
+rtl/bank/bt_bank_outcome.sv
 rtl/bank/bt_bank_decide.sv
 rtl/bank/bt_bank_decision.sv
 rtl/bank/bt_bank_migrate.sv
+rtl/bank/bt_bank_read_errors.sv
 rtl/bank/bt_bank_pipe.sv
 rtl/bank/bt_bank_errors.sv
 rtl/ecc/bt_ecc_scrub.sv
 rtl/bank/bt_bank_power.sv
+rtl/bank/bt_bank_activity.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_bind.sv

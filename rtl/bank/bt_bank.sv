@@ -25,7 +25,6 @@ module bt_bank
   localparam int WALK = (SETS > PLACE_ENTRIES) ? SETS : PLACE_ENTRIES;
   localparam int WALK_W = $clog2(WALK + 1);
   localparam int EVENT_SPACE_W = $clog2(EVENT_FIFO_DEPTH) + 1;
-  localparam int MRAM_SPACE_W = $clog2(MRAM_WQ_ENTRIES + 1);
 
   if (SETS < 16 || (1 << SET_W) != SETS) begin : g_sets_error
     $error("bt_bank: SETS must be a power of two and at least 16");
@@ -42,27 +41,11 @@ module bt_bank
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // INITIALIZATION WALK
-  // Every tag, way-state, replacement, filter and decision entry is written before the pipeline
-  // runs. The ports become ready afterwards, once no tag restore is running.
+  // READINESS
   logic [WALK_W-1:0] walk_index;
   logic walking;
   logic walk_done;
   logic bank_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_index <= '0;
-      walking <= 1'b1;
-      walk_done <= 1'b0;
-    end else if (walking) begin
-      walk_index <= walk_index + WALK_W'(1);
-      if (walk_index == WALK_W'(WALK - 1)) begin
-        walking <= 1'b0;
-        walk_done <= 1'b1;
-      end
-    end
-  end
 
   assign port_if.bank_ready = bank_ready;
 
@@ -115,7 +98,6 @@ module bt_bank
   logic evict_freed;
   logic demand_read;
   backinv_t [BACKINV_ENTRIES-1:0] backinv;
-  logic [BACKINV_ENTRIES-1:0] backinv_freed;
   logic [REPLAY_ENTRIES-1:0] replay_valid;
   logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line;
   logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older;
@@ -126,17 +108,6 @@ module bt_bank
   logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] egress_next_slot;
   logic [EVENT_SPACE_W-1:0] event_free;
   release_t releases;
-
-  logic [MIGRATE_BUFFERS-1:0] migrate_released;
-
-  always_comb begin
-    releases.mshr = mshr_freed;
-    releases.backinv = backinv_freed;
-    releases.replay = '0;
-    if (replay_free_event) releases.replay[replay_free_index] = 1'b1;
-    releases.evict = evict_freed;
-    releases.migrate = migrate_released;
-  end
 
   // MRAM CONTROLLER
   bt_mram_if #(
@@ -173,29 +144,12 @@ module bt_bank
   assign mram_if.retry_limit = cfg.retry_limit;
 
   // RESOURCES
-  logic mram_read_pushed;
   logic mram_write_pushed;
   logic [NUM_CORES-1:0] egress_spare;
   logic evict_spare;
   egress_alloc_t [NUM_CORES-1:0] p4_egress_first;
   egress_alloc_t [NUM_CORES-1:0] p4_egress_second;
   evict_alloc_t p4_evict_alloc;
-
-  // STEPS AND TAG ROWS
-  // A tag-row write carries the row in the pass data, tags first.
-  logic step_busy;
-  logic [LINE_W-1:0] tag_wr_row;
-
-  always_comb begin
-    step_busy = (p1.pass.valid && p1.pass.source == SOURCE_STEP)
-        || (p2.pass.valid && p2.pass.source == SOURCE_STEP)
-        || (p3.pass.valid && p3.pass.source == SOURCE_STEP)
-        || (p4.pass.valid && p4.pass.source == SOURCE_STEP);
-    tag_wr_row = '0;
-    for (int w = 0; w < MRAM_WAYS; w++) tag_wr_row[w*TAG_W+:TAG_W] = pwr_if.tag_wr_tag[w];
-    tag_wr_row[MRAM_WAYS*TAG_W+:4*MRAM_WAYS] = {pwr_if.tag_wr_retired, pwr_if.tag_wr_poison,
-                                                 pwr_if.tag_wr_dirty, pwr_if.tag_wr_line_valid};
-  end
 
   // MIGRATION STEP
   logic migrate_valid;
@@ -215,8 +169,6 @@ module bt_bank
   logic [REPLAY_W-1:0] replay_pick_index;
   bank_req_t replay_pick_req;
   logic replay_take;
-  logic retire_take;
-  logic retire_inflight;
   logic refetch_drop;
   logic refetch_take;
   logic [LINE_ADDR_W-1:0] refetch_line;
@@ -243,10 +195,9 @@ module bt_bank
       .mshr             (mshr),
       .mshr_buffer      (mshr_buffer),
       .backinv          (backinv),
-      .retire_valid     (mram_if.retire_valid && !retire_inflight),
+      .retire_valid     (mram_if.retire_valid),
       .retire_set       (mram_if.retire_set),
       .retire_way       (mram_if.retire_way),
-      .retire_take      (retire_take),
       .refetch_valid    (refetch_drop),
       .refetch_line     (refetch_line),
       .refetch_take     (refetch_take),
@@ -258,7 +209,6 @@ module bt_bank
       .head             (head),
       .head_pop         (head_pop),
       .quiesce_req      (pwr_if.quiesce_req),
-      .step_busy        (step_busy),
       .step_valid       (pwr_if.step_valid),
       .step_op          (pwr_if.step_op),
       .step_set         (pwr_if.step_set),
@@ -278,7 +228,11 @@ module bt_bank
       .tag_rd_take      (pwr_if.tag_rd_ready),
       .tag_wr_valid     (pwr_if.tag_wr_valid),
       .tag_wr_set       (pwr_if.tag_wr_set),
-      .tag_wr_row       (tag_wr_row),
+      .tag_wr_tag       (pwr_if.tag_wr_tag),
+      .tag_wr_line_valid(pwr_if.tag_wr_line_valid),
+      .tag_wr_dirty     (pwr_if.tag_wr_dirty),
+      .tag_wr_poison    (pwr_if.tag_wr_poison),
+      .tag_wr_retired   (pwr_if.tag_wr_retired),
       .tag_wr_take      (pwr_if.tag_wr_ready),
       .migrate_valid    (migrate_valid),
       .migrate_step     (migrate_step),
@@ -295,7 +249,8 @@ module bt_bank
       .p4_evict         (p4_evict_alloc.valid),
       .mram_rd_space    (mram_if.rd_space),
       .mram_wr_space    (mram_if.wr_space),
-      .mram_read_pushed (mram_read_pushed),
+      .mram_read_valid  (mram_if.rd_valid),
+      .mram_write_valid (mram_if.wr_valid),
       .mram_write_pushed(mram_write_pushed),
       .event_free       (event_free),
       .replay_free_count(replay_free_count),
@@ -361,6 +316,10 @@ module bt_bank
       .walking                (walking),
       .walk_index             (walk_index),
       .p0                     (p0),
+      .mshr_freed             (mshr_freed),
+      .evict_freed            (evict_freed),
+      .replay_free_event      (replay_free_event),
+      .replay_free_index      (replay_free_index),
       .releases               (releases),
       .p1                     (p1),
       .p2                     (p2),
@@ -386,7 +345,6 @@ module bt_bank
       .evict_next_index       (evict_next_index),
       .next_write_seq         (next_write_seq),
       .backinv                (backinv),
-      .backinv_freed          (backinv_freed),
       .mram_rsp_valid         (mram_if.rsp_valid),
       .mram_rsp_tag           (mram_if.rsp_tag),
       .mram_rsp_data          (mram_if.rsp_data),
@@ -397,7 +355,6 @@ module bt_bank
       .migrate_core           (migrate_core),
       .migrate_data           (migrate_step_data),
       .migrate_take           (migrate_take),
-      .migrate_released       (migrate_released),
       .migrate_idle           (migrate_idle),
       .migrate_event          (migrate_event),
       .migrate_sram_named     (migrate_sram_named),
@@ -456,28 +413,9 @@ module bt_bank
   // MRAM read issue in P3
   assign mram_if.rd_set = set_of(p3.pass.line);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mram_read_pushed  <= 1'b0;
-      mram_write_pushed <= 1'b0;
-    end else begin
-      mram_read_pushed  <= mram_if.rd_valid;
-      mram_write_pushed <= mram_if.wr_valid;
-    end
-  end
-
   // RETIREMENT HANDSHAKE
-  // One retirement pass at a time, and the controller is answered when the pass commits.
-  logic retire_done;
-
-  assign retire_done = p4.pass.valid && p4.pass.source == SOURCE_RETIRE;
-  assign mram_if.retire_ready = retire_done && q_commit;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) retire_inflight <= 1'b0;
-    else if (retire_take) retire_inflight <= 1'b1;
-    else if (retire_done) retire_inflight <= 1'b0;
-  end
+  // The controller is answered when the retirement pass commits.
+  assign mram_if.retire_ready = p4.pass.valid && p4.pass.source == SOURCE_RETIRE && q_commit;
 
   // P4 MRAM WRITE
   assign mram_if.wr_valid = q_mram_write;
@@ -614,71 +552,60 @@ module bt_bank
   end
 
   // POWER AND MAINTENANCE
-  // The clock must run for a request, a snoop response, a decision update and every input of
-  // the power and maintenance ports, because an idle bank has nothing else to wake it.
-  logic pipe_busy;
-  logic tables_busy;
-  logic queues_busy;
-  logic step_commit;
-
-  // The MRAM controller counts a write one cycle after the push, so the push itself counts.
-  always_comb begin
-    pipe_busy = p1.pass.valid || p2.pass.valid || p3.pass.valid || p4.pass.valid;
-    tables_busy = evict_valid != '0 || await_valid != '0 || replay_valid != '0 || refetch_busy
-        || refetch_drop || refetch_read || mram_write_pushed || mram_if.occupancy != '0
-        || mram_if.rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES) || !migrate_idle;
-    for (int m = 0; m < MSHRS; m++) if (mshr[m].valid) tables_busy = 1'b1;
-    for (int b = 0; b < BACKINV_ENTRIES; b++) if (backinv[b].valid) tables_busy = 1'b1;
-    queues_busy = head_valid != '0 || srsp_head_valid || scrub_valid || report_pending
-        || event_free != EVENT_SPACE_W'(EVENT_FIFO_DEPTH);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (egress_free[c] != (EGRESS_SLOT_W + 1)'(EGRESS_DEPTH)) queues_busy = 1'b1;
-    end
-  end
-
-  // A filter entry lists a line when it is valid with a holder.
-  logic [SF_WAYS-1:0] sf_listed;
-
-  always_comb begin
-    for (int w = 0; w < SF_WAYS; w++) sf_listed[w] = q_sf_valid[w] && q_sf_presence[w] != '0;
-  end
-
-  // A by-address pass that sends snoops has not finished, and its operation runs again.
-  assign step_commit = p4.pass.valid && p4.pass.source == SOURCE_STEP && q_commit
-      && !q_backinv_alloc;
-  assign pwr_if.step_ready = step_commit && !p4.pass.step_maint;
-  assign maint_if.op_ready = step_commit && p4.pass.step_maint;
-
-  bt_bank_power #(
+  bt_bank_activity #(
       .SETS(SETS)
-  ) u_power (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .walked          (walk_done),
-      .restore_busy    (pwr_if.restore_busy),
-      .bank_ready      (bank_ready),
-      .pipe_busy       (pipe_busy),
-      .tables_busy     (tables_busy),
-      .queues_busy     (queues_busy),
-      .quiesce_req     (pwr_if.quiesce_req),
-      .bank_idle       (pwr_if.bank_idle),
-      .quiesced        (pwr_if.quiesced),
-      .mshr            (mshr),
-      .p4_mshr_cmd     (q_mshr_cmd),
-      .pair_busy       (pwr_if.pair_busy),
-      .pair_migrating  (migrate_sram_named),
-      .sf_write        (p4.pass.valid),
-      .sf_write_set    (sf_set_of(p4.pass.line)),
-      .sf_write_valid  (sf_listed),
-      .sf_empty        (pwr_if.sf_empty),
-      .step_commit     (step_commit),
-      .step_maint      (p4.pass.step_maint),
-      .step_write      (p4_evict_alloc.valid),
-      .next_write_seq  (next_write_seq),
-      .write_done_count(write_done_count),
-      .steps_idle      (pwr_if.steps_idle),
-      .op_room         (maint_room),
-      .op_done         (maint_if.op_done)
+  ) u_activity (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .walking          (walking),
+      .walk_index       (walk_index),
+      .walk_done        (walk_done),
+      .restore_busy     (pwr_if.restore_busy),
+      .bank_ready       (bank_ready),
+      .p1_valid         (p1.pass.valid),
+      .p2_valid         (p2.pass.valid),
+      .p3_valid         (p3.pass.valid),
+      .p4_valid         (p4.pass.valid),
+      .p4_source        (p4.pass.source),
+      .p4_step_maint    (p4.pass.step_maint),
+      .p4_sf_set        (sf_set_of(p4.pass.line)),
+      .p4_commit        (q_commit),
+      .p4_backinv_alloc (q_backinv_alloc),
+      .p4_evict         (p4_evict_alloc.valid),
+      .p4_sf_valid      (q_sf_valid),
+      .p4_sf_presence   (q_sf_presence),
+      .mshr             (mshr),
+      .p4_mshr_cmd      (q_mshr_cmd),
+      .backinv          (backinv),
+      .evict_valid      (evict_valid),
+      .await_valid      (await_valid),
+      .replay_valid     (replay_valid),
+      .refetch_busy     (refetch_busy),
+      .refetch_drop     (refetch_drop),
+      .refetch_read     (refetch_read),
+      .mram_write_pushed(mram_write_pushed),
+      .mram_occupancy   (mram_if.occupancy),
+      .mram_rd_space    (mram_if.rd_space),
+      .migrate_idle     (migrate_idle),
+      .head_valid       (head_valid),
+      .srsp_head_valid  (srsp_head_valid),
+      .scrub_valid      (scrub_valid),
+      .report_pending   (report_pending),
+      .event_free       (event_free),
+      .egress_free      (egress_free),
+      .next_write_seq   (next_write_seq),
+      .write_done_count (write_done_count),
+      .quiesce_req      (pwr_if.quiesce_req),
+      .bank_idle        (pwr_if.bank_idle),
+      .quiesced         (pwr_if.quiesced),
+      .pair_migrating   (migrate_sram_named),
+      .pair_busy        (pwr_if.pair_busy),
+      .sf_empty         (pwr_if.sf_empty),
+      .steps_idle       (pwr_if.steps_idle),
+      .step_ready       (pwr_if.step_ready),
+      .op_room          (maint_room),
+      .op_ready         (maint_if.op_ready),
+      .op_done          (maint_if.op_done)
   );
 
   // SCRUB AND ERROR REPORTS

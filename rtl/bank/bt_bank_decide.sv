@@ -2,7 +2,6 @@
 module bt_bank_decide
   import bt_pkg::*;
   import bt_bank_pkg::*;
-  import bt_migrate_pkg::*;
 #(
     parameter int BANK = 0,
     parameter int SETS = 1024,
@@ -146,42 +145,18 @@ module bt_bank_decide
   assign request_sig = {pass.core, pass.pc[7:0] ^ {4'b0, pass.pc[PC_W-1:8]}};
   assign pass_way = pass.index[WAY_W-1:0];
 
-  // L2 LOOKUP
+  // LOOKUP
   logic [NUM_WAYS-1:0] way_valid;
+  way_state_t [NUM_WAYS-1:0] row_state;  // as read, with uncorrectable ways dropped
   logic l2_hit;
   logic [WAY_W-1:0] hit_way;
   way_state_t hit_state;
   logic hit_mram;
-  way_state_t [NUM_WAYS-1:0] row_state;  // as read, with uncorrectable ways dropped
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      way_valid[w] = state[w].state != MESI_I && !tag_uncorrectable[w];
-      row_state[w] = tag_uncorrectable[w] ? '0 : state[w];
-    end
-    l2_hit  = |way_match;
-    hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) if (way_match[w]) hit_way = WAY_W'(w);
-    hit_state = state[hit_way];
-    hit_mram  = hit_way >= WAY_W'(SRAM_WAYS);
-  end
-
-  // SNOOP-FILTER VIEW
   logic [NUM_CORES-1:0] presence;
   logic exclusive;
   logic [NUM_CORES-1:0] others;
   logic listed;
-
-  always_comb begin
-    presence = sf_hit ? sf_presence[sf_hit_way] : '0;
-    exclusive = sf_hit && sf_exclusive[sf_hit_way];
-    others = presence & ~core_bit;
-    listed = |(presence & core_bit);
-  end
-
-  // PLACEMENT AND VICTIM
-  // A WriteBack that hits MRAM above the write-queue threshold moves the line into SRAM.
-  logic static_mram;
+  logic partner_choice;
   logic move_to_sram;
   logic bypass;
   logic victim_found;
@@ -191,51 +166,7 @@ module bt_bank_decide
   logic victim_dirty;
   logic learned_dead;
   logic sram_region;
-
-  // A write hit in MRAM looks for its swap partner by victim choice in the SRAM region, and a
-  // demotion commit for its way in the MRAM region only.
-  logic migrate_pass;
-  logic demote_pass;
-  logic partner_choice;
-
-  assign migrate_pass = pass.source == SOURCE_MIGRATE;
-  assign demote_pass = migrate_pass && pass.migrate.kind == 2'(STEP_DEMOTE);
-  assign partner_choice = l2_hit && hit_mram
-      && (((pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY)
-           && pass.opcode == REQ_WRITE_BACK)
-          || (pass.source == SOURCE_MSHR && pass.opcode == REQ_ATOMIC));
-
-  assign static_mram = pass.opcode == REQ_READ_SHARED
-      || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
-  assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
-
-  bt_bank_victim u_victim (
-      .core           (pass.core),
-      .static_mram    (static_mram),
-      .force_sram     (move_to_sram || partner_choice),
-      .mram_only      (demote_pass),
-      .cfg            (cfg),
-      .over_threshold (over_threshold),
-      .pair_off       (pair_off),
-      .decision       (decision),
-      .bypass_count   (bypass_count),
-      .state          (state),
-      .age            (age),
-      .way_valid      (way_valid),
-      .way_held       (way_held | way_busy),
-      .way_backinv    (way_backinv),
-      .bypass         (bypass),
-      .victim_found   (victim_found),
-      .held_by_backinv(held_by_backinv),
-      .victim_way     (victim_way),
-      .victim_valid   (victim_valid),
-      .victim_dirty   (victim_dirty),
-      .learned_dead   (learned_dead)
-  );
-
-  assign sram_region = victim_found && victim_way < WAY_W'(SRAM_WAYS);
-
-  // TABLE PICKS
+  logic demote_ok;
   logic [BACKINV_W-1:0] bi_index;
   logic bi_free_found;
   logic [MSHR_W-1:0] mshr_index;
@@ -247,69 +178,71 @@ module bt_bank_decide
   mshr_t match_entry;
   mshr_t current;
 
-  always_comb begin
-    mshr_index = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (mshr_free[m]) mshr_index = MSHR_W'(m);
-    end
-    mshr_free_found = |mshr_free;
-    bi_index = '0;
-    for (int b = BACKINV_ENTRIES - 1; b >= 0; b--) if (backinv_free[b]) bi_index = BACKINV_W'(b);
-    bi_free_found = |backinv_free;
-    match_index   = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) if (mshr_match[m]) match_index = MSHR_W'(m);
-    match_entry = mshr[match_index];
-    current = mshr[pass.index[MSHR_W-1:0]];
-    backinv_index = '0;
-    for (int b = BACKINV_ENTRIES - 1; b >= 0; b--) begin
-      if (backinv_match[b]) backinv_index = BACKINV_W'(b);
-    end
+  bt_bank_lookup u_lookup (
+      .pass             (pass),
+      .cfg              (cfg),
+      .over_threshold   (over_threshold),
+      .pair_off         (pair_off),
+      .core_bit         (core_bit),
+      .state            (state),
+      .age              (age),
+      .tag_uncorrectable(tag_uncorrectable),
+      .way_match        (way_match),
+      .way_held         (way_held),
+      .way_busy         (way_busy),
+      .way_backinv      (way_backinv),
+      .sf_exclusive     (sf_exclusive),
+      .sf_presence      (sf_presence),
+      .sf_hit           (sf_hit),
+      .sf_hit_way       (sf_hit_way),
+      .decision         (decision),
+      .bypass_count     (bypass_count),
+      .mshr_match       (mshr_match),
+      .backinv_match    (backinv_match),
+      .replay_match     (replay_match),
+      .replay_older     (replay_older),
+      .migrate_set      (migrate_set),
+      .migrate_room     (migrate_room),
+      .mshr             (mshr),
+      .mshr_free        (mshr_free),
+      .backinv_free     (backinv_free),
+      .way_valid        (way_valid),
+      .row_state        (row_state),
+      .l2_hit           (l2_hit),
+      .hit_way          (hit_way),
+      .hit_state        (hit_state),
+      .hit_mram         (hit_mram),
+      .presence         (presence),
+      .exclusive        (exclusive),
+      .others           (others),
+      .listed           (listed),
+      .partner_choice   (partner_choice),
+      .move_to_sram     (move_to_sram),
+      .bypass           (bypass),
+      .victim_found     (victim_found),
+      .held_by_backinv  (held_by_backinv),
+      .victim_way       (victim_way),
+      .victim_valid     (victim_valid),
+      .victim_dirty     (victim_dirty),
+      .learned_dead     (learned_dead),
+      .sram_region      (sram_region),
+      .demote_ok        (demote_ok),
+      .bi_index         (bi_index),
+      .bi_free_found    (bi_free_found),
+      .mshr_index       (mshr_index),
+      .mshr_free_found  (mshr_free_found),
+      .match_index      (match_index),
+      .replay_block     (replay_block),
+      .replay_blocked   (replay_blocked),
+      .backinv_index    (backinv_index),
+      .match_entry      (match_entry),
+      .current          (current)
+  );
 
-    // Requests for one line replay in arrival order, behind the youngest earlier one.
-    replay_blocked = 1'b0;
-    replay_block   = '0;
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      logic earlier;
-      logic youngest;
-      earlier = replay_match[i]
-          && (pass.source == SOURCE_CORE || replay_older[i][pass.index[REPLAY_W-1:0]]);
-      youngest = 1'b1;
-      for (int j = 0; j < REPLAY_ENTRIES; j++) begin
-        if (j != i && replay_match[j] && replay_older[i][j]
-            && (pass.source == SOURCE_CORE || replay_older[j][pass.index[REPLAY_W-1:0]])) begin
-          youngest = 1'b0;
-        end
-      end
-      if (earlier && youngest) begin
-        replay_blocked = 1'b1;
-        replay_block   = REPLAY_W'(i);
-      end
-    end
-  end
+  // FLOWS
+  bt_bank_flow_if #(.SETS(SETS)) results ();
 
   // COMPLETIONS
-  logic c_ok;
-  way_state_t [NUM_WAYS-1:0] c_state;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] c_age;
-  logic c_fill;
-  logic [SF_WAYS-1:0] c_sf_valid;
-  logic [SF_WAYS-1:0] c_sf_exclusive;
-  logic [SF_WAYS-1:0][NUM_CORES-1:0] c_sf_presence;
-  mshr_cmd_t c_mshr_cmd;
-  logic c_evict_valid;
-  data_source_e c_evict_source;
-  logic c_backinv_done;
-  egress_alloc_t [NUM_CORES-1:0] c_reply;
-  logic c_sram_valid;
-  logic c_sram_write;
-  logic [1:0] c_sram_way;
-  logic c_mram_read;
-  logic c_mram_write;
-  logic c_mram_full;
-  logic [MRAM_WAY_W-1:0] c_mram_way;
-  logic [MRAM_TAG_W-1:0] c_mram_tag;
-  logic c_write_hit;
-
   bt_bank_complete u_complete (
       .pass            (pass),
       .current         (current),
@@ -333,72 +266,30 @@ module bt_bank_decide
       .evict_next_index(evict_next_index),
       .next_write_seq  (next_write_seq),
       .egress_next_slot(egress_next_slot),
-      .ok              (c_ok),
-      .new_state       (c_state),
-      .new_age         (c_age),
-      .fill            (c_fill),
-      .new_sf_valid    (c_sf_valid),
-      .new_sf_exclusive(c_sf_exclusive),
-      .new_sf_presence (c_sf_presence),
-      .mshr_cmd        (c_mshr_cmd),
-      .evict_valid     (c_evict_valid),
-      .evict_source    (c_evict_source),
-      .backinv_done    (c_backinv_done),
-      .reply           (c_reply),
-      .sram_valid      (c_sram_valid),
-      .sram_write      (c_sram_write),
-      .sram_way        (c_sram_way),
-      .mram_read       (c_mram_read),
-      .mram_write      (c_mram_write),
-      .mram_full       (c_mram_full),
-      .mram_way        (c_mram_way),
-      .mram_tag        (c_mram_tag),
-      .write_hit       (c_write_hit)
+      .ok              (results.c_ok),
+      .new_state       (results.c_state),
+      .new_age         (results.c_age),
+      .fill            (results.c_fill),
+      .new_sf_valid    (results.c_sf_valid),
+      .new_sf_exclusive(results.c_sf_exclusive),
+      .new_sf_presence (results.c_sf_presence),
+      .mshr_cmd        (results.c_mshr_cmd),
+      .evict_valid     (results.c_evict_valid),
+      .evict_source    (results.c_evict_source),
+      .backinv_done    (results.c_backinv_done),
+      .reply           (results.c_reply),
+      .sram_valid      (results.c_sram_valid),
+      .sram_write      (results.c_sram_write),
+      .sram_way        (results.c_sram_way),
+      .mram_read       (results.c_mram_read),
+      .mram_write      (results.c_mram_write),
+      .mram_full       (results.c_mram_full),
+      .mram_way        (results.c_mram_way),
+      .mram_tag        (results.c_mram_tag),
+      .write_hit       (results.c_write_hit)
   );
 
   // REQUESTS
-  logic r_ok;
-  blocker_t r_blocker;
-  way_state_t [NUM_WAYS-1:0] r_state;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] r_age;
-  logic [SF_WAYS-1:0] r_sf_valid;
-  logic [SF_WAYS-1:0] r_sf_exclusive;
-  logic [SF_WAYS-1:0][NUM_CORES-1:0] r_sf_presence;
-  logic [SF_WAYS-1:0][SF_TAG_W-1:0] r_sf_tag;
-  mshr_cmd_t r_mshr_cmd;
-  evict_alloc_t r_evict_alloc;
-  logic r_backinv_alloc;
-  logic [LINE_ADDR_W-1:0] r_backinv_line;
-  logic [NUM_CORES-1:0] r_backinv_pending;
-  egress_alloc_t [NUM_CORES-1:0] r_reply;
-  logic [NUM_CORES-1:0] r_snoop_mask;
-  snp_op_e r_snoop_op;
-  logic [NUM_CORES-1:0] r_bi_mask;
-  logic r_sram_valid;
-  logic r_sram_write;
-  logic [1:0] r_sram_way;
-  logic r_mram_read;
-  logic r_mram_write;
-  logic [MRAM_WAY_W-1:0] r_mram_way;
-  logic [MRAM_TAG_W-1:0] r_mram_tag;
-  logic [1:0] r_event_push;
-  place_event_t [1:0] r_event_data;
-  logic r_bypass_tick;
-  bank_events_t r_events;
-  logic r_drop;
-  logic r_demote;
-  logic demote_ok;
-  logic [MRAM_WAYS-1:0] mram_usable;
-
-  // A demotion must be taken by the engine, so it needs a free buffer, none for this set, room
-  // in the write queue and an MRAM way that the core may use.
-  always_comb begin
-    for (int w = 0; w < MRAM_WAYS; w++) begin
-      mram_usable[w] = cfg.mram_way_mask[pass.core][w] && !state[SRAM_WAYS+w].retired;
-    end
-    demote_ok = migrate_room && migrate_set == '0 && !over_threshold && mram_usable != '0;
-  end
-
   bt_bank_request #(
       .BANK(BANK),
       .SETS(SETS)
@@ -458,57 +349,39 @@ module bt_bank_decide
       .evict_next_index     (evict_next_index),
       .next_write_seq       (next_write_seq),
       .egress_next_slot_core(egress_next_slot[pass.core]),
-      .ok                   (r_ok),
-      .blocker              (r_blocker),
-      .new_state            (r_state),
-      .new_age              (r_age),
-      .new_sf_valid         (r_sf_valid),
-      .new_sf_exclusive     (r_sf_exclusive),
-      .new_sf_presence      (r_sf_presence),
-      .new_sf_tag           (r_sf_tag),
-      .mshr_cmd             (r_mshr_cmd),
-      .evict_alloc          (r_evict_alloc),
-      .backinv_alloc        (r_backinv_alloc),
-      .backinv_alloc_line   (r_backinv_line),
-      .backinv_alloc_pending(r_backinv_pending),
-      .reply                (r_reply),
-      .snoop_mask           (r_snoop_mask),
-      .snoop_op             (r_snoop_op),
-      .bi_mask              (r_bi_mask),
-      .sram_valid           (r_sram_valid),
-      .sram_write           (r_sram_write),
-      .sram_way             (r_sram_way),
-      .mram_read            (r_mram_read),
-      .mram_write           (r_mram_write),
-      .mram_way             (r_mram_way),
-      .mram_tag             (r_mram_tag),
-      .event_push           (r_event_push),
-      .event_data           (r_event_data),
-      .bypass_tick          (r_bypass_tick),
-      .events               (r_events),
-      .drop                 (r_drop),
-      .demote               (r_demote)
+      .ok                   (results.r_ok),
+      .blocker              (results.r_blocker),
+      .new_state            (results.r_state),
+      .new_age              (results.r_age),
+      .new_sf_valid         (results.r_sf_valid),
+      .new_sf_exclusive     (results.r_sf_exclusive),
+      .new_sf_presence      (results.r_sf_presence),
+      .new_sf_tag           (results.r_sf_tag),
+      .mshr_cmd             (results.r_mshr_cmd),
+      .evict_alloc          (results.r_evict_alloc),
+      .backinv_alloc        (results.r_backinv_alloc),
+      .backinv_alloc_line   (results.r_backinv_line),
+      .backinv_alloc_pending(results.r_backinv_pending),
+      .reply                (results.r_reply),
+      .snoop_mask           (results.r_snoop_mask),
+      .snoop_op             (results.r_snoop_op),
+      .bi_mask              (results.r_bi_mask),
+      .sram_valid           (results.r_sram_valid),
+      .sram_write           (results.r_sram_write),
+      .sram_way             (results.r_sram_way),
+      .mram_read            (results.r_mram_read),
+      .mram_write           (results.r_mram_write),
+      .mram_way             (results.r_mram_way),
+      .mram_tag             (results.r_mram_tag),
+      .event_push           (results.r_event_push),
+      .event_data           (results.r_event_data),
+      .bypass_tick          (results.r_bypass_tick),
+      .events               (results.r_events),
+      .drop                 (results.r_drop),
+      .demote               (results.r_demote)
   );
 
   // POWER AND MAINTENANCE PASSES
-  logic s_ok;
-  way_state_t [NUM_WAYS-1:0] s_state;
-  logic [NUM_WAYS-1:0] s_tag_write;
-  logic [NUM_WAYS-1:0][TAG_W-1:0] s_tag;
-  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] s_sig;
-  evict_alloc_t s_evict_alloc;
-  logic s_sram_valid;
-  logic [1:0] s_sram_way;
-  logic s_mram_read;
-  logic [MRAM_WAY_W-1:0] s_mram_way;
-  logic [MRAM_TAG_W-1:0] s_mram_tag;
-  logic s_event_push;
-  place_event_t s_event_data;
-  logic s_backinv_alloc;
-  logic s_backinv_clean;
-  logic [NUM_CORES-1:0] s_bi_mask;
-  logic s_sf_drop;
-
   bt_bank_step #(
       .BANK(BANK),
       .SETS(SETS)
@@ -526,23 +399,23 @@ module bt_bank_decide
       .exclusive       (exclusive),
       .bi_free_found   (bi_free_found),
       .evict_next_index(evict_next_index),
-      .ok              (s_ok),
-      .new_state       (s_state),
-      .tag_write       (s_tag_write),
-      .new_tag         (s_tag),
-      .new_sig         (s_sig),
-      .evict_alloc     (s_evict_alloc),
-      .sram_valid      (s_sram_valid),
-      .sram_way        (s_sram_way),
-      .mram_read       (s_mram_read),
-      .mram_way        (s_mram_way),
-      .mram_tag        (s_mram_tag),
-      .event_push      (s_event_push),
-      .event_data      (s_event_data),
-      .backinv_alloc   (s_backinv_alloc),
-      .backinv_clean   (s_backinv_clean),
-      .bi_mask         (s_bi_mask),
-      .sf_drop         (s_sf_drop),
+      .ok              (results.s_ok),
+      .new_state       (results.s_state),
+      .tag_write       (results.s_tag_write),
+      .new_tag         (results.s_tag),
+      .new_sig         (results.s_sig),
+      .evict_alloc     (results.s_evict_alloc),
+      .sram_valid      (results.s_sram_valid),
+      .sram_way        (results.s_sram_way),
+      .mram_read       (results.s_mram_read),
+      .mram_way        (results.s_mram_way),
+      .mram_tag        (results.s_mram_tag),
+      .event_push      (results.s_event_push),
+      .event_data      (results.s_event_data),
+      .backinv_alloc   (results.s_backinv_alloc),
+      .backinv_clean   (results.s_backinv_clean),
+      .bi_mask         (results.s_bi_mask),
+      .sf_drop         (results.s_sf_drop),
       .rsp_valid       (tag_rsp_valid),
       .rsp_tag         (tag_rsp_tag),
       .rsp_line_valid  (tag_rsp_line_valid),
@@ -552,25 +425,6 @@ module bt_bank_decide
   );
 
   // MIGRATION STEPS
-  logic m_ok;
-  result_e m_result;
-  way_state_t [NUM_WAYS-1:0] m_state;
-  logic [NUM_WAYS-1:0][WAY_W-1:0] m_age;
-  logic [NUM_WAYS-1:0] m_tag_write;
-  logic [NUM_WAYS-1:0][TAG_W-1:0] m_tag;
-  logic [NUM_WAYS-1:0][SIG_INDEX_W-1:0] m_sig;
-  evict_alloc_t m_evict_alloc;
-  logic m_sram_valid;
-  logic m_sram_write;
-  logic [1:0] m_sram_way;
-  logic m_mram_read;
-  logic m_mram_write;
-  logic [MRAM_WAY_W-1:0] m_mram_way;
-  logic [MRAM_TAG_W-1:0] m_mram_tag;
-  logic m_event_push;
-  place_event_t m_event_data;
-  logic m_cold_write;
-
   bt_bank_migration #(
       .BANK(BANK),
       .SETS(SETS)
@@ -595,367 +449,110 @@ module bt_bank_decide
       .exclusive       (exclusive),
       .presence        (presence),
       .evict_next_index(evict_next_index),
-      .ok              (m_ok),
-      .result          (m_result),
-      .new_state       (m_state),
-      .new_age         (m_age),
-      .tag_write       (m_tag_write),
-      .new_tag         (m_tag),
-      .new_sig         (m_sig),
-      .evict_alloc     (m_evict_alloc),
-      .sram_valid      (m_sram_valid),
-      .sram_write      (m_sram_write),
-      .sram_way        (m_sram_way),
-      .mram_read       (m_mram_read),
-      .mram_write      (m_mram_write),
-      .mram_way        (m_mram_way),
-      .mram_tag        (m_mram_tag),
-      .event_push      (m_event_push),
-      .event_data      (m_event_data),
-      .cold_write      (m_cold_write)
+      .ok              (results.m_ok),
+      .result          (results.m_result),
+      .new_state       (results.m_state),
+      .new_age         (results.m_age),
+      .tag_write       (results.m_tag_write),
+      .new_tag         (results.m_tag),
+      .new_sig         (results.m_sig),
+      .evict_alloc     (results.m_evict_alloc),
+      .sram_valid      (results.m_sram_valid),
+      .sram_write      (results.m_sram_write),
+      .sram_way        (results.m_sram_way),
+      .mram_read       (results.m_mram_read),
+      .mram_write      (results.m_mram_write),
+      .mram_way        (results.m_mram_way),
+      .mram_tag        (results.m_mram_tag),
+      .event_push      (results.m_event_push),
+      .event_data      (results.m_event_data),
+      .cold_write      (results.m_cold_write)
   );
 
-  // DECISION
-  logic ok;
-  logic drop;
-  logic [NUM_CORES-1:0] snoop_mask;
-  snp_op_e snoop_op;
-  logic [SNP_SLOT_W-1:0] snoop_slot;
-  egress_alloc_t [NUM_CORES-1:0] reply;
-  logic [NUM_CORES-1:0] bi_mask;
-  logic [1:0] write_count;
-  logic [MSHRS-1:0] own_mshr;
-
-  assign own_mshr = pass.source == SOURCE_MSHR ? MSHRS'(1) << pass.index[MSHR_W-1:0] : '0;
-
-  always_comb begin
-    // defaults: rewrite the row as read, corrected
-    commit = 1'b1;
-    wait_replay = 1'b0;
-    blocker = '0;
-    new_state = row_state;
-    new_age = age;
-    tag_write = tag_corrected | tag_uncorrectable;
-    new_tag = tag;
-    new_sig = sig;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (tag_uncorrectable[w]) begin
-        new_tag[w] = '0;
-        new_sig[w] = '0;
-      end
-    end
-    new_sf_valid = sf_valid;
-    new_sf_exclusive = sf_exclusive;
-    new_sf_presence = sf_presence;
-    new_sf_tag = sf_tag;
-    mshr_cmd = '0;
-    evict_alloc = '0;
-    evict_alloc.line = pass.line;
-    evict_alloc.poison = pass.poison;
-    backinv_alloc = 1'b0;
-    backinv_alloc_index = bi_index;
-    backinv_alloc_line = '0;
-    backinv_alloc_pending = '0;
-    backinv_alloc_clean = 1'b0;
-    backinv_done = 1'b0;
-    reply = '0;
-    snoop_mask = '0;
-    snoop_op = SNP_INVALID;
-    snoop_slot = '0;
-    bi_mask = '0;
-    sram_valid = 1'b0;
-    sram_write = 1'b0;
-    sram_way = hit_way[1:0];
-    mram_read = 1'b0;
-    mram_write = 1'b0;
-    mram_full = 1'b0;
-    mram_way = MRAM_WAY_W'(hit_way - WAY_W'(SRAM_WAYS));
-    mram_tag = tag_egress(pass.core, egress_next_slot[pass.core]);
-    event_push = '0;
-    event_data = '0;
-    bypass_tick = 1'b0;
-    events = '0;
-    events.tag_read = pass.valid;
-    ok = 1'b1;
-
-    if (pass.valid) begin
-      case (pass.source)
-        SOURCE_SNOOP_RSP, SOURCE_MSHR: begin
-          ok = c_ok;
-          new_state = c_state;
-          new_age = c_age;
-          if (c_fill) begin
-            tag_write[current.way] = 1'b1;
-            new_tag[current.way]   = line_tag;
-            new_sig[current.way]   = current.sig;
-          end
-          new_sf_valid = c_sf_valid;
-          new_sf_exclusive = c_sf_exclusive;
-          new_sf_presence = c_sf_presence;
-          mshr_cmd = c_mshr_cmd;
-          evict_alloc.valid = c_evict_valid;
-          evict_alloc.source = c_evict_source;
-          backinv_done = c_backinv_done;
-          reply = c_reply;
-          sram_valid = c_sram_valid;
-          sram_write = c_sram_write;
-          sram_way = c_sram_way;
-          mram_read = c_mram_read;
-          mram_write = c_mram_write;
-          mram_full = c_mram_full;
-          mram_way = c_mram_way;
-          mram_tag = c_mram_tag;
-          events.write_hit_sram = c_write_hit && !hit_mram;
-          events.write_hit_mram = c_write_hit && hit_mram;
-        end
-
-        // RETIREMENT
-        // The way leaves use, and a dirty line goes to memory with the queue entry's data.
-        SOURCE_RETIRE: begin
-          if (way_held[pass_way]) begin
-            ok = 1'b0;
-          end
-          new_state[pass_way] = '0;
-          new_state[pass_way].retired = 1'b1;
-          tag_write[pass_way] = 1'b1;
-          new_tag[pass_way] = '0;
-          new_sig[pass_way] = '0;
-          if (way_valid[pass_way] && state[pass_way].dirty) begin
-            evict_alloc.valid  = 1'b1;
-            evict_alloc.source = DATA_NONE;
-            evict_alloc.line   = line_of({tag[pass_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
-            evict_alloc.poison = state[pass_way].poison;
-          end
-        end
-
-        // REFETCH
-        // A clean line whose data was uncorrectable is dropped, unless a write has replaced it.
-        SOURCE_REFETCH: begin
-          if (l2_hit && !hit_state.dirty) begin
-            new_state[hit_way] = '0;
-            new_state[hit_way].retired = hit_state.retired;
-          end
-        end
-
-        // SCRUB
-        // The line is read into an MSHR, which holds it until the completion rewrites, poisons
-        // or drops it. A scrub without a line, a free MSHR or room to read skips it.
-        SOURCE_SCRUB: begin
-          if (scrub_found && !step_busy && mshr_free_found) begin
-            mshr_cmd.cmd = MSHR_CMD_ALLOC;
-            mshr_cmd.index = mshr_index;
-            mshr_cmd.entry.valid = 1'b1;
-            mshr_cmd.entry.opcode = REQ_EVICT;
-            mshr_cmd.entry.line = line_of({tag[scrub_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
-            mshr_cmd.entry.hold_way = 1'b1;
-            mshr_cmd.entry.way = scrub_way;
-            mshr_cmd.entry.scrub = 1'b1;
-            if (scrub_way >= WAY_W'(SRAM_WAYS)) begin
-              mshr_cmd.entry.phase = MSHR_FETCH;
-              mram_read = 1'b1;
-              mram_way = MRAM_WAY_W'(scrub_way - WAY_W'(SRAM_WAYS));
-              mram_tag = tag_mshr(mshr_index);
-            end else begin
-              mshr_cmd.entry.phase = MSHR_READY;
-              mshr_cmd.load_sram = 1'b1;
-              sram_valid = 1'b1;
-              sram_way = scrub_way[1:0];
-            end
-          end
-        end
-
-        SOURCE_MIGRATE: begin
-          ok = m_ok;
-          new_state = m_state;
-          new_age = m_age;
-          tag_write = m_tag_write | tag_write;
-          for (int w = 0; w < NUM_WAYS; w++) begin
-            if (m_tag_write[w]) begin
-              new_tag[w] = m_tag[w];
-              new_sig[w] = m_sig[w];
-            end
-          end
-          evict_alloc = m_evict_alloc;
-          sram_valid = m_sram_valid;
-          sram_write = m_sram_write;
-          sram_way = m_sram_way;
-          mram_read = m_mram_read;
-          mram_write = m_mram_write;
-          mram_full = 1'b1;
-          mram_way = m_mram_way;
-          mram_tag = m_mram_tag;
-          event_push[1] = m_event_push;
-          event_data[1] = m_event_data;
-        end
-
-        // Set/way and by-address steps of a set with a migration in flight change nothing and
-        // run again, so a flush or a pair drain waits for the migration.
-        SOURCE_STEP, SOURCE_TAG: begin
-          ok = s_ok && !(pass.source == SOURCE_STEP && migrate_set != '0);
-          new_state = s_state;
-          tag_write = s_tag_write | tag_write;
-          for (int w = 0; w < NUM_WAYS; w++) begin
-            if (s_tag_write[w]) begin
-              new_tag[w] = s_tag[w];
-              new_sig[w] = s_sig[w];
-            end
-          end
-          evict_alloc = s_evict_alloc;
-          sram_valid = s_sram_valid;
-          sram_way = s_sram_way;
-          mram_read = s_mram_read;
-          mram_way = s_mram_way;
-          mram_tag = s_mram_tag;
-          event_push[1] = s_event_push;
-          event_data[1] = s_event_data;
-          if (s_sf_drop) new_sf_valid[sf_hit_way] = 1'b0;
-          backinv_alloc = s_backinv_alloc;
-          backinv_alloc_line = pass.line;
-          backinv_alloc_pending = s_bi_mask;
-          backinv_alloc_clean = s_backinv_clean;
-          bi_mask = s_backinv_alloc ? s_bi_mask : '0;
-        end
-
-        SOURCE_REPLAY, SOURCE_CORE: begin
-          ok = r_ok;
-          blocker = r_blocker;
-          new_state = r_state;
-          new_age = r_age;
-          new_sf_valid = r_sf_valid;
-          new_sf_exclusive = r_sf_exclusive;
-          new_sf_presence = r_sf_presence;
-          new_sf_tag = r_sf_tag;
-          mshr_cmd = r_mshr_cmd;
-          evict_alloc = r_evict_alloc;
-          backinv_alloc = r_backinv_alloc;
-          backinv_alloc_line = r_backinv_line;
-          backinv_alloc_pending = r_backinv_pending;
-          reply = r_reply;
-          snoop_mask = r_snoop_mask;
-          snoop_op = r_snoop_op;
-          bi_mask = r_bi_mask;
-          sram_valid = r_sram_valid;
-          sram_write = r_sram_write;
-          sram_way = r_sram_way;
-          mram_read = r_mram_read;
-          mram_write = r_mram_write;
-          mram_way = r_mram_way;
-          mram_tag = r_mram_tag;
-          event_push = r_event_push;
-          event_data = r_event_data;
-          bypass_tick = r_bypass_tick;
-          events = r_events;
-          events.tag_read = pass.valid;
-        end
-
-        default: ;
-      endcase
-    end
-
-    // WRITE COUNTS AND MIGRATION REQUESTS
-    // A write hit in MRAM counts, saturating, and past the threshold asks to swap its line with
-    // the SRAM partner that victim choice gives. Neither line may be in M or held.
-    migrate_req = '0;
-    migrate_req.mram_way = hit_way;
-    migrate_req.sram_way = victim_way;
-    migrate_req.cold_valid = victim_valid;
-    migrate_req.cold_line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
-    migrate_req.cold_sig = sig[victim_way];
-    migrate_req.cold_state = row_state[victim_way];
-    write_count = hit_state.write_count;
-    if (partner_choice && ((pass.source == SOURCE_MSHR && c_write_hit) || r_mram_write)) begin
-      if (write_count != 2'd3) write_count = write_count + 2'd1;
-      new_state[hit_way].write_count = write_count;
-      migrate_req.valid = write_count >= cfg.migrate_threshold && !over_threshold
-          && victim_found && victim_way < WAY_W'(SRAM_WAYS)
-          && new_state[hit_way].state != MESI_M
-          && !(victim_valid && row_state[victim_way].state == MESI_M)
-          && migrate_set == '0 && backinv_match == '0 && !write_match
-          && (mshr_match & ~own_mshr) == '0;
-    end
-    if ((pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY) && r_demote) begin
-      migrate_req.valid  = 1'b1;
-      migrate_req.demote = 1'b1;
-    end
-    migrate_result = 2'(m_result);
-    cold_write = m_cold_write;
-
-    // SNOOPS
-    // Every snoop target needs two free entries, so that a P0 reservation in the same cycle fits.
-    snoop_slot = SNP_SLOT_W'(mshr_index);
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if ((snoop_mask[c] || bi_mask[c]) && !egress_spare[c]) begin
-        ok = 1'b0;
-      end
-    end
-
-    for (int c = 0; c < NUM_CORES; c++) begin
-      egress_alloc_t snoop_alloc;
-      snoop_alloc = '0;
-      if (snoop_mask[c]) begin
-        snoop_alloc.valid = 1'b1;
-        snoop_alloc.msg   = snoop(snoop_op, snoop_slot, pass.line);
-      end else if (bi_mask[c]) begin
-        snoop_alloc.valid = 1'b1;
-        snoop_alloc.msg = snoop(
-          backinv_alloc_clean ? SNP_CLEAN : SNP_INVALID,
-          SNP_SLOT_W'(BACKINV_SLOT_BASE) + SNP_SLOT_W'(bi_index),
-          backinv_alloc_line
-        );
-      end
-      egress_first[c]  = reply[c].valid ? reply[c] : snoop_alloc;
-      egress_second[c] = reply[c].valid ? snoop_alloc : '0;
-    end
-    events.snoop_sent = 3'($countones(snoop_mask | bi_mask));
-
-    // OUTCOME
-    // A request that cannot finish waits in the replay buffer, and any other pass that cannot
-    // finish runs again later. Either way nothing of the pass is kept. A prefetch never waits
-    // and is dropped instead, so that it holds no replay entry.
-    drop = pass.prefetch && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY)
-        && (!ok || r_drop);
-    if (!ok || drop) begin
-      migrate_req.valid = 1'b0;
-      commit = drop;
-      wait_replay = !drop && (pass.source == SOURCE_CORE || pass.source == SOURCE_REPLAY);
-      new_state = state;
-      new_age = age;
-      tag_write = '0;
-      new_tag = tag;
-      new_sig = sig;
-      new_sf_valid = sf_valid;
-      new_sf_exclusive = sf_exclusive;
-      new_sf_presence = sf_presence;
-      new_sf_tag = sf_tag;
-      mshr_cmd = '0;
-      evict_alloc.valid = 1'b0;
-      backinv_alloc = 1'b0;
-      backinv_done = 1'b0;
-      egress_first = '0;
-      egress_second = '0;
-      sram_valid = 1'b0;
-      mram_read = 1'b0;
-      mram_write = 1'b0;
-      event_push = '0;
-      bypass_tick = 1'b0;
-      events = '0;
-      events.tag_read = pass.valid;
-    end
-    // The tag decoder keeps flagging the last row read, so an empty slot must not rewrite it.
-    if (!pass.valid) begin
-      migrate_req.valid = 1'b0;
-      commit = 1'b0;
-      tag_write = '0;
-      events.tag_read = 1'b0;
-    end
-    refetch_ok = commit && l2_hit && !hit_state.dirty && egress_first[pass.core].valid
-        && egress_first[pass.core].source != DATA_NONE
-        && egress_first[pass.core].msg.rsp_op == RSP_DATA && !egress_first[pass.core].msg.is_snoop;
-    events.mem_write = evict_alloc.valid;
-    // MRAM writes are counted when the controller finishes them, in bt_bank
-    events.tag_write = |tag_write;
-    events.ecc_corrected = pass.valid && |tag_corrected;
-    events.ecc_uncorrectable = pass.valid && |tag_uncorrectable;
-  end
+  // OUTCOME
+  bt_bank_outcome #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_outcome (
+      .pass                 (pass),
+      .cfg                  (cfg),
+      .current              (current),
+      .hit_state            (hit_state),
+      .over_threshold       (over_threshold),
+      .line_tag             (line_tag),
+      .pass_way             (pass_way),
+      .tag                  (tag),
+      .sig                  (sig),
+      .tag_corrected        (tag_corrected),
+      .tag_uncorrectable    (tag_uncorrectable),
+      .state                (state),
+      .row_state            (row_state),
+      .age                  (age),
+      .way_valid            (way_valid),
+      .way_held             (way_held),
+      .l2_hit               (l2_hit),
+      .hit_way              (hit_way),
+      .hit_mram             (hit_mram),
+      .partner_choice       (partner_choice),
+      .victim_found         (victim_found),
+      .victim_way           (victim_way),
+      .victim_valid         (victim_valid),
+      .step_busy            (step_busy),
+      .scrub_found          (scrub_found),
+      .scrub_way            (scrub_way),
+      .sf_valid             (sf_valid),
+      .sf_exclusive         (sf_exclusive),
+      .sf_presence          (sf_presence),
+      .sf_tag               (sf_tag),
+      .sf_hit_way           (sf_hit_way),
+      .mshr_match           (mshr_match),
+      .write_match          (write_match),
+      .backinv_match        (backinv_match),
+      .migrate_set          (migrate_set),
+      .mshr_index           (mshr_index),
+      .mshr_free_found      (mshr_free_found),
+      .bi_index             (bi_index),
+      .egress_spare         (egress_spare),
+      .egress_next_slot     (egress_next_slot),
+      .results              (results),
+      .commit               (commit),
+      .wait_replay          (wait_replay),
+      .blocker              (blocker),
+      .migrate_req          (migrate_req),
+      .migrate_result       (migrate_result),
+      .cold_write           (cold_write),
+      .new_state            (new_state),
+      .new_age              (new_age),
+      .tag_write            (tag_write),
+      .new_tag              (new_tag),
+      .new_sig              (new_sig),
+      .new_sf_valid         (new_sf_valid),
+      .new_sf_exclusive     (new_sf_exclusive),
+      .new_sf_presence      (new_sf_presence),
+      .new_sf_tag           (new_sf_tag),
+      .mshr_cmd             (mshr_cmd),
+      .evict_alloc          (evict_alloc),
+      .backinv_alloc        (backinv_alloc),
+      .backinv_alloc_index  (backinv_alloc_index),
+      .backinv_alloc_line   (backinv_alloc_line),
+      .backinv_alloc_pending(backinv_alloc_pending),
+      .backinv_alloc_clean  (backinv_alloc_clean),
+      .backinv_done         (backinv_done),
+      .egress_first         (egress_first),
+      .egress_second        (egress_second),
+      .sram_valid           (sram_valid),
+      .sram_write           (sram_write),
+      .sram_way             (sram_way),
+      .mram_read            (mram_read),
+      .mram_write           (mram_write),
+      .mram_full            (mram_full),
+      .mram_way             (mram_way),
+      .mram_tag             (mram_tag),
+      .event_push           (event_push),
+      .event_data           (event_data),
+      .bypass_tick          (bypass_tick),
+      .events               (events),
+      .refetch_ok           (refetch_ok)
+  );
 
 endmodule

@@ -20,13 +20,17 @@ module bt_bank_pipe
     input logic [WALK_W-1:0] walk_index,
 
     // stages
-    input  stage_t   p0,
-    input  release_t releases,
-    output stage_t   p1,
-    output stage_t   p2,
-    output stage_t   p3,
-    output stage_t   p4,
-    output release_t p4_released,
+    input  stage_t                  p0,
+    input  logic     [   MSHRS-1:0] mshr_freed,
+    input  logic                    evict_freed,
+    input  logic                    replay_free_event,
+    input  logic     [REPLAY_W-1:0] replay_free_index,
+    output release_t                releases,
+    output stage_t                  p1,
+    output stage_t                  p2,
+    output stage_t                  p3,
+    output stage_t                  p4,
+    output release_t                p4_released,
 
     // configuration and status
     input bank_cfg_t                  cfg,
@@ -50,7 +54,6 @@ module bt_bank_pipe
     input logic [EVICT_W-1:0] evict_next_index,
     input logic [WRITE_SEQ_W-1:0] next_write_seq,
     output backinv_t [BACKINV_ENTRIES-1:0] backinv,
-    output logic [BACKINV_ENTRIES-1:0] backinv_freed,
 
     // MRAM read responses
     input logic                         mram_rsp_valid,
@@ -65,7 +68,6 @@ module bt_bank_pipe
     output logic [CORE_W-1:0] migrate_core,
     output logic [LINE_W-1:0] migrate_data,
     input logic migrate_take,
-    output logic [MIGRATE_BUFFERS-1:0] migrate_released,
     output logic migrate_idle,
     output logic migrate_event,
     output logic [SRAM_WAYS-1:0] migrate_sram_named,
@@ -143,6 +145,19 @@ module bt_bank_pipe
     return line[2+:SET_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // RELEASES
+  logic [BACKINV_ENTRIES-1:0] backinv_freed;
+  logic [MIGRATE_BUFFERS-1:0] migrate_released;
+
+  always_comb begin
+    releases.mshr = mshr_freed;
+    releases.backinv = backinv_freed;
+    releases.replay = '0;
+    if (replay_free_event) releases.replay[replay_free_index] = 1'b1;
+    releases.evict   = evict_freed;
+    releases.migrate = migrate_released;
+  end
 
   logic p0_go;
   logic [WORD_W-1:0] p3_amo_old;
@@ -532,115 +547,40 @@ module bt_bank_pipe
   );
 
   // ERRORS FOR THE LOG
-  // The row report is built in P3 and registered. It names the first way or filter entry with
-  // an error and its syndrome, and a corrected tag or filter entry also names its line.
-  // Uncorrectable tag, way-state and filter entries are fatal.
-  err_report_t p3_row_error;
-  logic p4_sram_read;
-  logic [1:0] p4_sram_way;
-
-  assign mram_read_line = line_of(
-      {row_tag[SRAM_WAYS+int'(mram_read_way)], set_of(p3.pass.line)}, BANK_W'(BANK)
+  bt_bank_read_errors #(
+      .BANK(BANK),
+      .SETS(SETS)
+  ) u_read_errors (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .p3_valid                   (p3.pass.valid),
+      .p3_line                    (p3.pass.line),
+      .row_tag                    (row_tag),
+      .row_tag_corrected          (row_tag_corrected),
+      .row_tag_uncorrectable      (row_tag_uncorrectable),
+      .row_tag_syndrome           (row_tag_syndrome),
+      .row_state_way_corrected    (row_state_way_corrected),
+      .row_state_way_uncorrectable(row_state_way_uncorrectable),
+      .row_state_syndrome         (row_state_syndrome),
+      .sf_tag                     (sf_tag),
+      .sf_entry_corrected         (sf_entry_corrected),
+      .sf_entry_uncorrectable     (sf_entry_uncorrectable),
+      .sf_entry_syndrome          (sf_entry_syndrome),
+      .mram_read_way              (mram_read_way),
+      .mram_read_line             (mram_read_line),
+      .sram_valid                 (d_sram_valid),
+      .sram_write                 (d_sram_write),
+      .sram_way                   (d_sram_way),
+      .sram_corrected             (sram_corrected),
+      .sram_uncorrectable         (sram_uncorrectable),
+      .sram_syndrome              (sram_syndrome),
+      .p4_pass                    (p4.pass),
+      .q_evict_alloc              (q_evict_alloc),
+      .q_mshr_cmd                 (q_mshr_cmd),
+      .q_migrate_req              (q_migrate_req),
+      .row_error                  (row_error),
+      .sram_error                 (sram_error),
+      .sram_demand                (sram_demand)
   );
-
-  always_comb begin
-    p3_row_error = '0;
-    p3_row_error.line = line_of({TAG_W'(0), set_of(p3.pass.line)}, BANK_W'(BANK));
-    if (row_tag_uncorrectable != '0 || row_state_way_uncorrectable != '0) begin
-      p3_row_error.valid = 1'b1;
-      p3_row_error.kind  = ERR_FATAL;
-      p3_row_error.store = ERR_STORE_TAG;
-      if (row_tag_uncorrectable != '0) begin
-        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-          if (row_tag_uncorrectable[w]) begin
-            p3_row_error.way = WAY_W'(w);
-            p3_row_error.syndrome = row_tag_syndrome[w];
-          end
-        end
-      end else begin
-        for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-          if (row_state_way_uncorrectable[w]) begin
-            p3_row_error.way = WAY_W'(w);
-            p3_row_error.syndrome = row_state_syndrome[w];
-          end
-        end
-      end
-    end else if (sf_entry_uncorrectable != '0) begin
-      p3_row_error.valid = 1'b1;
-      p3_row_error.kind  = ERR_FATAL;
-      p3_row_error.store = ERR_STORE_SNOOP;
-      for (int w = SF_WAYS - 1; w >= 0; w--) begin
-        if (sf_entry_uncorrectable[w]) begin
-          p3_row_error.way = WAY_W'(w);
-          p3_row_error.syndrome = sf_entry_syndrome[w];
-        end
-      end
-    end else if (row_tag_corrected != '0) begin
-      p3_row_error.valid = 1'b1;
-      p3_row_error.kind  = ERR_CORRECTED;
-      p3_row_error.store = ERR_STORE_TAG;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-        if (row_tag_corrected[w]) begin
-          p3_row_error.way = WAY_W'(w);
-          p3_row_error.line = line_of({row_tag[w], set_of(p3.pass.line)}, BANK_W'(BANK));
-          p3_row_error.syndrome = row_tag_syndrome[w];
-        end
-      end
-    end else if (row_state_way_corrected != '0) begin
-      p3_row_error.valid = 1'b1;
-      p3_row_error.kind  = ERR_CORRECTED;
-      p3_row_error.store = ERR_STORE_TAG;
-      for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-        if (row_state_way_corrected[w]) begin
-          p3_row_error.way = WAY_W'(w);
-          p3_row_error.syndrome = row_state_syndrome[w];
-        end
-      end
-    end else if (sf_entry_corrected != '0) begin
-      p3_row_error.valid = 1'b1;
-      p3_row_error.kind  = ERR_CORRECTED;
-      p3_row_error.store = ERR_STORE_SNOOP;
-      for (int w = SF_WAYS - 1; w >= 0; w--) begin
-        if (sf_entry_corrected[w]) begin
-          p3_row_error.way = WAY_W'(w);
-          p3_row_error.line = line_of({sf_tag[w], sf_set_of(p3.pass.line)}, BANK_W'(BANK));
-          p3_row_error.syndrome = sf_entry_syndrome[w];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      row_error <= '0;
-      p4_sram_read <= 1'b0;
-    end else begin
-      row_error <= p3.pass.valid ? p3_row_error : '0;
-      p4_sram_read <= d_sram_valid && !d_sram_write;
-    end
-  end
-
-  always_ff @(posedge clk) p4_sram_way <= d_sram_way;
-
-  always_comb begin
-    // The SRAM line read in P3 belongs to the pass, its victim or write-back, or a scrub.
-    sram_error = '0;
-    sram_error.valid = p4_sram_read && (sram_corrected || sram_uncorrectable);
-    sram_error.kind = sram_uncorrectable ? ERR_UNCORRECTABLE : ERR_CORRECTED;
-    sram_error.store = ERR_STORE_SRAM_DATA;
-    sram_error.way = WAY_W'(p4_sram_way);
-    sram_error.line = p4.pass.line;
-    sram_error.syndrome = sram_syndrome;
-    if (q_evict_alloc.valid && q_evict_alloc.source == DATA_SRAM) begin
-      sram_error.line = q_evict_alloc.line;
-    end else if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC && q_mshr_cmd.load_sram) begin
-      sram_error.line = q_mshr_cmd.entry.line;
-    end else if (q_migrate_req.valid && q_migrate_req.demote) begin
-      sram_error.line = q_migrate_req.cold_line;
-    end else if (p4.pass.source == SOURCE_MIGRATE && p4.pass.migrate.cold_valid) begin
-      sram_error.line = p4.pass.migrate.cold_line;
-    end
-    sram_demand = p4.pass.source != SOURCE_SCRUB;
-  end
 
 endmodule

@@ -7,6 +7,7 @@ module bt_bank_select
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int SF_SET_W = SET_W - 2,
+    localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int MRAM_SPACE_W = $clog2(MRAM_WQ_ENTRIES + 1),
     localparam int EVENT_SPACE_W = $clog2(EVENT_FIFO_DEPTH) + 1
 ) (
@@ -29,7 +30,6 @@ module bt_bank_select
     input  logic                                        retire_valid,
     input  logic      [          SET_W-1:0]             retire_set,
     input  logic      [     MRAM_WAY_W-1:0]             retire_way,
-    output logic                                        retire_take,
     input  logic                                        refetch_valid,
     input  logic      [    LINE_ADDR_W-1:0]             refetch_line,
     output logic                                        refetch_take,
@@ -42,29 +42,32 @@ module bt_bank_select
     output logic      [      NUM_CORES-1:0]             head_pop,
 
     // power and maintenance
-    input  logic                        quiesce_req,
-    input  logic                        step_busy,        // a step pass is in P1-P4
-    input  logic                        step_valid,
-    input  maint_op_e                   step_op,
-    input  logic      [      SET_W-1:0] step_set,
-    input  logic      [      WAY_W-1:0] step_way,
-    input  logic                        maint_valid,
-    input  maint_op_e                   maint_op,
-    input  logic      [      SET_W-1:0] maint_set,
-    input  logic      [      WAY_W-1:0] maint_way,
-    input  logic      [LINE_ADDR_W-1:0] maint_addr_line,  // by-address operations
-    input  logic                        scrub_valid,
-    input  logic      [LINE_ADDR_W-1:0] scrub_line,
-    input  logic      [      WAY_W-1:0] scrub_way,
-    input  logic                        scrub_exact,
-    output logic                        scrub_take,
-    input  logic                        tag_rd_valid,
-    input  logic      [      SET_W-1:0] tag_rd_set,
-    output logic                        tag_rd_take,
-    input  logic                        tag_wr_valid,
-    input  logic      [      SET_W-1:0] tag_wr_set,
-    input  logic      [     LINE_W-1:0] tag_wr_row,
-    output logic                        tag_wr_take,
+    input  logic                                   quiesce_req,
+    input  logic                                   step_valid,
+    input  maint_op_e                              step_op,
+    input  logic      [      SET_W-1:0]            step_set,
+    input  logic      [      WAY_W-1:0]            step_way,
+    input  logic                                   maint_valid,
+    input  maint_op_e                              maint_op,
+    input  logic      [      SET_W-1:0]            maint_set,
+    input  logic      [      WAY_W-1:0]            maint_way,
+    input  logic      [LINE_ADDR_W-1:0]            maint_addr_line,    // by-address operations
+    input  logic                                   scrub_valid,
+    input  logic      [LINE_ADDR_W-1:0]            scrub_line,
+    input  logic      [      WAY_W-1:0]            scrub_way,
+    input  logic                                   scrub_exact,
+    output logic                                   scrub_take,
+    input  logic                                   tag_rd_valid,
+    input  logic      [      SET_W-1:0]            tag_rd_set,
+    output logic                                   tag_rd_take,
+    input  logic                                   tag_wr_valid,
+    input  logic      [      SET_W-1:0]            tag_wr_set,
+    input  logic      [  MRAM_WAYS-1:0][TAG_W-1:0] tag_wr_tag,
+    input  logic      [  MRAM_WAYS-1:0]            tag_wr_line_valid,
+    input  logic      [  MRAM_WAYS-1:0]            tag_wr_dirty,
+    input  logic      [  MRAM_WAYS-1:0]            tag_wr_poison,
+    input  logic      [  MRAM_WAYS-1:0]            tag_wr_retired,
+    output logic                                   tag_wr_take,
 
     // migration steps
     input  logic                            migrate_valid,
@@ -84,8 +87,9 @@ module bt_bank_select
     input logic p4_evict,
     input logic [MRAM_SPACE_W-1:0] mram_rd_space,
     input logic [MRAM_SPACE_W-1:0] mram_wr_space,
-    input logic mram_read_pushed,
-    input logic mram_write_pushed,
+    input logic mram_read_valid,
+    input logic mram_write_valid,
+    output logic mram_write_pushed,
     input logic [EVENT_SPACE_W-1:0] event_free,
     input logic [REPLAY_W:0] replay_free_count,
     output logic [NUM_CORES-1:0] egress_spare,  // room for two more
@@ -100,6 +104,7 @@ module bt_bank_select
 
   // RESOURCE ACCOUNTING
   // Every pass in flight may still push one MRAM read (P3), one MRAM write (P4) and two events.
+  logic mram_read_pushed;
   logic [2:0] inflight_p13;
   logic [2:0] inflight_p14;
   logic [2:0] inflight_core;
@@ -134,6 +139,45 @@ module bt_bank_select
         && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1);
     event_room = 6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2;
     resources_ok = queues_ok && event_room;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mram_read_pushed  <= 1'b0;
+      mram_write_pushed <= 1'b0;
+    end else begin
+      mram_read_pushed  <= mram_read_valid;
+      mram_write_pushed <= mram_write_valid;
+    end
+  end
+
+  // TAG ROWS
+  // A tag-row write carries the row in the pass data, tags first.
+  logic [LINE_W-1:0] tag_wr_row;
+
+  always_comb begin
+    tag_wr_row = '0;
+    for (int w = 0; w < MRAM_WAYS; w++) tag_wr_row[w*TAG_W+:TAG_W] = tag_wr_tag[w];
+    tag_wr_row[MRAM_WAYS*TAG_W+:4*MRAM_WAYS] = {
+      tag_wr_retired, tag_wr_poison, tag_wr_dirty, tag_wr_line_valid
+    };
+  end
+
+  // STEPS AND RETIREMENT
+  // One retirement pass runs at a time.
+  logic step_busy;
+  logic retire_take;
+  logic retire_inflight;
+
+  assign step_busy = (p1.pass.valid && p1.pass.source == SOURCE_STEP)
+      || (p2.pass.valid && p2.pass.source == SOURCE_STEP)
+      || (p3.pass.valid && p3.pass.source == SOURCE_STEP)
+      || (p4.pass.valid && p4.pass.source == SOURCE_STEP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) retire_inflight <= 1'b0;
+    else if (retire_take) retire_inflight <= 1'b1;
+    else if (p4.pass.valid && p4.pass.source == SOURCE_RETIRE) retire_inflight <= 1'b0;
   end
 
   // Set helpers take the whole line address and keep only the index bits.
@@ -296,7 +340,8 @@ module bt_bank_select
         (srsp_head.resp != SRSP_HIT_DIRTY || evict_room);
     mshr_ok = mshr_found && ((mshr_need & ~egress_room) == '0) &&
         !set_busy(mshr[mshr_pick].line, p1, p2, p3, p4);
-    retire_ok = retire_valid && evict_room && !set_busy(retire_line, p1, p2, p3, p4);
+    retire_ok = retire_valid && !retire_inflight && evict_room &&
+        !set_busy(retire_line, p1, p2, p3, p4);
     refetch_ok = refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4);
     // A demotion commit or give-up may write its line back, so it reserves an eviction entry.
     migrate_ok = migrate_valid && !set_busy(migrate_line, p1, p2, p3, p4) &&
