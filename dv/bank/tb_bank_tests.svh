@@ -427,10 +427,10 @@
       evict_all();
       tick(50);
     end
-    $display("latency: worst SRAM read hit %0d cycles (limit 6), worst MRAM read hit %0d cycles (limit 19)",
+    $display("latency: worst SRAM read hit %0d cycles (limit 6), worst MRAM read hit %0d cycles (limit 20)",
              worst_sram, worst_mram);
     expect_that(worst_sram <= 6, $sformatf("latency: SRAM read hit took %0d cycles", worst_sram));
-    expect_that(worst_mram <= 19, $sformatf("latency: MRAM read hit took %0d cycles", worst_mram));
+    expect_that(worst_mram <= 20, $sformatf("latency: MRAM read hit took %0d cycles", worst_mram));
   endtask
 
   // WAY MASKS

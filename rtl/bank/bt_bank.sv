@@ -410,8 +410,8 @@ module bt_bank
       .q_tag_rsp_retired      (pwr_if.tag_rsp_retired)
   );
 
-  // MRAM read issue in P3
-  assign mram_if.rd_set = set_of(p3.pass.line);
+  // P4 MRAM READ
+  assign mram_if.rd_set = set_of(p4.pass.line);
 
   // RETIREMENT HANDSHAKE
   // The controller is answered when the retirement pass commits.

@@ -57,13 +57,15 @@ module bt_bank_decision
     input logic     [        EVICT_W-1:0]                    evict_next_index,
     input logic     [    WRITE_SEQ_W-1:0]                    next_write_seq,
 
-    // P3 data reads
-    output logic                  sram_valid,
-    output logic                  sram_write,
-    output logic [           1:0] sram_way,
-    output logic                  mram_read,
-    output logic [MRAM_WAY_W-1:0] mram_read_way,
-    output logic [MRAM_TAG_W-1:0] mram_tag,
+    // P3 SRAM access
+    output logic       sram_valid,
+    output logic       sram_write,
+    output logic [1:0] sram_way,
+
+    // P4 MRAM read issue
+    output logic                   q_mram_read,
+    output logic [ MRAM_TAG_W-1:0] q_mram_tag,
+    output logic [LINE_ADDR_W-1:0] q_mram_line,
 
     // P4 registers
     output logic                                               q_commit,
@@ -136,8 +138,11 @@ module bt_bank_decision
   logic d_backinv_done;
   egress_alloc_t [NUM_CORES-1:0] d_egress_first;
   egress_alloc_t [NUM_CORES-1:0] d_egress_second;
+  logic d_mram_read;
   logic d_mram_write;
   logic d_mram_full;
+  logic [MRAM_WAY_W-1:0] d_mram_way;
+  logic [MRAM_TAG_W-1:0] d_mram_tag;
   logic [1:0] d_event_push;
   place_event_t [1:0] d_event_data;
   logic d_bypass_tick;
@@ -242,11 +247,11 @@ module bt_bank_decision
       .sram_valid           (sram_valid),
       .sram_write           (sram_write),
       .sram_way             (sram_way),
-      .mram_read            (mram_read),
+      .mram_read            (d_mram_read),
       .mram_write           (d_mram_write),
       .mram_full            (d_mram_full),
-      .mram_way             (mram_read_way),
-      .mram_tag             (mram_tag),
+      .mram_way             (d_mram_way),
+      .mram_tag             (d_mram_tag),
       .event_push           (d_event_push),
       .event_data           (d_event_data),
       .bypass_tick          (d_bypass_tick),
@@ -261,6 +266,8 @@ module bt_bank_decision
   );
 
   // P4 REGISTERS
+  // The MRAM read leaves from a P4 register, which costs the MRAM hit one cycle and keeps the
+  // P3 decision off the read queue. The line is kept for the error log.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_commit <= 1'b0;
@@ -272,6 +279,7 @@ module bt_bank_decision
       q_backinv_done <= 1'b0;
       q_egress_first <= '0;
       q_egress_second <= '0;
+      q_mram_read <= 1'b0;
       q_mram_write <= 1'b0;
       q_event_push <= '0;
       q_bypass_tick <= 1'b0;
@@ -290,6 +298,7 @@ module bt_bank_decision
       q_backinv_done <= d_backinv_done;
       q_egress_first <= d_egress_first;
       q_egress_second <= d_egress_second;
+      q_mram_read <= d_mram_read;
       q_mram_write <= d_mram_write;
       q_event_push <= d_event_push;
       q_bypass_tick <= d_bypass_tick;
@@ -317,7 +326,9 @@ module bt_bank_decision
     q_backinv_pending <= d_backinv_pending;
     q_backinv_clean <= d_backinv_clean;
     q_mram_full <= d_mram_full;
-    q_mram_way <= mram_read_way;
+    q_mram_way <= d_mram_way;
+    q_mram_tag <= d_mram_tag;
+    q_mram_line <= line_of({tag[SRAM_WAYS+int'(d_mram_way)], pass.line[2+:SET_W]}, BANK_W'(BANK));
     q_event_data <= d_event_data;
     q_reply_slot <= egress_next_slot[pass.core];
     q_tag_rsp_tag <= d_tag_rsp_tag;

@@ -79,7 +79,7 @@ module bt_bank_pipe
     bt_place_if.bank place_if,
     output logic [$clog2(EVENT_FIFO_DEPTH):0] event_free,
 
-    // P3 data reads and checks
+    // P4 MRAM read issue, P3 SRAM read and checks
     output logic                  mram_read,
     output logic [MRAM_WAY_W-1:0] mram_read_way,
     output logic [MRAM_TAG_W-1:0] mram_read_tag,
@@ -91,7 +91,7 @@ module bt_bank_pipe
     output logic                  sf_corrected,
     output logic                  sf_uncorrectable,
 
-    // P3 MRAM read line for the error log, P4 errors of the row and of the SRAM read
+    // P4 MRAM read line for the error log, P4 errors of the row and of the SRAM read
     output logic        [LINE_ADDR_W-1:0] mram_read_line,
     output err_report_t                   row_error,
     output err_report_t                   sram_error,
@@ -501,9 +501,9 @@ module bt_bank_pipe
       .sram_valid          (d_sram_valid),
       .sram_write          (d_sram_write),
       .sram_way            (d_sram_way),
-      .mram_read           (mram_read),
-      .mram_read_way       (mram_read_way),
-      .mram_tag            (mram_read_tag),
+      .q_mram_read         (mram_read),
+      .q_mram_tag          (mram_read_tag),
+      .q_mram_line         (mram_read_line),
       .q_commit            (q_commit),
       .q_wait              (q_wait),
       .q_blocker           (q_blocker),
@@ -546,6 +546,9 @@ module bt_bank_pipe
       .q_tag_rsp_retired   (q_tag_rsp_retired)
   );
 
+  // The MRAM read and the P4 MRAM write share the way register.
+  assign mram_read_way = q_mram_way;
+
   // ERRORS FOR THE LOG
   bt_bank_read_errors #(
       .BANK(BANK),
@@ -566,8 +569,6 @@ module bt_bank_pipe
       .sf_entry_corrected         (sf_entry_corrected),
       .sf_entry_uncorrectable     (sf_entry_uncorrectable),
       .sf_entry_syndrome          (sf_entry_syndrome),
-      .mram_read_way              (mram_read_way),
-      .mram_read_line             (mram_read_line),
       .sram_valid                 (d_sram_valid),
       .sram_write                 (d_sram_write),
       .sram_way                   (d_sram_way),

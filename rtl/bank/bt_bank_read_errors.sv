@@ -14,21 +14,19 @@ module bt_bank_read_errors
     input logic rst_n,
 
     // P3 row read
-    input  logic                                 p3_valid,
-    input  logic [LINE_ADDR_W-1:0]               p3_line,
-    input  logic [   NUM_WAYS-1:0][   TAG_W-1:0] row_tag,
-    input  logic [   NUM_WAYS-1:0]               row_tag_corrected,
-    input  logic [   NUM_WAYS-1:0]               row_tag_uncorrectable,
-    input  logic [   NUM_WAYS-1:0][        15:0] row_tag_syndrome,
-    input  logic [   NUM_WAYS-1:0]               row_state_way_corrected,
-    input  logic [   NUM_WAYS-1:0]               row_state_way_uncorrectable,
-    input  logic [   NUM_WAYS-1:0][        15:0] row_state_syndrome,
-    input  logic [    SF_WAYS-1:0][SF_TAG_W-1:0] sf_tag,
-    input  logic [    SF_WAYS-1:0]               sf_entry_corrected,
-    input  logic [    SF_WAYS-1:0]               sf_entry_uncorrectable,
-    input  logic [    SF_WAYS-1:0][        15:0] sf_entry_syndrome,
-    input  logic [ MRAM_WAY_W-1:0]               mram_read_way,
-    output logic [LINE_ADDR_W-1:0]               mram_read_line,
+    input logic                                 p3_valid,
+    input logic [LINE_ADDR_W-1:0]               p3_line,
+    input logic [   NUM_WAYS-1:0][   TAG_W-1:0] row_tag,
+    input logic [   NUM_WAYS-1:0]               row_tag_corrected,
+    input logic [   NUM_WAYS-1:0]               row_tag_uncorrectable,
+    input logic [   NUM_WAYS-1:0][        15:0] row_tag_syndrome,
+    input logic [   NUM_WAYS-1:0]               row_state_way_corrected,
+    input logic [   NUM_WAYS-1:0]               row_state_way_uncorrectable,
+    input logic [   NUM_WAYS-1:0][        15:0] row_state_syndrome,
+    input logic [    SF_WAYS-1:0][SF_TAG_W-1:0] sf_tag,
+    input logic [    SF_WAYS-1:0]               sf_entry_corrected,
+    input logic [    SF_WAYS-1:0]               sf_entry_uncorrectable,
+    input logic [    SF_WAYS-1:0][        15:0] sf_entry_syndrome,
 
     // SRAM line read in P3 and checked in P4
     input logic        sram_valid,
@@ -71,10 +69,6 @@ module bt_bank_read_errors
   err_report_t p3_row_error;
   logic p4_sram_read;
   logic [1:0] p4_sram_way;
-
-  assign mram_read_line = line_of(
-      {row_tag[SRAM_WAYS+int'(mram_read_way)], set_of(p3_line)}, BANK_W'(BANK)
-  );
 
   always_comb begin
     p3_row_error = '0;

@@ -103,9 +103,8 @@ module bt_bank_select
 );
 
   // RESOURCE ACCOUNTING
-  // Every pass in flight may still push one MRAM read (P3), one MRAM write (P4) and two events.
+  // Every pass in flight may still push one MRAM read and one MRAM write (P4) and two events.
   logic mram_read_pushed;
-  logic [2:0] inflight_p13;
   logic [2:0] inflight_p14;
   logic [2:0] inflight_core;
   logic [NUM_CORES-1:0][2:0] egress_reserved;
@@ -118,8 +117,7 @@ module bt_bank_select
   logic replay_room;
 
   always_comb begin
-    inflight_p13 = 3'(p1.pass.valid) + 3'(p2.pass.valid) + 3'(p3.pass.valid);
-    inflight_p14 = inflight_p13 + 3'(p4.pass.valid);
+    inflight_p14 = 3'(p1.pass.valid) + 3'(p2.pass.valid) + 3'(p3.pass.valid) + 3'(p4.pass.valid);
     inflight_core = 3'(p1.pass.valid && p1.pass.source == SOURCE_CORE)
         + 3'(p2.pass.valid && p2.pass.source == SOURCE_CORE)
         + 3'(p3.pass.valid && p3.pass.source == SOURCE_CORE)
@@ -135,7 +133,7 @@ module bt_bank_select
     evict_spare = 5'(evict_free_count) >= 5'(evict_reserved) + 5'd2;
     replay_room = 4'(replay_free_count) >= 4'(inflight_core) + 4'd1;
     queues_ok = bank_ready
-        && (6'(mram_rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p13) + 6'd1)
+        && (6'(mram_rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p14) + 6'd1)
         && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1);
     event_room = 6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2;
     resources_ok = queues_ok && event_room;
