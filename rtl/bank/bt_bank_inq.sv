@@ -60,9 +60,11 @@ module bt_bank_inq
     end
   end
 
+  // Every arriving request is written at the write pointer, which moves only when the request
+  // stays. The entry write then waits for no pop, which comes late from P0 selection.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (store[c]) queue[c][write_ptr[c]] <= req;
+      if (arrive[c]) queue[c][write_ptr[c]] <= req;
     end
   end
 
