@@ -28,6 +28,7 @@ rtl/bank/bt_bank_read_errors.sv
 rtl/bank/bt_bank_pipe.sv
 rtl/bank/bt_bank_errors.sv
 rtl/ecc/bt_ecc_scrub.sv
+rtl/bank/bt_bank_reports.sv
 rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank_activity.sv
 rtl/bank/bt_bank.sv

@@ -518,39 +518,6 @@ module bt_bank
     end
   end
 
-  // EVENTS
-  // The controller's skip, verify, retire and forward events have no counter of their own.
-  logic p4_row_corrected;
-  logic p4_row_uncorrectable;
-  // Write-response errors reach the registers from the AXI master, not through the bank, and
-  // wake is for bank clock gating, which is not built.
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused;
-  `pragma diagnostic pop
-
-  assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
-                    mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake};
-
-  always_ff @(posedge clk) begin
-    p4_row_corrected <= p3.pass.valid && (row_state_corrected || sf_corrected);
-    p4_row_uncorrectable <= p3.pass.valid && (row_state_uncorrectable || sf_uncorrectable);
-  end
-
-  always_comb begin
-    events = p4.pass.valid ? q_events : '0;
-    events.migration = migrate_event;
-    events.mram_writes = 3'($countones(mram_event_write));
-    events.demand_miss = demand_read;
-    events.array_stall = array_stall;
-    events.place_stall = place_stall;
-    // The SRAM decoder keeps flagging the last line read, so only a pass that read it counts.
-    events.ecc_corrected = events.ecc_corrected || (sram_error.valid && sram_corrected)
-        || p4_row_corrected || mram_event_corrected;
-    events.ecc_uncorrectable = events.ecc_uncorrectable || (sram_error.valid && sram_uncorrectable)
-        || p4_row_uncorrectable || mram_event_uncorrectable;
-  end
-
   // POWER AND MAINTENANCE
   bt_bank_activity #(
       .SETS(SETS)
@@ -608,51 +575,64 @@ module bt_bank
       .op_done          (maint_if.op_done)
   );
 
-  // SCRUB AND ERROR REPORTS
-  logic scrub_target_valid;
-  logic [LINE_ADDR_W-1:0] scrub_target_line;
-  logic [WAY_W-1:0] scrub_target_way;
+  // EVENTS, SCRUB AND ERROR REPORTS
+  // The controller's skip, verify, retire and forward events have no counter of their own.
+  // Write-response errors reach the registers from the AXI master, not through the bank, and
+  // wake is for bank clock gating, which is not built.
+  `pragma diagnostic push
+  `pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic unused;
+  `pragma diagnostic pop
 
-  bt_ecc_scrub #(
+  assign unused = ^{mram_event_skip, mram_event_verify_fail, mram_event_retire,
+                    mram_event_forward, mem_if.wr_error, port_if.wake, pwr_if.wake};
+
+  bt_bank_reports #(
       .SETS(SETS)
-  ) u_scrub (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (cfg.scrub_en && walk_done),
-      .interval    (cfg.scrub_interval),
-      .stop        (pwr_if.quiesce_req),
-      .target_valid(scrub_target_valid),
-      .target_line (scrub_target_line),
-      .target_way  (scrub_target_way),
-      .pass_valid  (scrub_valid),
-      .pass_line   (scrub_line),
-      .pass_way    (scrub_way),
-      .pass_exact  (scrub_exact),
-      .pass_take   (scrub_take),
-      .done        (p4.pass.valid && p4.pass.source == SOURCE_SCRUB),
-      .done_found  (scrub_done_found),
-      .done_way    (scrub_done_way)
-  );
-
-  bt_bank_errors u_errors (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .row_error      (row_error),
-      .sram_error     (sram_error),
-      .sram_demand    (sram_demand),
-      .mram_issue     (mram_if.rd_valid),
-      .mram_issue_tag (mram_if.rd_tag),
-      .mram_issue_line(mram_read_line),
-      .mram_issue_way (WAY_W'(SRAM_WAYS) + WAY_W'(mram_if.rd_way)),
-      .mram_rsp_valid (mram_if.rsp_valid),
-      .mram_rsp_tag   (mram_if.rsp_tag),
-      .mram_rsp_status(mram_if.rsp_status),
-      .mram_rsp_syndrome(mram_if.rsp_syndrome),
-      .report         (err_report),
-      .pending        (report_pending),
-      .scrub_valid    (scrub_target_valid),
-      .scrub_line     (scrub_target_line),
-      .scrub_way      (scrub_target_way)
+  ) u_reports (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .p3_valid                (p3.pass.valid),
+      .row_state_corrected     (row_state_corrected),
+      .row_state_uncorrectable (row_state_uncorrectable),
+      .sf_corrected            (sf_corrected),
+      .sf_uncorrectable        (sf_uncorrectable),
+      .p4_valid                (p4.pass.valid),
+      .q_events                (q_events),
+      .migrate_event           (migrate_event),
+      .mram_event_write        (mram_event_write),
+      .mram_event_corrected    (mram_event_corrected),
+      .mram_event_uncorrectable(mram_event_uncorrectable),
+      .demand_read             (demand_read),
+      .array_stall             (array_stall),
+      .place_stall             (place_stall),
+      .sram_corrected          (sram_corrected),
+      .sram_uncorrectable      (sram_uncorrectable),
+      .row_error               (row_error),
+      .sram_error              (sram_error),
+      .sram_demand             (sram_demand),
+      .mram_issue              (mram_if.rd_valid),
+      .mram_issue_tag          (mram_if.rd_tag),
+      .mram_issue_line         (mram_read_line),
+      .mram_issue_way          (mram_if.rd_way),
+      .mram_rsp_valid          (mram_if.rsp_valid),
+      .mram_rsp_tag            (mram_if.rsp_tag),
+      .mram_rsp_status         (mram_if.rsp_status),
+      .mram_rsp_syndrome       (mram_if.rsp_syndrome),
+      .scrub_enable            (cfg.scrub_en && walk_done),
+      .scrub_interval          (cfg.scrub_interval),
+      .scrub_stop              (pwr_if.quiesce_req),
+      .scrub_valid             (scrub_valid),
+      .scrub_line              (scrub_line),
+      .scrub_way               (scrub_way),
+      .scrub_exact             (scrub_exact),
+      .scrub_take              (scrub_take),
+      .scrub_done              (p4.pass.valid && p4.pass.source == SOURCE_SCRUB),
+      .scrub_done_found        (scrub_done_found),
+      .scrub_done_way          (scrub_done_way),
+      .events                  (events),
+      .err_report              (err_report),
+      .report_pending          (report_pending)
   );
 
 endmodule
