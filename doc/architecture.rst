@@ -184,10 +184,10 @@ turn the step and the request would wait on each other for ever.
        set, filter entries of lines in migration, ways whose line is under back-invalidation,
        and the table compare of a step's line, all registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors, data read
-       issue
+     - hazard resolution, decision and victim choice from the registered vectors, SRAM data
+       read or write
    * - P4
-     - array writes, table allocation, response, snoop and event issue
+     - MRAM read issue, array writes, table allocation, response, snoop and event issue
 
 A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
@@ -196,9 +196,14 @@ on its set and the pipeline needs no bypass.
 The vectors registered in P2 stay exact in P3 for the same reason. Only a pass of the same set
 can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
-safe direction, and the blocker compare catches it as it catches the P1 matches. The SRAM data
-enable and the MRAM read still leave P3 combinationally, because registering them would add a
-cycle to both hit latencies.
+safe direction, and the blocker compare catches it as it catches the P1 matches.
+
+The MRAM read leaves from P4 registers (``q_mram_read``, its tag, way and line), so the P3
+decision ends at registers on the MRAM side and an MRAM hit costs one cycle more. P0 counts the
+passes in P1 to P4 against the read queue's free entries for this reason. The SRAM data enable
+still leaves P3 combinationally. Its data is used in P4 by the egress, the eviction buffer, the
+MSHR line buffer, the migration engine and the refetch entry, and a registered enable would need
+a fifth stage for all of them.
 
 Arrays
 ~~~~~~
