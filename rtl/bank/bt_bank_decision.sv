@@ -267,7 +267,13 @@ module bt_bank_decision
 
   // P4 REGISTERS
   // The MRAM read leaves from a P4 register, which costs the MRAM hit one cycle and keeps the
-  // P3 decision off the read queue. The line is kept for the error log.
+  // P3 decision off the read queue. Its line for the error log is built in P4 from the
+  // registered tag, so the bank fold stays off P3.
+  logic [TAG_W-1:0] q_mram_row_tag;
+  logic [SET_W-1:0] q_mram_set;
+
+  assign q_mram_line = line_of({q_mram_row_tag, q_mram_set}, BANK_W'(BANK));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q_commit <= 1'b0;
@@ -328,7 +334,8 @@ module bt_bank_decision
     q_mram_full <= d_mram_full;
     q_mram_way <= d_mram_way;
     q_mram_tag <= d_mram_tag;
-    q_mram_line <= line_of({tag[SRAM_WAYS+int'(d_mram_way)], pass.line[2+:SET_W]}, BANK_W'(BANK));
+    q_mram_row_tag <= tag[SRAM_WAYS+int'(d_mram_way)];
+    q_mram_set <= pass.line[2+:SET_W];
     q_event_data <= d_event_data;
     q_reply_slot <= egress_next_slot[pass.core];
     q_tag_rsp_tag <= d_tag_rsp_tag;
