@@ -1072,13 +1072,51 @@ below a cycle, and the decision and victim choice in P3 start from registers. Th
 oldest way of the lowest frequency, found by testing every way against all others at once
 rather than by a chain over the 16 ways.
 
-Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
-gives a worst setup slack of -646 ps for P3, against -1,729 ps with the compares and matches in
-the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
-``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -57 ps
-(about 33 cells from the pass source). Timing is therefore not closed in P3.
-``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
-``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
+The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
+ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every
+port carries 30% of the period outside the module, so a path from an input port to an output
+port gets 40% of the period, although in the bank both of its ends are stage registers. The
+buffered slack is the one after OpenROAD's ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - worst setup slack, as synthesized and buffered
+     - worst path
+   * - ``bt_bank_decision`` (P3)
+     - 72,075
+     - 8,334.8
+     - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
+     - filter hit way through the presence bit, victim choice, request flow and outcome to
+       ``sram_valid``, 47 cells. The worst path into a P4 register has -816.2 ps and ends at
+       the MRAM read's error-log line
+   * - ``bt_bank_match`` (P1 matches, P2 compares)
+     - 10,400
+     - 1,325.6
+     - -183.7 ps, -183.7 ps
+     - ``p1_pass`` line to the P1 replay matches ``p1_match``, port to port
+   * - ``bt_bank_arrays``
+     - 57,932
+     - 146,644.4
+     - +52.0 ps, +52.0 ps (hold -23.6 ps)
+     - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+   * - ``bt_bank_inq``
+     - 55,656
+     - 7,829.3
+     - +643.1 ps, +643.1 ps (+632.8 ps before the entry write stopped waiting for the pop)
+     - ``req`` to ``head_valid``
+
+The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
+P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
+write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
+is gone, and its worst path is the SRAM check in P4. ``bt_bank_inq`` writes an arriving request
+at the write pointer whether or not P0 takes it in the same cycle, so the late pop from P0
+selection no longer reaches the 9,328 bits of queue entries. The tag SECDED decode in
+``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed together, because
+the ``bt_bank_pipe`` run that holds both did not finish.
 
 The units outside the bank and the RAM views were synthesized on their own
 (``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
