@@ -1121,6 +1121,11 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - 146,644.4
      - +52.0 ps, +52.0 ps (hold -23.6 ps)
      - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+   * - ``bt_bank_select`` (P0)
+     - 17,556
+     - 1,786.2
+     - -57.3 ps as synthesized, buffered not measured
+     - an MSHR entry to the P0 pass ``p0``, port to port
    * - ``bt_bank_inq``
      - 55,656
      - 7,829.3
