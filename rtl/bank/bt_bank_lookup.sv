@@ -106,9 +106,7 @@ module bt_bank_lookup
 
   // PLACEMENT AND VICTIM
   // A WriteBack that hits MRAM above the write-queue threshold moves the line into SRAM.
-  // The static rule places a CleanUnique by the filter's presence bit, which comes late through
-  // the filter hit way, so victim choice runs for both values and the bit picks one.
-  logic [1:0] static_mram;
+  logic static_mram;
 
   // A write hit in MRAM looks for its swap partner by victim choice in the SRAM region, and a
   // demotion commit for its way in the MRAM region only.
@@ -122,52 +120,33 @@ module bt_bank_lookup
            && pass.opcode == REQ_WRITE_BACK)
           || (pass.source == SOURCE_MSHR && pass.opcode == REQ_ATOMIC));
 
+  assign static_mram = pass.opcode == REQ_READ_SHARED
+      || (pass.opcode == REQ_CLEAN_UNIQUE && !listed) || pass.prefetch;
   assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
 
-  logic [1:0] choice_bypass;
-  logic [1:0] choice_found;
-  logic [1:0] choice_held_by_backinv;
-  logic [1:0][WAY_W-1:0] choice_way;
-  logic [1:0] choice_valid;
-  logic [1:0] choice_dirty;
-  logic [1:0] choice_dead;
-
-  for (genvar l = 0; l < 2; l++) begin : g_victim
-    assign static_mram[l] = pass.opcode == REQ_READ_SHARED
-        || (pass.opcode == REQ_CLEAN_UNIQUE && l == 0) || pass.prefetch;
-
-    bt_bank_victim u_victim (
-        .core           (pass.core),
-        .static_mram    (static_mram[l]),
-        .force_sram     (move_to_sram || partner_choice),
-        .mram_only      (demote_pass),
-        .cfg            (cfg),
-        .over_threshold (over_threshold),
-        .pair_off       (pair_off),
-        .decision       (decision),
-        .bypass_count   (bypass_count),
-        .state          (state),
-        .age            (age),
-        .way_valid      (way_valid),
-        .way_held       (way_held | way_busy),
-        .way_backinv    (way_backinv),
-        .bypass         (choice_bypass[l]),
-        .victim_found   (choice_found[l]),
-        .held_by_backinv(choice_held_by_backinv[l]),
-        .victim_way     (choice_way[l]),
-        .victim_valid   (choice_valid[l]),
-        .victim_dirty   (choice_dirty[l]),
-        .learned_dead   (choice_dead[l])
-    );
-  end
-
-  assign bypass = choice_bypass[listed];
-  assign victim_found = choice_found[listed];
-  assign held_by_backinv = choice_held_by_backinv[listed];
-  assign victim_way = choice_way[listed];
-  assign victim_valid = choice_valid[listed];
-  assign victim_dirty = choice_dirty[listed];
-  assign learned_dead = choice_dead[listed];
+  bt_bank_victim u_victim (
+      .core           (pass.core),
+      .static_mram    (static_mram),
+      .force_sram     (move_to_sram || partner_choice),
+      .mram_only      (demote_pass),
+      .cfg            (cfg),
+      .over_threshold (over_threshold),
+      .pair_off       (pair_off),
+      .decision       (decision),
+      .bypass_count   (bypass_count),
+      .state          (state),
+      .age            (age),
+      .way_valid      (way_valid),
+      .way_held       (way_held | way_busy),
+      .way_backinv    (way_backinv),
+      .bypass         (bypass),
+      .victim_found   (victim_found),
+      .held_by_backinv(held_by_backinv),
+      .victim_way     (victim_way),
+      .victim_valid   (victim_valid),
+      .victim_dirty   (victim_dirty),
+      .learned_dead   (learned_dead)
+  );
 
   assign sram_region = victim_found && victim_way < WAY_W'(SRAM_WAYS);
 
