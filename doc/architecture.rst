@@ -1109,8 +1109,8 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - 8,334.8
      - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
      - filter hit way through the presence bit, victim choice, request flow and outcome to
-       ``sram_valid``, 47 cells. The worst path into a P4 register has -816.2 ps and ends at
-       the MRAM read's error-log line
+       ``sram_valid``, 47 cells. The worst path into a P4 register had -816.2 ps and ended at
+       the MRAM read's error-log line, which is now built in P4 from a registered tag
    * - ``bt_bank_match`` (P1 matches, P2 compares)
      - 10,400
      - 1,325.6
@@ -1135,7 +1135,11 @@ buffered slack is the one after OpenROAD's ``repair_design``.
 The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
 P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
 write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
-is gone, and its worst path is the SRAM check in P4. ``bt_bank_inq`` writes an arriving request
+is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
+twice, for both values of the filter presence bit, and picked the result late. It made the worst
+slack worse (-1,371.8 ps, from a way match through the doubled victim choice to
+``sram_valid``) and was taken out again. That run also carried the registered error-log tag,
+whose worst path was then -796.9 ps. ``bt_bank_inq`` writes an arriving request
 at the write pointer whether or not P0 takes it in the same cycle, so the late pop from P0
 selection no longer reaches the 9,328 bits of queue entries. The tag SECDED decode in
 ``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed together, because
