@@ -1070,7 +1070,8 @@ Budgets
    * - SRAM read hit, accept to first beat
      - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
    * - MRAM read hit
-     - ingress 2, P0-P3 4, MRAM issue 1, array 13, BCH check 1, egress 2: 23 of 24
+     - ingress 2, P0-P3 4, P4 read register 1, MRAM issue 1, array 13, BCH check 1, egress 2:
+       24 of 24
    * - streaming hits
      - one pass per cycle per bank, one line per cycle into the egress streams, each core
        channel drains 128 bits per cycle
