@@ -195,10 +195,10 @@ turn the step and the request would wait on each other for ever.
        set, filter entries of lines in migration, ways whose line is under back-invalidation,
        and the table compare of a step's line, all registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors, data read
-       issue
+     - hazard resolution, decision and victim choice from the registered vectors, SRAM data
+       read or write
    * - P4
-     - array writes, table allocation, response, snoop and event issue
+     - MRAM read issue, array writes, table allocation, response, snoop and event issue
 
 A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
@@ -207,9 +207,14 @@ on its set and the pipeline needs no bypass.
 The vectors registered in P2 stay exact in P3 for the same reason. Only a pass of the same set
 can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
-safe direction, and the blocker compare catches it as it catches the P1 matches. The SRAM data
-enable and the MRAM read still leave P3 combinationally, because registering them would add a
-cycle to both hit latencies.
+safe direction, and the blocker compare catches it as it catches the P1 matches.
+
+The MRAM read leaves from P4 registers (``q_mram_read``, its tag, way and line), so the P3
+decision ends at registers on the MRAM side and an MRAM hit costs one cycle more. P0 counts the
+passes in P1 to P4 against the read queue's free entries for this reason. The SRAM data enable
+still leaves P3 combinationally. Its data is used in P4 by the egress, the eviction buffer, the
+MSHR line buffer, the migration engine and the refetch entry, and a registered enable would need
+a fifth stage for all of them.
 
 Arrays
 ~~~~~~
@@ -1065,7 +1070,8 @@ Budgets
    * - SRAM read hit, accept to first beat
      - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
    * - MRAM read hit
-     - ingress 2, P0-P3 4, MRAM issue 1, array 13, BCH check 1, egress 2: 23 of 24
+     - ingress 2, P0-P3 4, P4 read register 1, MRAM issue 1, array 13, BCH check 1, egress 2:
+       24 of 24
    * - streaming hits
      - one pass per cycle per bank, one line per cycle into the egress streams, each core
        channel drains 128 bits per cycle
@@ -1085,13 +1091,60 @@ below a cycle, and the decision and victim choice in P3 start from registers. Th
 oldest way of the lowest frequency, found by testing every way against all others at once
 rather than by a chain over the 16 ways.
 
-Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
-gives a worst setup slack of -646 ps for P3, against -1,729 ps with the compares and matches in
-the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
-``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -57 ps
-(about 33 cells from the pass source). Timing is therefore not closed in P3.
-``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
-``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
+The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
+ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every
+port carries 30% of the period outside the module, so a path from an input port to an output
+port gets 40% of the period, although in the bank both of its ends are stage registers. The
+buffered slack is the one after OpenROAD's ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - worst setup slack, as synthesized and buffered
+     - worst path
+   * - ``bt_bank_decision`` (P3)
+     - 72,075
+     - 8,334.8
+     - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
+     - filter hit way through the presence bit, victim choice, request flow and outcome to
+       ``sram_valid``, 47 cells. The worst path into a P4 register had -816.2 ps and ended at
+       the MRAM read's error-log line, which is now built in P4 from a registered tag
+   * - ``bt_bank_match`` (P1 matches, P2 compares)
+     - 10,400
+     - 1,325.6
+     - -183.7 ps, -183.7 ps
+     - ``p1_pass`` line to the P1 replay matches ``p1_match``, port to port
+   * - ``bt_bank_arrays``
+     - 57,932
+     - 146,644.4
+     - +52.0 ps, +52.0 ps (hold -23.6 ps)
+     - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+   * - ``bt_bank_select`` (P0)
+     - 17,556
+     - 1,786.2
+     - -57.3 ps as synthesized, buffered not measured
+     - an MSHR entry to the P0 pass ``p0``, port to port
+   * - ``bt_bank_inq``
+     - 55,656
+     - 7,829.3
+     - +643.1 ps, +643.1 ps (+632.8 ps before the entry write stopped waiting for the pop)
+     - ``req`` to ``head_valid``
+
+The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
+P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
+write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
+is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
+twice, for both values of the filter presence bit, and picked the result late. It made the worst
+slack worse (-1,371.8 ps, from a way match through the doubled victim choice to
+``sram_valid``) and was taken out again. That run also carried the registered error-log tag,
+whose worst path was then -796.9 ps. ``bt_bank_inq`` writes an arriving request
+at the write pointer whether or not P0 takes it in the same cycle, so the late pop from P0
+selection no longer reaches the 9,328 bits of queue entries. The tag SECDED decode in
+``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed together, because
+the ``bt_bank_pipe`` run that holds both did not finish.
 
 The units outside the bank and the RAM views were synthesized on their own
 (``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
