@@ -1155,10 +1155,11 @@ Each bank reports at most one ECC error per cycle. The log keeps the first error
 in ERR_ADDR and ERR_INFO and counts every later one in ERR_COUNT.
 
 * When several banks report in one cycle and the log is empty, the report of the lowest-numbered
-  bank is logged and the others are counted. One cycle can therefore add up to four to the count.
+  bank is logged and the others are counted. One cycle can therefore add up to four reports to
+  the count, besides the dropped reports below.
 * The count stops at 0xFFFF. A report that finds it there sets the overflow bit instead.
 * A report that a bank drops because its report queue is full adds one to the count and sets the
-  lost bit in the cycle it is dropped. It is never logged in ERR_ADDR and ERR_INFO.
+  lost bit in the cycle after it is dropped. It is never logged in ERR_ADDR and ERR_INFO.
 * Any write to ERR_COUNT clears ERR_ADDR, ERR_INFO and ERR_COUNT. A report at the edge of that
   write goes into the cleared log.
 * Restore failures of the tag shadow set ``INT_STATUS.restore_error`` but are not logged.

@@ -12,6 +12,7 @@ rtl/if/bt_maint_if.sv
 -f rtl/maint/maint.f
 -f rtl/bank/bank.f
 -f dv/lib.f
+rtl/pwr/bt_pwr_gate.sv
 +incdir+dv/bank
 dv/bank/tb_bank_pkg.sv
 dv/bank/tb_bank_memory.sv

@@ -1,7 +1,8 @@
 // Bank testbench with four L1 models, a line memory and a coherence scoreboard.
 module tb_bank #(
-    parameter int SETS = 16,
-    parameter int BANK = 0
+    parameter int SETS  = 16,
+    parameter int BANK  = 0,
+    parameter bit GATED = 0  // the bank clock runs through a clock gate
 );
   import bt_pkg::*;
   import tb_bank_pkg::*;
@@ -17,6 +18,8 @@ module tb_bank #(
   bank_cfg_t cfg;
   bank_events_t events;
   err_report_t err_report;
+  logic [1:0] err_lost;
+  logic scrub_wake;
 
   always #5 clk = ~clk;
 
@@ -29,11 +32,45 @@ module tb_bank #(
   ) pwr_if ();
   bt_maint_if #(.SET_W(SET_W)) maint_if ();
 
+  // BANK CLOCK
+  // In the gated build the gate closes after two idle cycles with no wake source, as bt_pwr
+  // does, and the testbench's own inputs to the bank are wake sources.
+  logic bank_clk;
+  logic gate_on;
+  logic gate_open;
+  logic tb_wake;
+
+  assign tb_wake = port_if.req_valid || port_if.srsp_valid || pwr_if.step_valid
+      || pwr_if.quiesce_req || pwr_if.tag_rd_valid || pwr_if.tag_wr_valid || maint_if.op_valid;
+
+  if (GATED) begin : g_gated
+    bt_pwr_gate u_idle_gate (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .gate_en  (gate_on),
+        .gate_idle(16'd2),
+        .bank_idle(pwr_if.bank_idle),
+        .wake     (scrub_wake || tb_wake),
+        .clock_en (gate_open)
+    );
+
+    bt_clock_gate u_clock_gate (
+        .clk_i        (clk),
+        .enable_i     (gate_open),
+        .test_enable_i(1'b0),
+        .clk_o        (bank_clk)
+    );
+  end else begin : g_free
+    assign bank_clk  = clk;
+    assign gate_open = 1'b1;
+  end
+
   bt_bank #(
       .BANK(BANK),
       .SETS(SETS)
   ) dut (
-      .clk     (clk),
+      .clk     (bank_clk),
+      .clk_free(clk),
       .rst_n   (rst_n),
       .port_if (port_if.bank),
       .mem_if  (mem_if.bank),
@@ -42,7 +79,9 @@ module tb_bank #(
       .maint_if(maint_if.bank),
       .cfg       (cfg),
       .events    (events),
-      .err_report(err_report)
+      .err_report(err_report),
+      .err_lost  (err_lost),
+      .scrub_wake(scrub_wake)
   );
 
   tb_bank_memory #(.BANK(BANK)) memory_model (
@@ -932,6 +971,7 @@ module tb_bank #(
       trace_all = 1;
     end
     void'($value$plusargs("atomic_percent=%d", atomic_percent));
+    gate_on = 1'b0;
     cfg = '0;
     cfg.place_learned = 0;
     cfg.wq_threshold = 5'd12;
@@ -957,4 +997,8 @@ endmodule
 
 module tb_bank_sets1024;
   tb_bank #(.SETS(1024), .BANK(1)) tb ();
+endmodule
+
+module tb_bank_gated;
+  tb_bank #(.GATED(1)) tb ();
 endmodule

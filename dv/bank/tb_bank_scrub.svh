@@ -205,3 +205,71 @@
     scrub_off();
     read_back('{written, dirty_line, clean_line, demand_line, quiet_line});
   endtask
+
+  // SCRUB WITH THE BANK CLOCK GATED
+  // The interval counts on the ungated clock and its expiry wakes the bank, so an idle bank
+  // behind a closed gate is scrubbed at the programmed rate, one patrol pass per interval plus
+  // the cycle that takes it, and its clock is stopped between the passes. An interval of 1 asks
+  // for a pass in every free cycle, which keeps the clock running.
+  int unsigned patrol_passes = 0;
+  longint unsigned clock_cycles = 0;  // edges of the bank clock
+
+  always @(posedge bank_clk) begin
+    if (rst_n) begin
+      clock_cycles++;
+      if (dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_SCRUB) patrol_passes++;
+    end
+  end
+
+  task automatic test_scrub_gated();
+    localparam int unsigned Window = 6000;
+    int unsigned intervals[2] = '{150, 400};
+    line_t lines[$];
+    send_percent = 100;
+    footprint_of('{0, 1, 2, 3}, 3, lines);
+    foreach (lines[i]) do_op(i % NUM_CORES, OP_LOAD, lines[i]);
+    evict_all();
+    tick(20);
+
+    foreach (intervals[n]) begin
+      int unsigned passes;
+      longint unsigned clocked;
+      int unsigned least;
+      int unsigned most;
+      cfg.scrub_interval = intervals[n];
+      cfg.scrub_en = 1'b1;
+      gate_on = 1'b1;
+      tick(2 * intervals[n]);
+      passes  = patrol_passes;
+      clocked = clock_cycles;
+      tick(Window);
+      passes  = patrol_passes - passes;
+      clocked = clock_cycles - clocked;
+      // one pass per interval plus the take, and one more or less at the ends of the window
+      least = Window / (intervals[n] + 2) - 1;
+      most  = Window / intervals[n] + 1;
+      $display("scrub_gated: interval %0d, %0d patrol passes in %0d cycles (expected %0d to %0d), bank clock ran %0d cycles",
+               intervals[n], passes, Window, least, most, clocked);
+      expect_that(passes >= least && passes <= most, $sformatf(
+                  "scrub_gated: interval %0d gave %0d patrol passes in %0d cycles", intervals[n],
+                  passes, Window));
+      expect_that(clocked < Window / 2, $sformatf(
+                  "scrub_gated: interval %0d, the bank clock ran %0d of %0d cycles", intervals[n],
+                  clocked, Window));
+      cfg.scrub_en = 1'b0;
+      tick(100);
+    end
+
+    // an interval of 1 keeps the clock running
+    cfg.scrub_interval = 32'd1;
+    cfg.scrub_en = 1'b1;
+    tick(50);
+    for (int i = 0; i < 1000; i++) begin
+      expect_that(gate_open, "scrub_gated: the bank clock stopped with an interval of 1");
+      tick();
+    end
+    cfg.scrub_en = 1'b0;
+    gate_on = 1'b0;
+    tick(100);
+    read_back(lines);
+  endtask

@@ -64,6 +64,7 @@ module tb_regs;
   logic                         prefetch_en;
   maint_cmd_t                   maint_cmd;
   err_report_t  [NUM_BANKS-1:0] err_report;
+  logic  [NUM_BANKS-1:0][1:0]   err_lost;
   logic                         maint_busy;
   logic                         maint_done;
   logic                         restore_error;
@@ -93,6 +94,7 @@ module tb_regs;
       .prefetch_issued (prefetch_issued),
       .prefetch_dropped(prefetch_dropped),
       .err_report      (err_report),
+      .err_lost        (err_lost),
       .pred_data       ('0),
       .cfg             (cfg),
       .place_cfg       (place_cfg),
@@ -137,7 +139,9 @@ module tb_regs;
   int log_bank;
   int log_count;  // errors after the first, saturating at 0xFFFF
   bit log_overflow;
+  bit log_lost;  // a bank dropped a report
   longint reports_seen;
+  longint drops_seen;
   longint clears_with_reports;  // ERR_COUNT writes whose edge also had a report
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
@@ -178,7 +182,7 @@ module tb_regs;
         1'b1
       };
     end
-    if (addr == AddrErrCount) return {log_overflow, 15'd0, 16'(log_count)};
+    if (addr == AddrErrCount) return {log_overflow, log_lost, 14'd0, 16'(log_count)};
     if (addr == AddrIntEnable) return model_enable;
     if (addr == AddrWindow) return model_window;
     if (addr >= AddrEnergy && addr < AddrEnergy + 12'h020) begin
@@ -191,6 +195,7 @@ module tb_regs;
     cycle = 0;
     wraps_seen = 0;
     reports_seen = 0;
+    drops_seen = 0;
     starts_seen = 0;
     clears_with_reports = 0;
     write_with_events = 0;
@@ -212,6 +217,7 @@ module tb_regs;
     log_bank = 0;
     log_count = 0;
     log_overflow = 0;
+    log_lost = 0;
     model_irq = 1'b0;
     model_overflow = 0;
     latch_valid = 0;
@@ -294,13 +300,13 @@ module tb_regs;
         history_count[history_pointer][13] += count_t'(e.ecc_uncorrectable);
         history_count[history_pointer][14] += count_t'(e.tag_read) + count_t'(e.tag_write);
         history_count[history_pointer][15] +=
-            count_t'(e.read_hit_sram) * model_weight[0] +
-            count_t'(e.write_hit_sram) * model_weight[1] +
-            count_t'(e.read_hit_mram) * model_weight[2] +
+            count_t'(e.sram_read) * model_weight[0] +
+            count_t'(e.sram_write) * model_weight[1] +
+            count_t'(e.mram_reads) * model_weight[2] +
             count_t'(e.mram_writes) * model_weight[3] +
             count_t'(e.tag_read) * model_weight[4] +
             count_t'(e.tag_write) * model_weight[5] +
-            count_t'(e.demand_miss) * model_weight[6] +
+            count_t'(e.mem_read) * model_weight[6] +
             count_t'(e.mem_write) * model_weight[7];
         history_perf[history_pointer][0] += 32'(e.array_stall);
         history_perf[history_pointer][1] += 32'(e.place_stall);
@@ -375,7 +381,8 @@ module tb_regs;
         log_valid = 0;
         log_count = 0;
         log_overflow = 0;
-        if (err_report != '0) clears_with_reports++;
+        log_lost = 0;
+        if (err_report != '0 || err_lost != '0) clears_with_reports++;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (err_report[bank].valid) begin
@@ -389,6 +396,15 @@ module tb_regs;
           end else begin
             log_count++;
           end
+        end
+      end
+      // dropped reports are never logged, only counted
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int drop = 0; drop < int'(err_lost[bank]); drop++) begin
+          drops_seen++;
+          log_lost = 1;
+          if (log_count == 16'hFFFF) log_overflow = 1;
+          else log_count++;
         end
       end
 
@@ -527,6 +543,10 @@ module tb_regs;
         e.ecc_uncorrectable = chance();
         e.tag_read = chance();
         e.tag_write = chance();
+        e.sram_read = chance();
+        e.sram_write = chance();
+        e.mram_reads = stress_counter9 ? 3'd4 : chance() ? 3'($urandom_range(4, 1)) : 3'd0;
+        e.mem_read = chance();
         e.array_stall = chance();
         e.place_stall = chance();
       end
@@ -543,7 +563,9 @@ module tb_regs;
   // forced pattern. The single-bit sources pulse from their own forced bits.
   int report_percent;
   bit reports_on;
+  int lost_percent;
   logic [NUM_BANKS-1:0] force_banks;
+  logic [NUM_BANKS-1:0][1:0] force_lost;
   err_type_e force_kind;
   bit force_axi_write_error;
   bit force_restore_error;
@@ -562,6 +584,8 @@ module tb_regs;
 
   always @(negedge clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      err_lost[bank] = force_lost[bank];
+      if (reports_on && int'($urandom % 100) < lost_percent) err_lost[bank] = 2'(1 + $urandom % 3);
       err_report[bank] = '0;
       if (force_banks[bank]) begin
         err_report[bank] = random_report();
@@ -749,7 +773,7 @@ module tb_regs;
   endtask
 
   // The energy estimate under the reset weights, under new weights, and with the largest
-  // weights and four MRAM line writes in every bank and cycle.
+  // weights and four MRAM line reads and writes in every bank and cycle.
   task automatic test_energy();
     logic [31:0] data;
     logic [31:0] low;
@@ -781,7 +805,7 @@ module tb_regs;
     quiet();
     apb_read(event_lo(EnergyCounter), low);
     apb_read(event_hi(EnergyCounter), high);
-    check({high, low} - start == 64'd100 * 4 * 11 * 64'hFFFF, $sformatf(
+    check({high, low} - start == 64'd100 * 4 * 14 * 64'hFFFF, $sformatf(
           "energy at full load: %0d pJ", {high, low} - start));
     for (int w = 0; w < 8; w++) begin
       apb_write(AddrEnergy + 12'(4 * w), 32'(model_weight_reset(w)), 4'hF);
@@ -980,6 +1004,60 @@ module tb_regs;
     $display("error log: done");
   endtask
 
+  // drops of the given counts in each of count cycles, with reports from the given banks
+  task automatic drop_cycles(input logic [NUM_BANKS-1:0][1:0] lost, input int count,
+                             input logic [NUM_BANKS-1:0] banks = '0);
+    @(posedge clk);
+    force_lost  = lost;
+    force_banks = banks;
+    force_kind  = ERR_CORRECTED;
+    repeat (count) @(posedge clk);
+    #1;
+    force_lost  = '0;
+    force_banks = '0;
+    ticks(2);
+  endtask
+
+  // Dropped reports are counted and set the lost bit, are never logged, and the lost bit only
+  // falls with a write of ERR_COUNT.
+  task automatic test_error_lost();
+    logic [31:0] data;
+    quiet();
+    apb_write(AddrErrCount, 0, 4'hF);
+    drop_cycles({2'd0, 2'd0, 2'd1, 2'd0}, 1);
+    apb_read(AddrErrInfo, data);
+    check(data == 0, $sformatf("one drop into an empty log: ERR_INFO %h", data));
+    apb_read(AddrErrCount, data);
+    check(data == 32'h4000_0001, $sformatf("one drop into an empty log: ERR_COUNT %h", data));
+
+    report_cycles(4'b0100, ERR_UNCORRECTABLE, 1);
+    apb_read(AddrErrInfo, data);
+    check(data[0] && data[11:10] == 2'd2 && data[2:1] == 2'd1, $sformatf(
+          "a report after a drop: ERR_INFO %h, expected bank 2 uncorrectable", data));
+    apb_read(AddrErrCount, data);
+    check(data == 32'h4000_0001, $sformatf("a report after a drop: ERR_COUNT %h", data));
+
+    // three drops in each bank and a report in each in one cycle add 16
+    drop_cycles({2'd3, 2'd3, 2'd3, 2'd3}, 1, 4'b1111);
+    apb_read(AddrErrCount, data);
+    check(data == 32'h4000_0011, $sformatf("reports and drops of four banks: ERR_COUNT %h", data));
+
+    apb_write(AddrErrCount, 32'h0000_0001, 4'h1);
+    apb_read(AddrErrCount, data);
+    check(data == 0, $sformatf("ERR_COUNT %h after the clear of a lost log", data));
+
+    // drops fill the count and then set overflow
+    drop_cycles({2'd3, 2'd3, 2'd3, 2'd3}, 5461);
+    apb_read(AddrErrCount, data);
+    check(data == 32'h4000_FFFC, $sformatf("65,532 drops: ERR_COUNT %h", data));
+    drop_cycles({2'd0, 2'd0, 2'd3, 2'd2}, 1);
+    apb_read(AddrErrCount, data);
+    check(data == 32'hC000_FFFF, $sformatf("drops past the full count: ERR_COUNT %h", data));
+    apb_write(AddrErrCount, 0, 4'hF);
+    apb_write(AddrIntStatus, 32'h7F, 4'hF);
+    $display("error lost: done, %0d drops so far", drops_seen);
+  endtask
+
   // Random reports with reads of the log, clears and interrupt clears, all against the model.
   task automatic test_error_random(input int accesses, input int percent);
     logic [31:0] data;
@@ -1057,7 +1135,9 @@ module tb_regs;
     expected_read = '0;
     reports_on = 0;
     report_percent = 0;
+    lost_percent = 0;
     force_banks = '0;
+    force_lost = '0;
     force_kind = ERR_CORRECTED;
     force_axi_write_error = 0;
     force_restore_error = 0;
@@ -1085,6 +1165,10 @@ module tb_regs;
     test_error_log();
     test_error_random(2000, 10);
     test_error_random(1000, 70);
+    test_error_lost();
+    lost_percent = 5;
+    test_error_random(2000, 10);
+    lost_percent = 0;
     test_maint_cmd();
 
     report("tb_regs");

@@ -7,6 +7,7 @@ module bt_bank
     parameter int SETS = 1024
 ) (
     input  logic                clk,
+    input  logic                clk_free,    // ungated clock, for the scrub interval
     input  logic                rst_n,
            bt_bank_port_if.bank port_if,
            bt_mem_if.bank       mem_if,
@@ -15,7 +16,9 @@ module bt_bank
            bt_maint_if.bank     maint_if,
     input  bank_cfg_t           cfg,
     output bank_events_t        events,
-    output err_report_t         err_report
+    output err_report_t         err_report,
+    output logic          [1:0] err_lost,    // reports dropped on a full queue
+    output logic                scrub_wake   // a scrub pass needs the clock
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -101,6 +104,7 @@ module bt_bank
   logic [REPLAY_ENTRIES-1:0] replay_valid;
   logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line;
   logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older;
+  logic [REPLAY_ENTRIES-1:0] replay_step_wait;
   logic [REPLAY_W:0] replay_free_count;
   logic replay_free_event;
   logic [REPLAY_W-1:0] replay_free_index;
@@ -122,6 +126,9 @@ module bt_bank
   logic mram_event_forward;
   logic mram_event_corrected;
   logic mram_event_uncorrectable;
+  logic [MRAM_SUBARRAYS-1:0] mram_event_read;
+  logic sram_read;
+  logic sram_write;
 
   bt_mramc #(
       .BANK (BANK),
@@ -137,7 +144,8 @@ module bt_bank
       .evt_retire_o       (mram_event_retire),
       .evt_forward_o      (mram_event_forward),
       .evt_corrected_o    (mram_event_corrected),
-      .evt_uncorrectable_o(mram_event_uncorrectable)
+      .evt_uncorrectable_o(mram_event_uncorrectable),
+      .evt_read_o         (mram_event_read)
   );
 
   assign mram_if.threshold   = cfg.wq_threshold;
@@ -339,6 +347,8 @@ module bt_bank
       .replay_valid           (replay_valid),
       .replay_line            (replay_line),
       .replay_older           (replay_older),
+      .replay_step_wait       (replay_step_wait),
+      .step_offered           (pwr_if.step_valid),
       .egress_spare           (egress_spare),
       .egress_next_slot       (egress_next_slot),
       .evict_spare            (evict_spare),
@@ -407,7 +417,9 @@ module bt_bank
       .q_tag_rsp_line_valid   (pwr_if.tag_rsp_line_valid),
       .q_tag_rsp_dirty        (pwr_if.tag_rsp_dirty),
       .q_tag_rsp_poison       (pwr_if.tag_rsp_poison),
-      .q_tag_rsp_retired      (pwr_if.tag_rsp_retired)
+      .q_tag_rsp_retired      (pwr_if.tag_rsp_retired),
+      .sram_read              (sram_read),
+      .sram_write             (sram_write)
   );
 
   // MRAM read issue in P3
@@ -504,6 +516,7 @@ module bt_bank
       .entry_line      (replay_line),
       .older           (replay_older),
       .free_count      (replay_free_count),
+      .step_wait       (replay_step_wait),
       .free_event_valid(replay_free_event),
       .free_event_index(replay_free_index)
   );
@@ -541,6 +554,10 @@ module bt_bank
     events = p4.pass.valid ? q_events : '0;
     events.migration = migrate_event;
     events.mram_writes = 3'($countones(mram_event_write));
+    events.mram_reads = 3'($countones(mram_event_read));
+    events.sram_read = sram_read;
+    events.sram_write = sram_write;
+    events.mem_read = mem_if.rd_valid && mem_if.rd_ready;
     events.demand_miss = demand_read;
     events.array_stall = array_stall;
     events.place_stall = place_stall;
@@ -617,6 +634,7 @@ module bt_bank
       .SETS(SETS)
   ) u_scrub (
       .clk         (clk),
+      .clk_free    (clk_free),
       .rst_n       (rst_n),
       .enable      (cfg.scrub_en && walk_done),
       .interval    (cfg.scrub_interval),
@@ -631,7 +649,8 @@ module bt_bank
       .pass_take   (scrub_take),
       .done        (p4.pass.valid && p4.pass.source == SOURCE_SCRUB),
       .done_found  (scrub_done_found),
-      .done_way    (scrub_done_way)
+      .done_way    (scrub_done_way),
+      .wake        (scrub_wake)
   );
 
   bt_bank_errors u_errors (
@@ -649,6 +668,7 @@ module bt_bank
       .mram_rsp_status(mram_if.rsp_status),
       .mram_rsp_syndrome(mram_if.rsp_syndrome),
       .report         (err_report),
+      .lost           (err_lost),
       .pending        (report_pending),
       .scrub_valid    (scrub_target_valid),
       .scrub_line     (scrub_target_line),

@@ -21,8 +21,9 @@ module bt_bank_errors
     input ecc_status_e                   mram_rsp_status,
     input logic        [           15:0] mram_rsp_syndrome = '0,
 
-    output err_report_t report,
-    output logic        pending, // a report is queued or on the output
+    output err_report_t       report,
+    output logic        [1:0] lost,    // reports dropped on a full queue in this cycle
+    output logic              pending, // a report is queued or on the output
 
     // scrub of a line whose demand read was corrected
     output logic                   scrub_valid,
@@ -78,7 +79,8 @@ module bt_bank_errors
 
   // REPORT QUEUE
   // Up to three errors can meet in one cycle. They leave one per cycle in the order row, SRAM,
-  // MRAM, so each reaches the log and its count. A report that finds the queue full is dropped.
+  // MRAM, so each reaches the log and its count. A report that finds the queue full is dropped
+  // and counted on lost, so that the log still counts it.
   err_report_t [QUEUE_DEPTH-1:0] queue;
   logic [QUEUE_W:0] count;
   logic [QUEUE_W-1:0] head;
@@ -86,6 +88,7 @@ module bt_bank_errors
   logic [2:0] push;
   logic [2:0][QUEUE_W-1:0] push_index;
   logic [QUEUE_W:0] count_next;
+  logic [1:0] dropped;
   logic pop;
 
   assign incoming = {mram_error, sram_error, row_error};
@@ -93,10 +96,12 @@ module bt_bank_errors
 
   always_comb begin
     count_next = count - (QUEUE_W + 1)'(pop);
+    dropped = '0;
     for (int i = 0; i < 3; i++) begin
       push[i] = incoming[i].valid && count_next != (QUEUE_W + 1)'(QUEUE_DEPTH);
       push_index[i] = head + QUEUE_W'(pop) + QUEUE_W'(count_next);
       if (push[i]) count_next = count_next + (QUEUE_W + 1)'(1);
+      if (incoming[i].valid && !push[i]) dropped = dropped + 2'd1;
     end
   end
 
@@ -114,11 +119,17 @@ module bt_bank_errors
     for (int i = 0; i < 3; i++) if (push[i]) queue[push_index[i]] <= incoming[i];
   end
 
-  assign pending = count != '0 || report.valid;
+  // A drop count is held like a report, so a gated bank never repeats it.
+  assign pending = count != '0 || report.valid || lost != '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) report <= '0;
-    else report <= pop ? queue[head] : '0;
+    if (!rst_n) begin
+      report <= '0;
+      lost   <= '0;
+    end else begin
+      report <= pop ? queue[head] : '0;
+      lost   <= dropped;
+    end
   end
 
 endmodule

@@ -6,6 +6,7 @@ module bt_ecc_scrub
     localparam int SET_W = $clog2(SETS)
 ) (
     input logic clk,
+    input logic clk_free,  // ungated clock of the block
     input logic rst_n,
 
     // configuration
@@ -28,17 +29,22 @@ module bt_ecc_scrub
     // P4 of the scrub pass
     input logic             done,
     input logic             done_found,  // a valid way at or above pass_way was read
-    input logic [WAY_W-1:0] done_way
+    input logic [WAY_W-1:0] done_way,
+
+    output logic wake  // the bank clock must run for a scrub pass
 );
 
   // INTERVAL
-  // The count restarts when a patrol pass is taken and saturates at the interval.
+  // The count runs on the ungated clock, so a gated bank is scrubbed at the same rate. It
+  // restarts when a patrol pass is taken and saturates at the interval. A take can only happen
+  // at an edge of the bank clock, which is also an edge of the ungated one, because wake opens
+  // the gate in the cycle the pass is offered.
   logic [31:0] count;
   logic due;
 
   assign due = count >= interval;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_free) begin
     if (!rst_n) begin
       count <= '0;
     end else if (!enable) begin
@@ -121,5 +127,7 @@ module bt_ecc_scrub
       pass_way  = target_way_q;
     end
   end
+
+  assign wake = pass_valid;
 
 endmodule

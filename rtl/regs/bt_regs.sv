@@ -32,7 +32,8 @@ module bt_regs
     input logic         [           NUM_CORES-1:0] prefetch_dropped,
 
     // ERROR REPORTS
-    input err_report_t [NUM_BANKS-1:0] err_report,
+    input err_report_t [NUM_BANKS-1:0]      err_report,
+    input logic        [NUM_BANKS-1:0][1:0] err_lost,    // reports a bank dropped
 
     // PREDICTOR READ
     input logic [2:0][31:0] pred_data,
@@ -224,21 +225,24 @@ module bt_regs
 
   // ERROR LOG
   // The lowest bank with a report takes the log when it is empty, and every other report of
-  // the cycle is counted. Reports at the edge of a clear go into the cleared log.
+  // the cycle is counted. Reports a bank dropped on its full queue are counted and set the lost
+  // bit. Reports at the edge of a clear go into the cleared log.
   localparam int CountW = 16;
-  localparam int ReportsW = $clog2(NUM_BANKS + 1);
+  localparam int ReportsW = $clog2(4 * NUM_BANKS + 1);  // reports and drops of one cycle
 
   logic                       err_logged_q;
   err_report_t                err_first_q;
   logic        [  BANK_W-1:0] err_bank_q;
   logic        [  CountW-1:0] err_count_q;
   logic                       err_overflow_q;
+  logic                       err_lost_q;
   logic                       err_clear;
   logic                       err_logged;
   logic        [  CountW-1:0] err_count;
   logic                       err_any;
   logic        [  BANK_W-1:0] err_first_bank;
   logic        [ReportsW-1:0] err_reports;
+  logic        [ReportsW-1:0] err_dropped;
   logic        [ReportsW-1:0] err_extra;
   logic        [    CountW:0] err_sum;
 
@@ -250,14 +254,16 @@ module bt_regs
     err_any = 1'b0;
     err_first_bank = '0;
     err_reports = '0;
+    err_dropped = '0;
     for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
       if (err_report[bank].valid) begin
         err_any = 1'b1;
         err_first_bank = BANK_W'(bank);
         err_reports = err_reports + ReportsW'(1);
       end
+      err_dropped = err_dropped + ReportsW'(err_lost[bank]);
     end
-    err_extra = err_logged || !err_any ? err_reports : err_reports - ReportsW'(1);
+    err_extra = (err_logged || !err_any ? err_reports : err_reports - ReportsW'(1)) + err_dropped;
     err_sum   = {1'b0, err_count} + (CountW + 1)'(err_extra);
   end
 
@@ -268,6 +274,7 @@ module bt_regs
       err_bank_q     <= '0;
       err_count_q    <= '0;
       err_overflow_q <= 1'b0;
+      err_lost_q     <= 1'b0;
     end else begin
       if (!err_logged && err_any) begin
         err_logged_q <= 1'b1;
@@ -280,6 +287,7 @@ module bt_regs
       end
       err_count_q    <= err_sum[CountW] ? '1 : err_sum[CountW-1:0];
       err_overflow_q <= (err_overflow_q && !err_clear) || err_sum[CountW];
+      err_lost_q     <= (err_lost_q && !err_clear) || err_dropped != '0;
     end
   end
 
@@ -454,7 +462,7 @@ module bt_regs
         };
         read_only = 1'b1;
       end
-      AddrErrCount: read_value = {err_overflow_q, 15'd0, err_count_q};
+      AddrErrCount: read_value = {err_overflow_q, err_lost_q, 14'd0, err_count_q};
       AddrPredIndex: read_value = pred_index_q;
       default: begin
         mapped = 1'b0;

@@ -141,6 +141,8 @@ module bt_l2
   maint_cmd_t                   maint_cmd;
   bank_events_t [NUM_BANKS-1:0] bank_events;
   err_report_t  [NUM_BANKS-1:0] bank_err_report;
+  logic         [NUM_BANKS-1:0][1:0] bank_err_lost;
+  logic         [NUM_BANKS-1:0] bank_scrub_wake;
   logic         [NUM_BANKS-1:0] bank_ready;
   logic                         axi_write_error;
 
@@ -200,6 +202,7 @@ module bt_l2
         .SETS(SETS_PER_BANK)
     ) u_bank (
         .clk     (bank_clk[bank]),
+        .clk_free(clk),
         .rst_n   (rst_n),
         .port_if (port_if[bank]),
         .mem_if  (mem_if[bank]),
@@ -208,7 +211,9 @@ module bt_l2
         .maint_if(maint_if[bank]),
         .cfg       (cfg),
         .events    (bank_events[bank]),
-        .err_report(bank_err_report[bank])
+        .err_report(bank_err_report[bank]),
+        .err_lost  (bank_err_lost[bank]),
+        .scrub_wake(bank_scrub_wake[bank])
     );
 
     assign bank_ready[bank]               = port_if[bank].bank_ready;
@@ -217,7 +222,7 @@ module bt_l2
     assign bank_wake[bank]                = port_if[bank].wake || port_if[bank].req_valid ||
                                             port_if[bank].srsp_valid ||
                                             place_if[bank].update_valid ||
-                                            maint_if[bank].op_valid;
+                                            maint_if[bank].op_valid || bank_scrub_wake[bank];
   end
 
   // MAINTENANCE
@@ -324,6 +329,7 @@ module bt_l2
       .prefetch_issued(prefetch_issued),
       .prefetch_dropped(prefetch_dropped),
       .err_report     (bank_err_report),
+      .err_lost       (bank_err_lost),
       .pred_data      (pred_data),
       .cfg            (cfg),
       .place_cfg      (place_cfg),
