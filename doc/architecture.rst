@@ -234,7 +234,13 @@ at the priority of power and maintenance steps, and every other hook is a status
 * A step carries its set and way. P2 compares the way's line with the tables and, while an
   MSHR, eviction entry, awaiting-write-response entry, back-invalidation or replay entry holds
   that line, P3 commits nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
-  given when the step commits in P4, and one step is in the pipeline at a time. Clean writes a
+  given when the step commits in P4, and one step is in the pipeline at a time.
+* ``bt_bank_drain`` counts the refusals of the power sequencer's step. From the eighth on, a new
+  core request that hits the step's way waits in the replay buffer with the step as its
+  blocker (``BLOCK_STEP``), and the step's P2 check leaves out the replay entries that wait for
+  it. Replayed requests, which were in the bank before, still go first. The commit of the step,
+  or its withdrawal, releases the waiting requests. Maintenance steps are not counted, because
+  the maintenance sequencer's own operations on a busy line are bounded by its traffic. Clean writes a
   dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
   invalidates it, and invalidate drops it. The snoop filter is not touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
@@ -337,6 +343,14 @@ it when its read is issued.
 ``bt_axi`` uses ARID ``{bank, entry}`` and one AWID per bank, so each bank's writes complete in
 order and the awaiting-write-response list is a FIFO. R and B are always ready.
 
+The energy estimate (counter 15) is taken from the array ports, not from the hit events. Each
+bank reports on ``events`` the SRAM data-port access of its P3 (``sram_read``, ``sram_write``),
+the macro reads its MRAM sub-arrays issue, compare reads included (``mram_reads``, from
+``bt_mramc``), the finished MRAM line writes, its tag reads and writes, and the line reads its
+MSHRs hand to ``bt_mem_if`` (``mem_read``). ``bt_regs_counters`` weighs each of them with its E
+register. A read answered from a migration buffer or from the write queue touches no data port,
+so it adds no data-array weight although it counts as a hit.
+
 MRAM path
 ---------
 
@@ -375,7 +389,10 @@ the patrol reaches its line anyway.
 Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
 The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
 read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
-a table indexed by the read tag, 32 x 38 bits of flip-flops.
+a table indexed by the read tag, 32 x 38 bits of flip-flops. A report that finds the queue full
+is dropped, and the bank counts it on ``err_lost`` (up to three in a cycle) in the cycle after,
+as it would have sent a report. The error log adds these counts to ERR_COUNT and sets its lost
+bit, and never logs their addresses.
 
 Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
 next macro command (the compare read or the array write) waits behind reads. At
@@ -833,6 +850,12 @@ The gate enable is combinational from the wake sources, so a bank clock runs in 
 first input arrives. Reset forces every gate open, because the bank flops reset synchronously.
 The floor of two idle cycles lets a one-cycle output pulse that the bank registered in its last
 busy cycle fall before the clock stops.
+
+The patrol interval of ``bt_ecc_scrub`` is the one counter of a bank that runs on the ungated
+clock (``clk_free``). Its expiry raises ``scrub_wake``, which ``bt_l2`` adds to the bank's wake
+sources, and the patrol pass is taken at the first bank clock edge after it. A bank clock that
+runs for another reason, such as an early wake for a request that never comes, therefore moves
+no scrub pass.
 
 The power sequencer expects these rules of the bank side of ``bt_pwr_if``:
 

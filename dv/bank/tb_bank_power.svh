@@ -679,3 +679,92 @@
     expect_that(reads_before == 0, "pwr_tags: restored lines were read from memory");
     evict_all();
   endtask
+
+  // DRAIN STEPS UNDER CONTINUOUS TRAFFIC
+  // Cores 1 to 3 keep storing and writing back one line of pair 0 while the pair is drained, so
+  // a request holds or waits for the line at almost every step attempt. A step is refused at
+  // most eight times, after which new requests for its line wait behind it and only those
+  // already in the bank finish first. Each core has at most one request for the line in the
+  // bank, and each of those finishes within one request time, so every step of the drain must
+  // be accepted within eight refusals plus NUM_CORES request times of being presented. The
+  // request time is taken as a memory read at the slowest latency of the memory model, a snoop
+  // answer at its longest delay and two pipeline trips with their egress.
+  bit drain_traffic_on = 0;
+  int unsigned drain_rounds[NUM_CORES];
+
+  task automatic drain_traffic(input int core, input line_t line);
+    while (drain_traffic_on) begin
+      do_op(core, OP_STORE, line);
+      do_op(core, OP_EVICT, line);
+      drain_rounds[core]++;
+    end
+  endtask
+
+  task automatic test_pwr_drain_busy();
+    int unsigned set = 5;
+    line_t x = make_line(set, 1950);
+    line_t others[$];
+    longint unsigned request_time;
+    longint unsigned bound;
+    longint unsigned start;
+    longint unsigned accepted;
+    longint unsigned longest = 0;
+    longint unsigned x_step_time = 0;
+    int unsigned rounds_before;
+    int unsigned rounds_during;
+    send_percent = 100;
+    msg_ready_percent = 100;
+    cfg.sram_way_mask[0] = 4'b0001;
+    do_op(0, OP_STORE, x);
+    do_op(0, OP_EVICT, x);
+    cfg.sram_way_mask[0] = '1;
+    for (int i = 0; i < 3; i++) begin
+      others.push_back(make_line(set, 1960 + i));
+      do_op(0, OP_STORE, others[i]);
+      do_op(0, OP_EVICT, others[i]);
+    end
+
+    request_time = 64'(fill_latency_max) + 64'(answer_delay_max) + 64'd40;
+    bound = (64'd8 + 64'(NUM_CORES)) * request_time;
+    drain_traffic_on = 1;
+    foreach (drain_rounds[core]) drain_rounds[core] = 0;
+    for (int core = 1; core < NUM_CORES; core++) begin
+      fork
+        automatic int traffic_core = core;
+        drain_traffic(traffic_core, x);
+      join_none
+    end
+    tick(200);
+
+    pwr_if.pair_off_req = 2'b01;
+    rounds_before = drain_rounds[1] + drain_rounds[2] + drain_rounds[3];
+    start = cycle;
+    while (pwr_if.pair_busy[0]) begin
+      if (cycle - start > 64'(request_timeout)) fail("pwr_drain_busy: pair 0 stayed busy");
+      tick();
+    end
+    for (int s = 0; s < SETS; s++) begin
+      for (int way = 0; way < 2; way++) begin
+        start = cycle;
+        run_step(MAINT_CLEAN_INV_SET_WAY, s, way, accepted);
+        if (accepted - start > longest) longest = accepted - start;
+        if (s == int'(set) && way == 0) x_step_time = accepted - start;
+      end
+    end
+    rounds_during = drain_rounds[1] + drain_rounds[2] + drain_rounds[3] - rounds_before;
+    $display("pwr_drain_busy: longest step %0d cycles, the step of the line's way %0d, bound %0d, %0d store rounds during the drain",
+             longest, x_step_time, bound, rounds_during);
+    expect_that(rounds_during >= 3, $sformatf(
+                "pwr_drain_busy: only %0d store rounds during the drain", rounds_during));
+    expect_that(longest <= bound, $sformatf(
+                "pwr_drain_busy: a drain step took %0d cycles, above the bound of %0d", longest,
+                bound));
+    drain_traffic_on = 0;
+    wait_all();
+    wait_steps_idle();
+    pwr_if.pair_off_req = '0;
+    tick(2);
+    evict_all();
+    others.push_back(x);
+    read_back(others);
+  endtask

@@ -1,6 +1,7 @@
 -f rtl/migrate/migrate.f
 rtl/bank/bt_bank_pkg.sv
 rtl/bank/bt_bank_inq.sv
+rtl/bank/bt_bank_drain.sv
 rtl/bank/bt_bank_replay.sv
 rtl/bank/bt_bank_egress.sv
 rtl/bank/bt_bank_place.sv

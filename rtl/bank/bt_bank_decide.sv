@@ -17,6 +17,7 @@ module bt_bank_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       over_threshold,
     input logic      [    WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
+    input step_first_t                step_first,      // way of a power step refused eight times
     input logic      [SRAM_PAIRS-1:0] pair_off,        // pairs out of allocation
 
     // L2 row
@@ -337,6 +338,7 @@ module bt_bank_decide
       .backinv_match        (backinv_match),
       .backinv_index        (backinv_index),
       .replay_blocked       (replay_blocked),
+      .step_first           (step_first),
       .replay_block         (replay_block),
       .migrate_line         (migrate_line != '0),
       .migrate_buffer       (!migrate_line[0]),

@@ -32,6 +32,7 @@ module bt_bank_match
     input backinv_t [BACKINV_ENTRIES-1:0]                  backinv,
     input logic     [ REPLAY_ENTRIES-1:0]                  replay_valid,
     input logic     [ REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
+    input logic     [ REPLAY_ENTRIES-1:0]                  replay_step_wait,
 
     // migration buffers, looked up with the P1 line and the P2 set
     input logic [MIGRATE_BUFFERS-1:0] migrate_line,
@@ -178,7 +179,7 @@ module bt_bank_match
       if (backinv[b].valid && backinv[b].line == step_line) d_step_busy = 1'b1;
     end
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      if (replay_valid[i] && replay_line[i] == step_line) d_step_busy = 1'b1;
+      if (replay_valid[i] && !replay_step_wait[i] && replay_line[i] == step_line) d_step_busy = 1'b1;
     end
   end
 

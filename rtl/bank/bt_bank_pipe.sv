@@ -48,6 +48,8 @@ module bt_bank_pipe
     input logic [REPLAY_ENTRIES-1:0] replay_valid,
     input logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line,
     input logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older,
+    input logic [REPLAY_ENTRIES-1:0] replay_step_wait,  // waits behind a power step
+    input logic step_offered,  // the power sequencer presents a step
     input logic [NUM_CORES-1:0] egress_spare,
     input logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] egress_next_slot,
     input logic evict_spare,
@@ -130,7 +132,9 @@ module bt_bank_pipe
     output logic [MRAM_WAYS-1:0] q_tag_rsp_line_valid,
     output logic [MRAM_WAYS-1:0] q_tag_rsp_dirty,
     output logic [MRAM_WAYS-1:0] q_tag_rsp_poison,
-    output logic [MRAM_WAYS-1:0] q_tag_rsp_retired
+    output logic [MRAM_WAYS-1:0] q_tag_rsp_retired,
+    output logic sram_read,  // data-array access in P3, for the energy estimate
+    output logic sram_write
 );
 
   localparam int SF_SETS = SETS / SF_SETS_DIVISOR;
@@ -149,6 +153,22 @@ module bt_bank_pipe
   // RELEASES
   logic [BACKINV_ENTRIES-1:0] backinv_freed;
   logic [MIGRATE_BUFFERS-1:0] migrate_released;
+  step_first_t step_first;
+  logic step_done;
+
+  // POWER STEP REFUSALS
+  bt_bank_drain #(
+      .SETS(SETS)
+  ) u_drain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step_offered(step_offered),
+      .pass        (p4.pass),
+      .step_pass   (p4.pass.valid && p4.pass.source == SOURCE_STEP && !p4.pass.step_maint),
+      .step_commit (q_commit && !q_backinv_alloc),
+      .first       (step_first),
+      .done        (step_done)
+  );
 
   always_comb begin
     releases.mshr = mshr_freed;
@@ -157,6 +177,7 @@ module bt_bank_pipe
     if (replay_free_event) releases.replay[replay_free_index] = 1'b1;
     releases.evict   = evict_freed;
     releases.migrate = migrate_released;
+    releases.step    = step_done;
   end
 
   logic p0_go;
@@ -266,6 +287,7 @@ module bt_bank_pipe
       .backinv       (backinv),
       .replay_valid  (replay_valid),
       .replay_line   (replay_line),
+      .replay_step_wait(replay_step_wait),
       .migrate_line  (lookup_line),
       .migrate_set   (lookup_set),
       .migrate_data  (lookup_data_valid),
@@ -315,6 +337,9 @@ module bt_bank_pipe
 
   logic d_sram_valid;
   logic d_sram_write;
+
+  assign sram_read  = d_sram_valid && !d_sram_write;
+  assign sram_write = d_sram_valid && d_sram_write;
   logic [1:0] d_sram_way;
 
   // P4 registers of the decision, besides the ports
@@ -463,6 +488,7 @@ module bt_bank_pipe
       .over_threshold      (over_threshold),
       .pair_off            (pair_off),
       .amo_old             (p3_amo_old),
+      .step_first          (step_first),
       .tag                 (row_tag),
       .sig                 (row_sig),
       .tag_corrected       (row_tag_corrected),

@@ -30,6 +30,7 @@ module bt_bank_replay
     output logic [REPLAY_ENTRIES-1:0][   LINE_ADDR_W-1:0] entry_line,
     output logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older,
     output logic [        REPLAY_W:0]                     free_count,
+    output logic [REPLAY_ENTRIES-1:0]                     step_wait,  // behind a power step
     output logic                                          free_event_valid,
     output logic [      REPLAY_W-1:0]                     free_event_index
 );
@@ -81,6 +82,7 @@ module bt_bank_replay
   always_comb begin
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
       entry_line[i] = request[i].addr[ADDR_W-1:OFFSET_W];
+      step_wait[i]  = entry_valid[i] && !entry_awake[i] && wait_on[i].kind == BLOCK_STEP;
     end
   end
 

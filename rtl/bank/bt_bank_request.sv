@@ -64,6 +64,10 @@ module bt_bank_request
     input logic [BACKINV_ENTRIES-1:0] backinv_match,
     input logic [      BACKINV_W-1:0] backinv_index,
     input logic                       replay_blocked,
+    // Only the set bits of the step's line are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input step_first_t                step_first,       // way of a refused power step
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [       REPLAY_W-1:0] replay_block,
     input logic                       migrate_line,     // the line is in a migration buffer
     input logic                       migrate_buffer,
@@ -115,6 +119,14 @@ module bt_bank_request
     output logic               drop,         // a prefetch that would bring nothing in
     output logic               demote        // the victim goes to a migration buffer
 );
+
+  // A new core request that hits the way of a power step refused eight times waits behind the
+  // step, so continuous traffic cannot keep the step out. Replayed requests were in the bank
+  // before, and go first.
+  logic behind_step;
+
+  assign behind_step = step_first.valid && pass.source == SOURCE_CORE && !pass.prefetch && l2_hit
+      && hit_way == step_first.way && pass.line[2+:SET_W] == step_first.line[2+:SET_W];
 
   always_comb begin
     mshr_t alloc;
@@ -199,6 +211,9 @@ module bt_bank_request
         ))) begin
       reply[pass.core].valid = 1'b1;
       reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b1);
+    end else if (behind_step) begin
+      ok = 1'b0;
+      blocker = '{kind: BLOCK_STEP, id: '0};
     end else if (replay_blocked) begin
       ok = 1'b0;
       blocker = '{kind: BLOCK_REPLAY, id: WRITE_SEQ_W'(replay_block)};
@@ -281,6 +296,9 @@ module bt_bank_request
               reply[pass.core].msg = response(RSP_DATA, pass.id, grant, 1'b0);
               reply[pass.core].msg.data = pass.data;
               filter_touched = 1'b1;
+              // A swap's lines keep their ways until the commit, and a demoted line left SRAM.
+              events.read_hit_sram = !(l2_hit && hit_mram);
+              events.read_hit_mram = l2_hit && hit_mram;
               if (l2_hit) begin
                 new_state[hit_way].state = grant == GRANT_E ? MESI_M : MESI_S;
                 new_state[hit_way].reused = 1'b1;
