@@ -75,13 +75,19 @@ Limits, errors and mode changes
    * - L2. A back-invalidation returns dirty data for a swap partner in M, and the commit writes
        the other line over it.
      - high
-     - A swap starts only when neither line is in M or held. The commit swaps the entries as
-       read in the commit pass.
+     - A swap starts only when neither line is in M or held. Snoop-filter victim choice skips
+       the entries of lines in a migration buffer. The commit swaps the entries as read in the
+       commit pass.
      - message model (migration as an atomic move), pipeline model (swap steps, planted fault
        ``swap_commit_from_start_copy``); bank test ``bank_migrate_snoop`` (during a
        swap the partner is read from the buffer and written, read for ownership while two cores
        hold it, and listed while its filter set forces back-invalidations, with every core's data
-       checked). The requests wait for the swap, so the test does not produce a snoop that
+       checked); bank test ``bank_migrate_backinv``, which chooses the victim: the partner is
+       shared by two cores, the swap is held before its commit, and seven misses of slow memory
+       hold the other seven entries of the partner's filter set, so the partner's entry is the
+       only one victim choice could take. An eighth miss of the filter set then waits, no
+       back-invalidation or snoop of the partner starts during the swap, the swap commits and
+       every line reads back. The requests wait for the swap, so no test produces a snoop that
        returns dirty data in the middle of one
    * - L3. One flipped bit in a tag-shadow word fails the CRC of two sets and loses their dirty
        MRAM lines. The header did not fit and retries had little room.

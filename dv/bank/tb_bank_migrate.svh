@@ -9,12 +9,40 @@
   longint unsigned migrate_idle_cycle = 0;  // last cycle the engine became idle
   bit give_up_armed = 0;  // drop the write-queue threshold to 0 at the next demotion
   bit idle_last = 1;
+  bit last_swap_cold_valid = 0;
+  int unsigned last_swap_sram_way = 0;
+  line_t watch_line = '0;
+  bit watch_in_swap = 0;  // a core pass of watch_line reached P4 while a migration was in flight
+  bit hold_armed = 0;  // drop the write-queue threshold to 0 once the next swap is taken
+  int unsigned watch_snoops = 0;  // snoops of watch_line sent while a migration was in flight
+  int unsigned backinv_in_swap = 0;  // back-invalidations while a migration was in flight
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_pipe.u_migrate.mig_if.req_valid && dut.u_pipe.u_migrate.mig_if.req_ready) begin
         if (dut.u_pipe.u_migrate.mig_if.req_demote) demote_requests++;
-        else swap_requests++;
+        else begin
+          swap_requests++;
+          last_swap_cold_valid = dut.u_pipe.u_migrate.mig_if.req_cold_valid;
+          last_swap_sram_way = int'(dut.u_pipe.u_migrate.mig_if.req_sram_way);
+          if (hold_armed) begin
+            cfg.wq_threshold = 5'd0;
+            hold_armed = 0;
+          end
+        end
+      end
+      if (dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_CORE && dut.p4.pass.line == watch_line
+          && !dut.u_pipe.u_migrate.mig_if.idle) begin
+        watch_in_swap = 1;
+      end
+      if (!dut.u_pipe.u_migrate.mig_if.idle) begin
+        for (int core = 0; core < NUM_CORES; core++) begin
+          if (port_if.msg_valid[core] && port_if.msg_ready[core] && port_if.msg[core].is_snoop
+              && port_if.msg[core].line_addr == watch_line) begin
+            watch_snoops++;
+          end
+        end
+        if (events.back_invalidation) backinv_in_swap++;
       end
       if (give_up_armed && dut.u_pipe.u_migrate.mig_if.req_valid
         && dut.u_pipe.u_migrate.mig_if.req_demote) begin
@@ -230,9 +258,10 @@
              events_since(EV_DEMAND_MISS));
     expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
                 "migrate_demote_read: the demotion ended before the reads");
-    expect_that(events_since(EV_READ_HIT_SRAM) == SRAM_WAYS - 1 && events_since(EV_READ_HIT_MRAM) == 0
+    // the demoted line's read counts as a hit in SRAM, the region it left
+    expect_that(events_since(EV_READ_HIT_SRAM) == SRAM_WAYS && events_since(EV_READ_HIT_MRAM) == 0
                 && events_since(EV_DEMAND_MISS) == 0,
-                "migrate_demote_read: the demoted line was not served from its buffer");
+                "migrate_demote_read: the demoted line was not served from its buffer as an SRAM hit");
     foreach (live[i])
       expect_that(state_of(3, live[i]) == ST_E,
                   $sformatf("migrate_demote_read: core 3 did not get %h in E", live[i]));
@@ -470,4 +499,143 @@
     tick(2);
     cold.push_back(hot);
     read_back(cold);
+  endtask
+
+  // FILL AGAINST A SWAP WITH AN EMPTY PARTNER
+  // The partner of the swap is SRAM way 0, which is empty, and the other SRAM ways hold lines,
+  // so way 0 is the only way of the region a fill could take without an eviction. A store miss
+  // of another core in the set while the swap is in flight must fill elsewhere, and the swap
+  // must commit.
+  task automatic test_migrate_fill_busy();
+    for (int round = 0; round < 2; round++) begin
+      int unsigned set = 7 + 4 * round;
+      line_t hot = make_line(set, 3000 + round);
+      line_t newcomer = make_line(set, 3010 + round);
+      line_t lines[$];
+      longint unsigned start;
+      send_percent = 100;
+      cfg.sram_way_mask[0] = 4'b0001;
+      cfg.sram_way_mask[1] = 4'b1110;
+      for (int i = 0; i < SRAM_WAYS - 1; i++) begin
+        lines.push_back(make_line(set, 3020 + 8 * round + i));
+        do_op(1, OP_STORE, lines[i]);
+        do_op(1, OP_EVICT, lines[i]);
+      end
+      cfg.sram_way_mask[1] = '1;
+      mark_events();
+      write_round(0, hot);
+      write_round(0, hot);
+      do_op(0, OP_LOAD, hot);
+      do_op(0, OP_STORE, hot);
+      push_kind(0, OP_EVICT, hot);
+      wait_migrate_busy("migrate_fill_busy");
+      expect_that(!last_swap_cold_valid && last_swap_sram_way == 0, $sformatf(
+                  "migrate_fill_busy: round %0d, the swap partner is not the empty SRAM way 0",
+                  round));
+      watch_line = newcomer;
+      watch_in_swap = 0;
+      start = cycle;
+      push_kind(2 + round, OP_STORE, newcomer);
+      wait_all();
+      $display("migrate_fill_busy: round %0d, store miss answered after %0d cycles, engine idle at %0d",
+               round, cycle - start, migrate_idle_cycle);
+      expect_that(watch_in_swap, $sformatf(
+                  "migrate_fill_busy: round %0d, the store miss was decided after the swap", round));
+      wait_migrate_idle();
+      expect_that(events_since(EV_MIGRATION) == 1, $sformatf(
+                  "migrate_fill_busy: round %0d, %0d migrations, expected the swap to commit",
+                  round, events_since(EV_MIGRATION)));
+      mark_events();
+      do_op(1, OP_LOAD, hot);
+      expect_that(events_since(EV_READ_HIT_SRAM) == 1, $sformatf(
+                  "migrate_fill_busy: round %0d, %h is not in SRAM after its swap", round, hot));
+      cfg.sram_way_mask[0] = '1;
+      evict_all();
+      lines.push_back(hot);
+      lines.push_back(newcomer);
+      read_back(lines);
+      evict_all();
+    end
+    expect_that(swap_requests == 2, $sformatf(
+                "migrate_fill_busy: %0d swaps taken, expected 2", swap_requests));
+  endtask
+
+  // BACK-INVALIDATION AIMED AT A SWAP PARTNER (review case L2)
+  // The partner C of a swap is shared by cores 1 and 2, and the swap is held before its commit
+  // by a write-queue threshold of 0. Seven load misses of other lines of C's filter set, with a
+  // slow memory, take and hold the seven other entries of the filter set, so C's entry is the
+  // only one that victim choice could take. An eighth load miss of the filter set must then
+  // wait, and must not back-invalidate C while the swap is in flight.
+  task automatic test_migrate_backinv();
+    int unsigned set = 1;
+    line_t hot = make_line(set, 3100);
+    line_t partner = make_line(set, 3101);
+    line_t misses[$];
+    line_t last_miss = make_line(set + 8, 3120);
+    line_t every[$];
+    longint unsigned start;
+    send_percent = 100;
+    cfg.sram_way_mask[0] = 4'b0001;
+    cfg.sram_way_mask[1] = 4'b0001;
+    do_op(1, OP_STORE, partner);
+    do_op(1, OP_EVICT, partner);
+    cfg.sram_way_mask[1] = '1;
+    do_op(1, OP_LOAD, partner);
+    do_op(2, OP_LOAD, partner);
+    expect_that(state_of(1, partner) == ST_S && state_of(2, partner) == ST_S,
+                "migrate_backinv: the partner is not shared by cores 1 and 2");
+
+    write_round(0, hot);
+    write_round(0, hot);
+    do_op(0, OP_LOAD, hot);
+    do_op(0, OP_STORE, hot);
+    watch_line = partner;
+    watch_snoops = 0;
+    backinv_in_swap = 0;
+    hold_armed = 1;
+    push_kind(0, OP_EVICT, hot);
+    wait_migrate_busy("migrate_backinv");
+    wait_all();
+    expect_that(last_swap_cold_valid && last_swap_sram_way == 0, 
+                "migrate_backinv: the swap partner is not the line in SRAM way 0");
+    tick(80);
+    expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
+                "migrate_backinv: the swap ended before the misses");
+
+    fill_latency_min = 250;
+    fill_latency_max = 300;
+    for (int i = 0; i < SF_WAYS - 1; i++) begin
+      misses.push_back(make_line(set + 4 * (i % 4), 3110 + i));
+      push_kind(i % NUM_CORES, OP_LOAD, misses[i]);
+    end
+    tick(40);
+    start = cycle;
+    push_kind(3, OP_LOAD, last_miss);
+    tick(150);
+    expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
+                "migrate_backinv: the swap ended before the eighth miss was decided");
+    expect_that(outstanding.size() == SF_WAYS, $sformatf(
+                "migrate_backinv: %0d requests outstanding, expected the eight misses",
+                outstanding.size()));
+    $display("migrate_backinv: %0d back-invalidations and %0d snoops of the partner during the swap",
+             backinv_in_swap, watch_snoops);
+    expect_that(watch_snoops == 0 && backinv_in_swap == 0,
+                "migrate_backinv: a back-invalidation started during the swap");
+
+    cfg.wq_threshold = 5'd12;
+    wait_all();
+    $display("migrate_backinv: eighth miss answered %0d cycles after it was sent, engine idle at %0d",
+             cycle - start, migrate_idle_cycle);
+    wait_migrate_idle();
+    expect_that(event_count[15-EV_MIGRATION] == 1, "migrate_backinv: the swap did not commit");
+    expect_that(watch_snoops == 0, "migrate_backinv: the partner was snooped during the swap");
+    fill_latency_min = 20;
+    fill_latency_max = 60;
+    cfg.sram_way_mask[0] = '1;
+    every = misses;
+    every.push_back(hot);
+    every.push_back(partner);
+    every.push_back(last_miss);
+    evict_all();
+    read_back(every);
   endtask

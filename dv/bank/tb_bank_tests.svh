@@ -973,9 +973,12 @@
       "migrate_verify": test_migrate_verify();
       "migrate_retire": test_migrate_retire();
       "migrate_setway": test_migrate_setway();
+      "migrate_fill_busy": test_migrate_fill_busy();
+      "migrate_backinv": test_migrate_backinv();
       "pwr_idle": test_pwr_idle();
       "pwr_pairs": test_pwr_pairs();
       "pwr_step_replay": test_pwr_step_replay();
+      "pwr_drain_busy": test_pwr_drain_busy();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();
@@ -984,6 +987,7 @@
       "maint_addr": test_maint_addr();
       "maint_flush": test_maint_flush();
       "scrub": test_scrub();
+      "scrub_gated": test_scrub_gated();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

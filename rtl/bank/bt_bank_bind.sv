@@ -60,6 +60,7 @@ bind bt_bank bt_bank_checker #(
     .sf_uncorrectable   (sf_uncorrectable),
     .hot_valid          (migrate_hot_valid),
     .cold_valid         (migrate_cold_valid),
-    .cold_key           (migrate_cold_key)
+    .cold_key           (migrate_cold_key),
+    .way_busy           (u_pipe.way_busy)
 );
 `endif

@@ -90,7 +90,8 @@ module bt_bank_checker
     // migration buffers
     input logic [MIGRATE_BUFFERS-1:0]                  hot_valid,
     input logic [MIGRATE_BUFFERS-1:0]                  cold_valid,
-    input logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] cold_key
+    input logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] cold_key,
+    input logic [       NUM_WAYS-1:0]                  way_busy      // P3, named by a swap
 );
 
   default clocking cb @(posedge clk);
@@ -278,6 +279,32 @@ module bt_bank_checker
   a_demoted_line_in_no_way :
   assert property (p4_pass.valid |-> !demoted_in_row)
   else $error("bank: a row written in P4 holds a line that sits in a migration buffer");
+
+  // WAYS IN A SWAP
+  // Only the swap commit itself writes the tag of a way that a swap holds. A fill, a demotion,
+  // a set/way step or a drain that took such a way would make the swap's commit cancel.
+  logic [NUM_WAYS-1:0] p4_way_busy;
+  logic [NUM_WAYS-1:0] own_ways;
+  logic swap_commit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p4_way_busy <= '0;
+    else p4_way_busy <= way_busy;
+  end
+
+  assign swap_commit = p4_pass.source == SOURCE_MIGRATE && p4_pass.migrate.kind == 2'd1;
+
+  always_comb begin
+    own_ways = '0;
+    if (swap_commit) begin
+      own_ways[p4_pass.migrate.mram_way] = 1'b1;
+      own_ways[p4_pass.migrate.sram_way] = 1'b1;
+    end
+  end
+
+  a_busy_way_kept :
+  assert property (p4_pass.valid |-> (tag_write & p4_way_busy & ~own_ways) == '0)
+  else $error("bank: a %s pass wrote the tag of a way held by a swap", p4_pass.source.name());
 
   // COHERENCE STATE
   // After a committed request that needed no MSHR, an E line has no filter holders and an
