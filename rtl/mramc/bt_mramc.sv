@@ -18,7 +18,8 @@ module bt_mramc
     output logic [MRAM_SUBARRAYS-1:0] evt_retire_o,
     output logic                      evt_forward_o,
     output logic                      evt_corrected_o,
-    output logic                      evt_uncorrectable_o
+    output logic                      evt_uncorrectable_o,
+    output logic [MRAM_SUBARRAYS-1:0] evt_read_o  // macro line reads, compare reads included
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -131,6 +132,7 @@ module bt_mramc
   logic                     sub_busy         [MRAM_SUBARRAYS];
   logic                     sub_urgent       [MRAM_SUBARRAYS];
   logic                     sub_read_issue   [MRAM_SUBARRAYS];
+  logic                     sub_compare_issue[MRAM_SUBARRAYS];
   logic    [     ROW_W-1:0] sub_read_row     [MRAM_SUBARRAYS];
   logic    [    SLOT_W-1:0] sub_read_slot    [MRAM_SUBARRAYS];
   logic                     sub_reads_waiting[MRAM_SUBARRAYS];
@@ -204,6 +206,7 @@ module bt_mramc
         .finish_kind_o  (sub_finish_kind[s]),
         .finish_failed_o(sub_finish_failed[s]),
         .write_issue_o  (evt_write_o[s]),
+        .compare_issue_o(sub_compare_issue[s]),
         .skip_o         (evt_skip_o[s]),
         .verify_fail_o  (evt_verify_fail_o[s]),
         .retire_o       (evt_retire_o[s])
@@ -618,5 +621,9 @@ module bt_mramc
   assign evt_forward_o = rd_forward;
   assign evt_corrected_o = dec_out_valid && dec_out_status == ECC_CORRECTED;
   assign evt_uncorrectable_o = dec_out_valid && dec_out_status == ECC_UNCORRECTABLE;
+
+  for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_read_event
+    assign evt_read_o[s] = sub_read_issue[s] || sub_compare_issue[s];
+  end
 
 endmodule

@@ -38,6 +38,7 @@ module bt_mramc_subarray
 
     // events
     output logic write_issue_o,
+    output logic compare_issue_o,
     output logic skip_o,
     output logic verify_fail_o,
     output logic retire_o
@@ -102,6 +103,7 @@ module bt_mramc_subarray
   end
 
   assign cmd_valid = read_issue_i || compare_issue || write_issue;
+  assign compare_issue_o = compare_issue;
   assign cmd_write = write_issue;
   assign cmd_row   = read_issue_i ? read_row_i : active_row_q;
 

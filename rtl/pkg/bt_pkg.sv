@@ -221,6 +221,10 @@ package bt_pkg;
     logic ecc_uncorrectable;
     logic tag_read;
     logic tag_write;
+    logic sram_read;         // SRAM data-array line read
+    logic sram_write;        // SRAM data-array line write, partial or whole
+    logic [2:0] mram_reads;  // MRAM sub-array line reads issued this cycle, compare reads included
+    logic mem_read;          // line read issued on AXI
     logic array_stall;  // P0 held by a single-port array collision with a P4 write
     logic place_stall;  // P0 held because the predictor event FIFO is full
   } bank_events_t;

@@ -62,6 +62,10 @@ module bt_regs_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      bank_events[bank].mram_writes <= 3'(MRAM_SUBARRAYS));
 
+    a_mram_reads_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_events[bank].mram_reads <= 3'(MRAM_SUBARRAYS));
+
     a_report_kind_known :
     assert property (@(posedge clk) disable iff (!rst_n)
                      err_report[bank].valid |-> err_report[bank].kind != err_type_e'(2'd3));

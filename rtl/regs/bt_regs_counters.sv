@@ -25,7 +25,7 @@ module bt_regs_counters
 
   localparam int EnergyCounter = COUNTERS - 1;
   localparam int WeightW = ENERGY_WEIGHT_W;
-  localparam int TermW = WeightW + 2;  // four MRAM line writes at the largest weight
+  localparam int TermW = WeightW + 2;  // four MRAM line reads or writes at the largest weight
   localparam int CountW = 5;  // sixteen MRAM line writes in one cycle
 
   // energy weight order, as in the register map
@@ -123,17 +123,20 @@ module bt_regs_counters
   end
 
   // ENERGY WEIGHTS
-  // The weights are registered with three times E_MRAM_WR next to them, so that up to four
-  // MRAM line writes of a bank are weighted by a multiplexer alone.
+  // The weights are registered with three times E_MRAM_RD and E_MRAM_WR next to them, so that
+  // up to four MRAM line reads or writes of a bank are weighted by a multiplexer alone.
   logic [7:0][WeightW-1:0] weight_q;
+  logic [WeightW+1:0] mram_read_triple_q;
   logic [WeightW+1:0] mram_write_triple_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       weight_q            <= '0;
+      mram_read_triple_q  <= '0;
       mram_write_triple_q <= '0;
     end else begin
       weight_q <= energy_weight;
+      mram_read_triple_q <= {2'b00, energy_weight[EMramRd]} + {1'b0, energy_weight[EMramRd], 1'b0};
       mram_write_triple_q <= {2'b00, energy_weight[EMramWr]} + {1'b0, energy_weight[EMramWr], 1'b0};
     end
   end
@@ -153,21 +156,31 @@ module bt_regs_counters
     return event_pulse ? TermW'(weight) : '0;
   endfunction
 
+  // up to four accesses of one kind, with three times the weight precomputed
+  function automatic logic [TermW-1:0] weigh_count(input logic [2:0] count,
+                                                   input logic [WeightW-1:0] weight,
+                                                   input logic [WeightW+1:0] triple);
+    case (count)
+      3'd0: return '0;
+      3'd1: return TermW'(weight);
+      3'd2: return TermW'({weight, 1'b0});
+      3'd3: return triple;
+      default: return {weight, 2'b00};
+    endcase
+  endfunction
+
+  // Counter 15 weighs the array and memory accesses themselves, not the hits.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      weighted[bank][0] = weigh(events_q[bank].read_hit_sram, weight_q[ESramRd]);
-      weighted[bank][1] = weigh(events_q[bank].write_hit_sram, weight_q[ESramWr]);
-      weighted[bank][2] = weigh(events_q[bank].read_hit_mram, weight_q[EMramRd]);
-      case (events_q[bank].mram_writes)
-        3'd0: weighted[bank][3] = '0;
-        3'd1: weighted[bank][3] = TermW'(weight_q[EMramWr]);
-        3'd2: weighted[bank][3] = TermW'({weight_q[EMramWr], 1'b0});
-        3'd3: weighted[bank][3] = mram_write_triple_q;
-        default: weighted[bank][3] = {weight_q[EMramWr], 2'b00};
-      endcase
+      weighted[bank][0] = weigh(events_q[bank].sram_read, weight_q[ESramRd]);
+      weighted[bank][1] = weigh(events_q[bank].sram_write, weight_q[ESramWr]);
+      weighted[bank][2] = weigh_count(events_q[bank].mram_reads, weight_q[EMramRd],
+                                      mram_read_triple_q);
+      weighted[bank][3] = weigh_count(events_q[bank].mram_writes, weight_q[EMramWr],
+                                      mram_write_triple_q);
       weighted[bank][4] = weigh(events_q[bank].tag_read, weight_q[ETagRd]);
       weighted[bank][5] = weigh(events_q[bank].tag_write, weight_q[ETagWr]);
-      weighted[bank][6] = weigh(events_q[bank].demand_miss, weight_q[EMemRd]);
+      weighted[bank][6] = weigh(events_q[bank].mem_read, weight_q[EMemRd]);
       weighted[bank][7] = weigh(events_q[bank].mem_write, weight_q[EMemWr]);
     end
   end
