@@ -39,6 +39,7 @@ module tb_bank #(
   logic gate_on;
   logic gate_open;
   logic tb_wake;
+  logic extra_wake;  // wake pulses with no input behind them
 
   assign tb_wake = port_if.req_valid || port_if.srsp_valid || pwr_if.step_valid
       || pwr_if.quiesce_req || pwr_if.tag_rd_valid || pwr_if.tag_wr_valid || maint_if.op_valid;
@@ -50,7 +51,7 @@ module tb_bank #(
         .gate_en  (gate_on),
         .gate_idle(16'd2),
         .bank_idle(pwr_if.bank_idle),
-        .wake     (scrub_wake || tb_wake),
+        .wake     (scrub_wake || tb_wake || extra_wake),
         .clock_en (gate_open)
     );
 

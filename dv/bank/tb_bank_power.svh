@@ -681,8 +681,9 @@
   endtask
 
   // DRAIN STEPS UNDER CONTINUOUS TRAFFIC
-  // Cores 1 to 3 keep storing and writing back one line of pair 0 while the pair is drained, so
-  // a request holds or waits for the line at almost every step attempt. A step is refused at
+  // Cores 1 to 3 keep storing one line of pair 0 while the pair is drained, and each store
+  // snoops the core that stored before it, so a request holds or waits for the line at almost
+  // every step attempt. Every fourth store is followed by a write-back. A step is refused at
   // most eight times, after which new requests for its line wait behind it and only those
   // already in the bank finish first. Each core has at most one request for the line in the
   // bank, and each of those finishes within one request time, so every step of the drain must
@@ -691,11 +692,24 @@
   // answer at its longest delay and two pipeline trips with their egress.
   bit drain_traffic_on = 0;
   int unsigned drain_rounds[NUM_CORES];
+  int unsigned drain_bound_reached = 0;  // times the refusal count of a step reached eight
+  int unsigned drain_waiters = 0;  // requests that waited behind a step
+  logic drain_first_last = 0;
+  logic [31:0] drain_wait_last = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_pipe.u_drain.first.valid && !drain_first_last) drain_bound_reached++;
+      drain_first_last = dut.u_pipe.u_drain.first.valid;
+      drain_waiters += $countones(32'(dut.replay_step_wait) & ~drain_wait_last);
+      drain_wait_last = 32'(dut.replay_step_wait);
+    end
+  end
 
   task automatic drain_traffic(input int core, input line_t line);
     while (drain_traffic_on) begin
       do_op(core, OP_STORE, line);
-      do_op(core, OP_EVICT, line);
+      if (drain_rounds[core] % 4 == 3) do_op(core, OP_EVICT, line);
       drain_rounds[core]++;
     end
   endtask
@@ -752,10 +766,14 @@
       end
     end
     rounds_during = drain_rounds[1] + drain_rounds[2] + drain_rounds[3] - rounds_before;
-    $display("pwr_drain_busy: longest step %0d cycles, the step of the line's way %0d, bound %0d, %0d store rounds during the drain",
+    $display("pwr_drain_busy: longest step %0d cycles, the step of the line's way %0d, bound %0d, %0d stores during the drain",
              longest, x_step_time, bound, rounds_during);
+    $display("pwr_drain_busy: the refusal bound was reached %0d times, %0d requests waited behind a step",
+             drain_bound_reached, drain_waiters);
     expect_that(rounds_during >= 3, $sformatf(
-                "pwr_drain_busy: only %0d store rounds during the drain", rounds_during));
+                "pwr_drain_busy: only %0d stores during the drain", rounds_during));
+    expect_that(drain_bound_reached >= 1 && drain_waiters >= 1,
+                "pwr_drain_busy: the traffic never held a step to its eighth refusal");
     expect_that(longest <= bound, $sformatf(
                 "pwr_drain_busy: a drain step took %0d cycles, above the bound of %0d", longest,
                 bound));

@@ -213,13 +213,45 @@
   // for a pass in every free cycle, which keeps the clock running.
   int unsigned patrol_passes = 0;
   longint unsigned clock_cycles = 0;  // edges of the bank clock
+  longint unsigned patrol_cycles[$];  // cycles of the patrol passes while recording
+  bit patrol_recording = 0;
+  int unsigned extra_wake_percent = 0;
 
   always @(posedge bank_clk) begin
     if (rst_n) begin
       clock_cycles++;
-      if (dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_SCRUB) patrol_passes++;
+      if (dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_SCRUB) begin
+        patrol_passes++;
+        if (patrol_recording) patrol_cycles.push_back(cycle);
+      end
     end
   end
+
+  // The generator is only drawn from while pulses are asked for, so other tests keep their draws.
+  always @(negedge clk) extra_wake = extra_wake_percent != 0 && chance(extra_wake_percent);
+
+  // Patrol pass cycles from the set of scrub_en, with or without wake pulses that have no input
+  // behind them. Such pulses run an idle bank's clock, as a wrong early wake of the ingress does.
+  task automatic patrol_times(input int unsigned percent, input int unsigned window,
+                             output longint unsigned times[$], output longint unsigned clocked);
+    longint unsigned start;
+    longint unsigned clock_start;
+    patrol_cycles.delete();
+    extra_wake_percent = percent;
+    tick(100);
+    patrol_recording = 1;
+    start = cycle;
+    clock_start = clock_cycles;
+    cfg.scrub_en = 1'b1;
+    tick(window);
+    cfg.scrub_en = 1'b0;
+    patrol_recording = 0;
+    extra_wake_percent = 0;
+    clocked = clock_cycles - clock_start;
+    times.delete();
+    foreach (patrol_cycles[i]) times.push_back(patrol_cycles[i] - start);
+    tick(100);
+  endtask
 
   task automatic test_scrub_gated();
     localparam int unsigned Window = 6000;
@@ -258,6 +290,29 @@
                   clocked, Window));
       cfg.scrub_en = 1'b0;
       tick(100);
+    end
+
+    // wake pulses without input run the clock but move no patrol pass
+    begin
+      longint unsigned quiet_times[$];
+      longint unsigned woken_times[$];
+      longint unsigned quiet_clocked;
+      longint unsigned woken_clocked;
+      cfg.scrub_interval = 32'd150;
+      patrol_times(0, 3000, quiet_times, quiet_clocked);
+      patrol_times(20, 3000, woken_times, woken_clocked);
+      $display("scrub_gated: %0d patrol passes with the clock running %0d cycles, %0d passes with wake pulses and %0d cycles",
+               quiet_times.size(), quiet_clocked, woken_times.size(), woken_clocked);
+      expect_that(woken_clocked > quiet_clocked + 100,
+                  "scrub_gated: the wake pulses did not run the bank clock");
+      expect_that(quiet_times.size() >= 10 && quiet_times.size() == woken_times.size(), $sformatf(
+                  "scrub_gated: %0d patrol passes without wake pulses and %0d with them",
+                  quiet_times.size(), woken_times.size()));
+      foreach (quiet_times[i]) begin
+        if (i < woken_times.size() && quiet_times[i] != woken_times[i])
+          fail($sformatf("scrub_gated: patrol pass %0d at cycle %0d without wake pulses, %0d with them",
+                         i, quiet_times[i], woken_times[i]));
+      end
     end
 
     // an interval of 1 keeps the clock running
