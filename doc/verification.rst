@@ -734,13 +734,17 @@ gone.
 
 The 31 rows are shared out as follows: bank 9, MRAM controller 3, ECC 3, ingress 3, AXI master
 2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
-(M01 to M33, without M17 and M32). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
+(M01 to M33, without M17). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
 table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
 the engine's own testbench. Two bank rows were drawn for the migration wiring when its bank tests
 first passed. M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed
 by ``bank_random16_seed11``, which its row now names. M32 (the busy ways of a migration dropped
-from the P3 victim choice) survived ``bank_o2`` and every bank test of migration, and was taken
-out of the table, as the README's known issues say. Two rows are
+from the P3 victim choice) survived ``bank_o2`` and every bank test of migration at first,
+because a fill that takes a busy way only makes the swap's commit cancel. The bank checker now
+asserts that no pass but the swap's own commit writes the tag of a way a swap holds
+(``a_busy_way_kept``), and ``bank_migrate_fill_busy`` drives a store miss into a set whose only
+empty way of the core's SRAM mask is the partner of a swap in flight. Its row names that test.
+Two rows are
 waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
 value, and a fault on the early bank wake. When a row survived its first test, a directed test
 that reaches its line was written and named in the row (``bank_refetch`` and
@@ -773,7 +777,9 @@ holds back an MSHR read that the design issues. The mutant is therefore not equi
 model. In simulation the unknown condition takes no branch, which hides it.
 
 M16 changes the early wake, which is an output of ``bt_ingress``, so it could only be equivalent
-at the ``bt_l2`` ports, and a proof there would take in the whole cache. We also doubt the
-reason in its waiver when clock gating and patrol scrub are both on. A wrong early wake runs the
-clock of an idle bank, and a bank counts the scrub interval only while its clock runs, so that
-bank's next scrub read can come earlier. This comes from reading the code and has not been run.
+at the ``bt_l2`` ports, and a proof there would take in the whole cache. It is not proved. Its
+waiver used to miss one case, clock gating with patrol scrub on, in which a wrong early wake ran
+an idle bank's clock and so moved its next scrub read. The scrub interval now counts on the
+ungated clock, and ``bank_scrub_gated`` checks that wake pulses without input, which run the
+bank clock as a wrong early wake does, leave every patrol pass in its cycle. That test runs the
+bank alone, not the mutated ingress.
