@@ -682,8 +682,9 @@
 
   // DRAIN STEPS UNDER CONTINUOUS TRAFFIC
   // Cores 1 to 3 keep storing one line of pair 0 while the pair is drained, and each store
-  // snoops the core that stored before it, so a request holds or waits for the line at almost
-  // every step attempt. Every fourth store is followed by a write-back. A step is refused at
+  // snoops the core that stored before it. Snoop answers take up to 100 cycles here, so a
+  // request holds or waits for the line at almost every step attempt. Every fourth store is
+  // followed by a write-back. A step is refused at
   // most eight times, after which new requests for its line wait behind it and only those
   // already in the bank finish first. Each core has at most one request for the line in the
   // bank, and each of those finishes within one request time, so every step of the drain must
@@ -728,6 +729,7 @@
     int unsigned rounds_during;
     send_percent = 100;
     msg_ready_percent = 100;
+    answer_delay_max = 100;
     cfg.sram_way_mask[0] = 4'b0001;
     do_op(0, OP_STORE, x);
     do_op(0, OP_EVICT, x);
@@ -779,6 +781,7 @@
                 bound));
     drain_traffic_on = 0;
     wait_all();
+    answer_delay_max = 3;
     wait_steps_idle();
     pwr_if.pair_off_req = '0;
     tick(2);
