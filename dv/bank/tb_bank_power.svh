@@ -681,16 +681,18 @@
   endtask
 
   // DRAIN STEPS UNDER CONTINUOUS TRAFFIC
-  // Cores 1 to 3 keep storing one line of pair 0 while the pair is drained, and each store
-  // snoops the core that stored before it. Snoop answers take up to 100 cycles here, so a
-  // request holds or waits for the line at almost every step attempt. Every fourth store is
-  // followed by a write-back. A step is refused at
-  // most eight times, after which new requests for its line wait behind it and only those
-  // already in the bank finish first. Each core has at most one request for the line in the
-  // bank, and each of those finishes within one request time, so every step of the drain must
-  // be accepted within eight refusals plus NUM_CORES request times of being presented. The
-  // request time is taken as a memory read at the slowest latency of the memory model, a snoop
-  // answer at its longest delay and two pipeline trips with their egress.
+  // Core 1 stores line x of pair 0 and holds its snoop answers, so the next store of x (core 2)
+  // keeps its MSHR on the line and the step of x's way is refused until the eighth time. Cores 2
+  // and 3 then keep storing x, each store snooping the core before it, and every fourth store
+  // is followed by a write-back. The answer is let go 200 cycles after the eighth refusal. From
+  // then on only the requests already in the bank may finish ahead of the step, each within one
+  // request time (a memory read at the slowest latency of the memory model, a snoop answer at
+  // its longest delay and two pipeline trips with their egress), so the step goes within
+  // NUM_CORES request times, and the first new store must wait behind the step. Every other step of the drain is held by at most the NUM_CORES
+  // requests in the bank and eight refusals, so it is accepted within (8 + NUM_CORES) request
+  // times.
+  localparam int unsigned DrainHold = 200;
+
   bit drain_traffic_on = 0;
   int unsigned drain_rounds[NUM_CORES];
   int unsigned drain_bound_reached = 0;  // times the refusal count of a step reached eight
@@ -724,12 +726,13 @@
     longint unsigned start;
     longint unsigned accepted;
     longint unsigned longest = 0;
-    longint unsigned x_step_time = 0;
+    longint unsigned x_accepted = 0;
+    longint unsigned released = 0;
     int unsigned rounds_before;
     int unsigned rounds_during;
     send_percent = 100;
     msg_ready_percent = 100;
-    answer_delay_max = 100;
+    answer_delay_max = 20;
     cfg.sram_way_mask[0] = 4'b0001;
     do_op(0, OP_STORE, x);
     do_op(0, OP_EVICT, x);
@@ -741,19 +744,31 @@
     end
 
     request_time = 64'(fill_latency_max) + 64'(answer_delay_max) + 64'd40;
-    bound = (64'd8 + 64'(NUM_CORES)) * request_time;
+    bound = (64'd8 + 64'(NUM_CORES)) * request_time + 64'(DrainHold);
+    do_op(1, OP_STORE, x);
+    answer_hold[1] = 1'b1;
     drain_traffic_on = 1;
     foreach (drain_rounds[core]) drain_rounds[core] = 0;
-    for (int core = 1; core < NUM_CORES; core++) begin
+    for (int core = 2; core < NUM_CORES; core++) begin
       fork
         automatic int traffic_core = core;
         drain_traffic(traffic_core, x);
       join_none
     end
-    tick(200);
+    tick(50);
+
+    fork
+      begin
+        longint unsigned wait_start = cycle;
+        while (drain_bound_reached == 0 && cycle - wait_start < 64'(request_timeout)) tick();
+        tick(DrainHold);
+        answer_hold[1] = 1'b0;
+        released = cycle;
+      end
+    join_none
 
     pwr_if.pair_off_req = 2'b01;
-    rounds_before = drain_rounds[1] + drain_rounds[2] + drain_rounds[3];
+    rounds_before = drain_rounds[2] + drain_rounds[3];
     start = cycle;
     while (pwr_if.pair_busy[0]) begin
       if (cycle - start > 64'(request_timeout)) fail("pwr_drain_busy: pair 0 stayed busy");
@@ -763,19 +778,25 @@
       for (int way = 0; way < 2; way++) begin
         start = cycle;
         run_step(MAINT_CLEAN_INV_SET_WAY, s, way, accepted);
-        if (accepted - start > longest) longest = accepted - start;
-        if (s == int'(set) && way == 0) x_step_time = accepted - start;
+        if (s == int'(set) && way == 0) x_accepted = accepted;
+        else if (accepted - start > longest) longest = accepted - start;
       end
     end
-    rounds_during = drain_rounds[1] + drain_rounds[2] + drain_rounds[3] - rounds_before;
-    $display("pwr_drain_busy: longest step %0d cycles, the step of the line's way %0d, bound %0d, %0d stores during the drain",
-             longest, x_step_time, bound, rounds_during);
+    rounds_during = drain_rounds[2] + drain_rounds[3] - rounds_before;
     $display("pwr_drain_busy: the refusal bound was reached %0d times, %0d requests waited behind a step",
              drain_bound_reached, drain_waiters);
+    $display("pwr_drain_busy: the step of the line's way was accepted %0d cycles after the answer was let go (request time %0d)",
+             x_accepted - released, request_time);
+    $display("pwr_drain_busy: longest other step %0d cycles, bound %0d, %0d stores during the drain",
+             longest, bound, rounds_during);
+    expect_that(drain_bound_reached >= 1 && drain_waiters >= 1,
+                "pwr_drain_busy: no step reached its eighth refusal with a request waiting behind it");
+    expect_that(released != 0 && x_accepted > released
+                && x_accepted - released <= 64'(NUM_CORES) * request_time,
+                $sformatf("pwr_drain_busy: the step of the line's way was accepted at %0d, answer let go at %0d",
+                          x_accepted, released));
     expect_that(rounds_during >= 3, $sformatf(
                 "pwr_drain_busy: only %0d stores during the drain", rounds_during));
-    expect_that(drain_bound_reached >= 1 && drain_waiters >= 1,
-                "pwr_drain_busy: the traffic never held a step to its eighth refusal");
     expect_that(longest <= bound, $sformatf(
                 "pwr_drain_busy: a drain step took %0d cycles, above the bound of %0d", longest,
                 bound));
