@@ -306,6 +306,13 @@ module bt_bank_checker
   assert property (p4_pass.valid |-> (tag_write & p4_way_busy & ~own_ways) == '0)
   else $error("bank: a %s pass wrote the tag of a way held by a swap", p4_pass.source.name());
 
+  // A miss reserves its fill way in the allocating pass, long before the fill writes the tag.
+  a_busy_way_not_reserved :
+  assert property (p4_pass.valid && p4_commit && mshr_cmd.cmd == MSHR_CMD_ALLOC
+                   && mshr_cmd.entry.allocate |-> !p4_way_busy[mshr_cmd.entry.way])
+  else $error("bank: a %s pass reserved way %0d, which a swap holds, for a fill",
+              p4_pass.source.name(), mshr_cmd.entry.way);
+
   // COHERENCE STATE
   // After a committed request that needed no MSHR, an E line has no filter holders and an
   // M line has exactly one exclusive holder.
