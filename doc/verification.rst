@@ -740,11 +740,14 @@ the engine's own testbench. Two bank rows were drawn for the migration wiring wh
 first passed. M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed
 by ``bank_random16_seed11``, which its row now names. M32 (the busy ways of a migration dropped
 from the P3 victim choice) survived ``bank_o2`` and every bank test of migration at first,
-because a fill that takes a busy way only makes the swap's commit cancel. The bank checker now
-asserts that no pass but the swap's own commit writes the tag of a way a swap holds
-(``a_busy_way_kept``), and ``bank_migrate_fill_busy`` drives a store miss into a set whose only
-empty way of the core's SRAM mask is the partner of a swap in flight. Its row names that test.
-Two rows are
+because a fill that takes a busy way only makes the swap's commit cancel.
+``bank_migrate_fill_busy`` drives a store miss into a set whose only empty way of the core's SRAM
+mask is the partner of a swap in flight and checks that the swap commits. Its row names that
+test, which killed the row in a run on a mutated copy (the swap did not commit). The bank checker
+also asserts that no pass but the swap's own commit writes the tag of a way a swap holds
+(``a_busy_way_kept``) and that no miss reserves such a way for its fill
+(``a_busy_way_not_reserved``). The second assertion was added after that mutant run, and the
+row was not run against it. Two rows are
 waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
 value, and a fault on the early bank wake. When a row survived its first test, a directed test
 that reaches its line was written and named in the row (``bank_refetch`` and
