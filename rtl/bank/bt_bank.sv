@@ -7,6 +7,7 @@ module bt_bank
     parameter int SETS = 1024
 ) (
     input  logic                clk,
+    input  logic                clk_free,    // ungated clock, for the scrub interval
     input  logic                rst_n,
            bt_bank_port_if.bank port_if,
            bt_mem_if.bank       mem_if,
@@ -15,7 +16,9 @@ module bt_bank
            bt_maint_if.bank     maint_if,
     input  bank_cfg_t           cfg,
     output bank_events_t        events,
-    output err_report_t         err_report
+    output err_report_t         err_report,
+    output logic          [1:0] err_lost,    // reports dropped on a full queue
+    output logic                scrub_wake   // a scrub pass needs the clock
 );
 
   localparam int SET_W = $clog2(SETS);
@@ -101,6 +104,7 @@ module bt_bank
   logic [REPLAY_ENTRIES-1:0] replay_valid;
   logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] replay_line;
   logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older;
+  logic [REPLAY_ENTRIES-1:0] replay_step_wait;
   logic [REPLAY_W:0] replay_free_count;
   logic replay_free_event;
   logic [REPLAY_W-1:0] replay_free_index;
@@ -122,6 +126,9 @@ module bt_bank
   logic mram_event_forward;
   logic mram_event_corrected;
   logic mram_event_uncorrectable;
+  logic [MRAM_SUBARRAYS-1:0] mram_event_read;
+  logic sram_read;
+  logic sram_write;
 
   bt_mramc #(
       .BANK (BANK),
@@ -137,7 +144,8 @@ module bt_bank
       .evt_retire_o       (mram_event_retire),
       .evt_forward_o      (mram_event_forward),
       .evt_corrected_o    (mram_event_corrected),
-      .evt_uncorrectable_o(mram_event_uncorrectable)
+      .evt_uncorrectable_o(mram_event_uncorrectable),
+      .evt_read_o         (mram_event_read)
   );
 
   assign mram_if.threshold   = cfg.wq_threshold;
@@ -339,6 +347,8 @@ module bt_bank
       .replay_valid           (replay_valid),
       .replay_line            (replay_line),
       .replay_older           (replay_older),
+      .replay_step_wait       (replay_step_wait),
+      .step_offered           (pwr_if.step_valid),
       .egress_spare           (egress_spare),
       .egress_next_slot       (egress_next_slot),
       .evict_spare            (evict_spare),
@@ -407,7 +417,9 @@ module bt_bank
       .q_tag_rsp_line_valid   (pwr_if.tag_rsp_line_valid),
       .q_tag_rsp_dirty        (pwr_if.tag_rsp_dirty),
       .q_tag_rsp_poison       (pwr_if.tag_rsp_poison),
-      .q_tag_rsp_retired      (pwr_if.tag_rsp_retired)
+      .q_tag_rsp_retired      (pwr_if.tag_rsp_retired),
+      .sram_read              (sram_read),
+      .sram_write             (sram_write)
   );
 
   // P4 MRAM READ
@@ -504,6 +516,7 @@ module bt_bank
       .entry_line      (replay_line),
       .older           (replay_older),
       .free_count      (replay_free_count),
+      .step_wait       (replay_step_wait),
       .free_event_valid(replay_free_event),
       .free_event_index(replay_free_index)
   );
@@ -591,6 +604,7 @@ module bt_bank
       .SETS(SETS)
   ) u_reports (
       .clk                     (clk),
+      .clk_free                (clk_free),
       .rst_n                   (rst_n),
       .p3_valid                (p3.pass.valid),
       .row_state_corrected     (row_state_corrected),
@@ -601,6 +615,10 @@ module bt_bank
       .q_events                (q_events),
       .migrate_event           (migrate_event),
       .mram_event_write        (mram_event_write),
+      .mram_event_read         (mram_event_read),
+      .sram_read               (sram_read),
+      .sram_write              (sram_write),
+      .mem_read                (mem_if.rd_valid && mem_if.rd_ready),
       .mram_event_corrected    (mram_event_corrected),
       .mram_event_uncorrectable(mram_event_uncorrectable),
       .demand_read             (demand_read),
@@ -630,8 +648,10 @@ module bt_bank
       .scrub_done              (p4.pass.valid && p4.pass.source == SOURCE_SCRUB),
       .scrub_done_found        (scrub_done_found),
       .scrub_done_way          (scrub_done_way),
+      .scrub_wake              (scrub_wake),
       .events                  (events),
       .err_report              (err_report),
+      .err_lost                (err_lost),
       .report_pending          (report_pending)
   );
 

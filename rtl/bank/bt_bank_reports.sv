@@ -6,6 +6,7 @@ module bt_bank_reports
     parameter int SETS = 1024
 ) (
     input logic clk,
+    input logic clk_free,  // ungated clock of the block
     input logic rst_n,
 
     // P3 row checks and P4 pass
@@ -20,6 +21,10 @@ module bt_bank_reports
     // other event sources
     input logic                      migrate_event,
     input logic [MRAM_SUBARRAYS-1:0] mram_event_write,
+    input logic [MRAM_SUBARRAYS-1:0] mram_event_read,
+    input logic                      sram_read,
+    input logic                      sram_write,
+    input logic                      mem_read,
     input logic                      mram_event_corrected,
     input logic                      mram_event_uncorrectable,
     input logic                      demand_read,
@@ -55,10 +60,12 @@ module bt_bank_reports
     input  logic                   scrub_done,
     input  logic                   scrub_done_found,
     input  logic [      WAY_W-1:0] scrub_done_way,
+    output logic                   scrub_wake,
 
-    output bank_events_t events,
-    output err_report_t  err_report,
-    output logic         report_pending
+    output bank_events_t       events,
+    output err_report_t        err_report,
+    output logic         [1:0] err_lost,
+    output logic               report_pending
 );
 
   // EVENTS
@@ -74,6 +81,10 @@ module bt_bank_reports
     events = p4_valid ? q_events : '0;
     events.migration = migrate_event;
     events.mram_writes = 3'($countones(mram_event_write));
+    events.mram_reads = 3'($countones(mram_event_read));
+    events.sram_read = sram_read;
+    events.sram_write = sram_write;
+    events.mem_read = mem_read;
     events.demand_miss = demand_read;
     events.array_stall = array_stall;
     events.place_stall = place_stall;
@@ -93,6 +104,7 @@ module bt_bank_reports
       .SETS(SETS)
   ) u_scrub (
       .clk         (clk),
+      .clk_free    (clk_free),
       .rst_n       (rst_n),
       .enable      (scrub_enable),
       .interval    (scrub_interval),
@@ -107,7 +119,8 @@ module bt_bank_reports
       .pass_take   (scrub_take),
       .done        (scrub_done),
       .done_found  (scrub_done_found),
-      .done_way    (scrub_done_way)
+      .done_way    (scrub_done_way),
+      .wake        (scrub_wake)
   );
 
   // ERROR REPORTS
@@ -126,6 +139,7 @@ module bt_bank_reports
       .mram_rsp_status  (mram_rsp_status),
       .mram_rsp_syndrome(mram_rsp_syndrome),
       .report           (err_report),
+      .lost             (err_lost),
       .pending          (report_pending),
       .scrub_valid      (scrub_target_valid),
       .scrub_line       (scrub_target_line),
