@@ -1114,16 +1114,30 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_regs``
      - +461.8 ps
      - ``paddr`` to ``maint_cmd``
-   * - ``bt_pwr_shadow`` at 64 sets
-     - +807.3 ps, was +826.1 ps before the tag queues
-     - a stand-in's read valid through the BCH decoder into the group buffers. Before, the
-       generation through the validity CRC and the BCH encoder into a slot's write data
+   * - ``bt_pwr_shadow``, 1,024 sets
+     - +803.5 ps
+     - a stand-in's read valid through the BCH decoder into the group buffers
+   * - ``bt_ingress``
+     - +534.3 ps
+     - ``bank_ready`` of a bank to ``core_snprsp_ready``, port to port
+   * - ``bt_axi``
+     - +533.8 ps
+     - ``rd_valid`` of one bank port to ``rd_ready`` of another, port to port
+   * - ``bt_migrate``
+     - +342.5 ps
+     - ``lookup_key`` to ``lookup_data``, port to port
+   * - ``bt_place``
+     - +156.8 ps
+     - ``cfg`` to a bank's ``event_ready``, port to port
+   * - ``bt_maint``
+     - +1,020.8 ps
+     - a bank's ``op_done`` to the done flag
 
-``bt_pwr``, ``bt_axi``, ``bt_mramc`` and ``bt_place`` have no unit figure yet. The ``bt_pwr``
-run and a full-size ``bt_pwr_shadow`` run were stopped in technology mapping after more than an
-hour and half an hour on a loaded machine, and the others were not started. The tag-shadow
-engine meets timing on its own, with its ports at 30% of the period. In the full-size netlist
-the restore and tag-read registers behind the banks' ``tag_rd_ready``, ``tag_wr_ready`` and
-``tag_rsp_valid`` had -269 to -622 ps, so the late part is in the banks. The engine now sends
-its tag reads and writes through two-entry queues, and those three signals reach only queue
-pointers and a registered count. The full-size netlist has not been rerun since.
+For the units from ``bt_pwr_shadow`` on, ``repair_design`` added no buffers, so their slacks are
+the same before and after it.
+A path from an input port to an output port is checked against 40% of the period, because each
+side takes 30%. In the full-size netlist of the whole design the tag-shadow registers behind the
+banks' ``tag_rd_ready``, ``tag_wr_ready`` and ``tag_rsp_valid`` had -269 to -622 ps. The engine
+now sends its tag reads and writes through two-entry queues, and those three signals reach only
+queue pointers and a registered count. The full-size netlist of the whole design has not been
+rerun since.
