@@ -1117,6 +1117,9 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_pwr_shadow``, 1,024 sets
      - +803.5 ps
      - a stand-in's read valid through the BCH decoder into the group buffers
+   * - ``bt_mramc``
+     - +313.6 ps
+     - a sub-array's read return through the line decoder in ``bt_mramc_read``
    * - ``bt_ingress``
      - +534.3 ps
      - ``bank_ready`` of a bank to ``core_snprsp_ready``, port to port
