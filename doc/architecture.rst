@@ -195,10 +195,10 @@ turn the step and the request would wait on each other for ever.
        set, filter entries of lines in migration, ways whose line is under back-invalidation,
        and the table compare of a step's line, all registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors, data read
-       issue
+     - hazard resolution, decision and victim choice from the registered vectors, SRAM data
+       read or write
    * - P4
-     - array writes, table allocation, response, snoop and event issue
+     - MRAM read issue, array writes, table allocation, response, snoop and event issue
 
 A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
@@ -207,9 +207,14 @@ on its set and the pipeline needs no bypass.
 The vectors registered in P2 stay exact in P3 for the same reason. Only a pass of the same set
 can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
-safe direction, and the blocker compare catches it as it catches the P1 matches. The SRAM data
-enable and the MRAM read still leave P3 combinationally, because registering them would add a
-cycle to both hit latencies.
+safe direction, and the blocker compare catches it as it catches the P1 matches.
+
+The MRAM read leaves from P4 registers (``q_mram_read``, its tag, way and line), so the P3
+decision ends at registers on the MRAM side and an MRAM hit costs one cycle more. P0 counts the
+passes in P1 to P4 against the read queue's free entries for this reason. The SRAM data enable
+still leaves P3 combinationally. Its data is used in P4 by the egress, the eviction buffer, the
+MSHR line buffer, the migration engine and the refetch entry, and a registered enable would need
+a fifth stage for all of them.
 
 Arrays
 ~~~~~~
@@ -245,7 +250,13 @@ at the priority of power and maintenance steps, and every other hook is a status
 * A step carries its set and way. P2 compares the way's line with the tables and, while an
   MSHR, eviction entry, awaiting-write-response entry, back-invalidation or replay entry holds
   that line, P3 commits nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
-  given when the step commits in P4, and one step is in the pipeline at a time. Clean writes a
+  given when the step commits in P4, and one step is in the pipeline at a time.
+* ``bt_bank_drain`` counts the refusals of the power sequencer's step. From the eighth on, a new
+  core request that hits the step's way waits in the replay buffer with the step as its
+  blocker (``BLOCK_STEP``), and the step's P2 check leaves out the replay entries that wait for
+  it. Replayed requests, which were in the bank before, still go first. The commit of the step,
+  or its withdrawal, releases the waiting requests. Maintenance steps are not counted, because
+  the maintenance sequencer's own operations on a busy line are bounded by its traffic. Clean writes a
   dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
   invalidates it, and invalidate drops it. The snoop filter is not touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
@@ -348,6 +359,14 @@ it when its read is issued.
 ``bt_axi`` uses ARID ``{bank, entry}`` and one AWID per bank, so each bank's writes complete in
 order and the awaiting-write-response list is a FIFO. R and B are always ready.
 
+The energy estimate (counter 15) is taken from the array ports, not from the hit events. Each
+bank reports on ``events`` the SRAM data-port access of its P3 (``sram_read``, ``sram_write``),
+the macro reads its MRAM sub-arrays issue, compare reads included (``mram_reads``, from
+``bt_mramc``), the finished MRAM line writes, its tag reads and writes, and the line reads its
+MSHRs hand to ``bt_mem_if`` (``mem_read``). ``bt_regs_counters`` weighs each of them with its E
+register. A read answered from a migration buffer or from the write queue touches no data port,
+so it adds no data-array weight although it counts as a hit.
+
 MRAM path
 ---------
 
@@ -388,7 +407,10 @@ the patrol reaches its line anyway.
 Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
 The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
 read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
-a table indexed by the read tag, 32 x 38 bits of flip-flops.
+a table indexed by the read tag, 32 x 38 bits of flip-flops. A report that finds the queue full
+is dropped, and the bank counts it on ``err_lost`` (up to three in a cycle) in the cycle after,
+as it would have sent a report. The error log adds these counts to ERR_COUNT and sets its lost
+bit, and never logs their addresses.
 
 Each sub-array works on its queued writes in arrival order. Its engine counts the cycles that its
 next macro command (the compare read or the array write) waits behind reads. At
@@ -852,6 +874,12 @@ first input arrives. Reset forces every gate open, because the bank flops reset 
 The floor of two idle cycles lets a one-cycle output pulse that the bank registered in its last
 busy cycle fall before the clock stops.
 
+The patrol interval of ``bt_ecc_scrub`` is the one counter of a bank that runs on the ungated
+clock (``clk_free``). Its expiry raises ``scrub_wake``, which ``bt_l2`` adds to the bank's wake
+sources, and the patrol pass is taken at the first bank clock edge after it. A bank clock that
+runs for another reason, such as an early wake for a request that never comes, therefore moves
+no scrub pass.
+
 The power sequencer expects these rules of the bank side of ``bt_pwr_if``:
 
 * ``bank_idle`` is high only when no bank output will change without a new input.
@@ -1065,7 +1093,8 @@ Budgets
    * - SRAM read hit, accept to first beat
      - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
    * - MRAM read hit
-     - ingress 2, P0-P3 4, MRAM issue 1, array 13, BCH check 1, egress 2: 23 of 24
+     - ingress 2, P0-P3 4, P4 read register 1, MRAM issue 1, array 13, BCH check 1, egress 2:
+       24 of 24
    * - streaming hits
      - one pass per cycle per bank, one line per cycle into the egress streams, each core
        channel drains 128 bits per cycle
@@ -1085,13 +1114,60 @@ below a cycle, and the decision and victim choice in P3 start from registers. Th
 oldest way of the lowest frequency, found by testing every way against all others at once
 rather than by a chain over the 16 ways.
 
-Unit synthesis (``make synth SYNTH_TOP=bt_bank_decision``, ASAP7 at 2,083 ps, before placement)
-gives a worst setup slack of -646 ps for P3, against -1,729 ps with the compares and matches in
-the same stage. The worst paths end at the SRAM data enable and the MRAM read (``sram_valid``,
-``mram_read``), which leave P3 unregistered, and the worst path into a P4 register has -57 ps
-(about 33 cells from the pass source). Timing is therefore not closed in P3.
-``bt_bank_match`` with the P1 matches and P2 compares has +14.5 ps. The SECDED decode in
-``bt_bank_arrays`` ahead of the P2 compares is in another unit and was not timed with them.
+The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
+ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every
+port carries 30% of the period outside the module, so a path from an input port to an output
+port gets 40% of the period, although in the bank both of its ends are stage registers. The
+buffered slack is the one after OpenROAD's ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um2)
+     - worst setup slack, as synthesized and buffered
+     - worst path
+   * - ``bt_bank_decision`` (P3)
+     - 72,075
+     - 8,334.8
+     - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
+     - filter hit way through the presence bit, victim choice, request flow and outcome to
+       ``sram_valid``, 47 cells. The worst path into a P4 register had -816.2 ps and ended at
+       the MRAM read's error-log line, which is now built in P4 from a registered tag
+   * - ``bt_bank_match`` (P1 matches, P2 compares)
+     - 10,400
+     - 1,325.6
+     - -183.7 ps, -183.7 ps
+     - ``p1_pass`` line to the P1 replay matches ``p1_match``, port to port
+   * - ``bt_bank_arrays``
+     - 57,932
+     - 146,644.4
+     - +52.0 ps, +52.0 ps (hold -23.6 ps)
+     - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+   * - ``bt_bank_select`` (P0)
+     - 17,556
+     - 1,786.2
+     - -57.3 ps as synthesized, buffered not measured
+     - an MSHR entry to the P0 pass ``p0``, port to port
+   * - ``bt_bank_inq``
+     - 55,656
+     - 7,829.3
+     - +643.1 ps, +643.1 ps (+632.8 ps before the entry write stopped waiting for the pop)
+     - ``req`` to ``head_valid``
+
+The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
+P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
+write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
+is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
+twice, for both values of the filter presence bit, and picked the result late. It made the worst
+slack worse (-1,371.8 ps, from a way match through the doubled victim choice to
+``sram_valid``) and was taken out again. That run also carried the registered error-log tag,
+whose worst path was then -796.9 ps. ``bt_bank_inq`` writes an arriving request
+at the write pointer whether or not P0 takes it in the same cycle, so the late pop from P0
+selection no longer reaches the 9,328 bits of queue entries. The tag SECDED decode in
+``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed together, because
+the ``bt_bank_pipe`` run that holds both did not finish.
 
 The units outside the bank and the RAM views were synthesized on their own
 (``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
@@ -1114,19 +1190,36 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_regs``
      - +461.8 ps
      - ``paddr`` to ``maint_cmd``
-   * - ``bt_pwr_shadow`` at 64 sets
-     - +807.3 ps, was +826.1 ps before the tag queues
-     - a stand-in's read valid through the BCH decoder into the group buffers. Before, the
-       generation through the validity CRC and the BCH encoder into a slot's write data
+   * - ``bt_pwr_shadow``, 1,024 sets
+     - +803.5 ps
+     - a stand-in's read valid through the BCH decoder into the group buffers
+   * - ``bt_mramc``
+     - +313.6 ps
+     - a sub-array's read return through the line decoder in ``bt_mramc_read``
+   * - ``bt_ingress``
+     - +534.3 ps
+     - ``bank_ready`` of a bank to ``core_snprsp_ready``, port to port
+   * - ``bt_axi``
+     - +533.8 ps
+     - ``rd_valid`` of one bank port to ``rd_ready`` of another, port to port
+   * - ``bt_migrate``
+     - +342.5 ps
+     - ``lookup_key`` to ``lookup_data``, port to port
+   * - ``bt_place``
+     - +156.8 ps
+     - ``cfg`` to a bank's ``event_ready``, port to port
+   * - ``bt_maint``
+     - +1,020.8 ps
+     - a bank's ``op_done`` to the done flag
 
-``bt_pwr``, ``bt_axi``, ``bt_mramc`` and ``bt_place`` have no unit figure yet. The ``bt_pwr``
-run and a full-size ``bt_pwr_shadow`` run were stopped in technology mapping after more than an
-hour and half an hour on a loaded machine, and the others were not started. The tag-shadow
-engine meets timing on its own, with its ports at 30% of the period. In the full-size netlist
-the restore and tag-read registers behind the banks' ``tag_rd_ready``, ``tag_wr_ready`` and
-``tag_rsp_valid`` had -269 to -622 ps, so the late part is in the banks. The engine now sends
-its tag reads and writes through two-entry queues, and those three signals reach only queue
-pointers and a registered count. The full-size netlist has not been rerun since.
+For the units from ``bt_pwr_shadow`` on, ``repair_design`` added no buffers, so their slacks are
+the same before and after it.
+A path from an input port to an output port is checked against 40% of the period, because each
+side takes 30%. In the full-size netlist of the whole design the tag-shadow registers behind the
+banks' ``tag_rd_ready``, ``tag_wr_ready`` and ``tag_rsp_valid`` had -269 to -622 ps. The engine
+now sends its tag reads and writes through two-entry queues, and those three signals reach only
+queue pointers and a registered count. The full-size netlist of the whole design has not been
+rerun since.
 
 Boundary timing
 ---------------
@@ -1163,6 +1256,10 @@ every unit and every run (``syn/pnr/constraints.sdc``).
      - 40% of the period
      - 625 ps (30%) on each side
      - 0 ps
+   * - gated clock output (the bank clocks of ``bt_l2``)
+     - clock tree
+     - none
+     - none
 
 A register-launched output leaves most of the period to the receiver, and an input that feeds
 only registers does the same for the sender. Two units that meet with logic on both sides of a
@@ -1173,6 +1270,11 @@ neighbour. We give it 30% of the period on each side and leave 40% for the cross
 is not safe when both neighbours also take half the period for logic of their own, and such
 paths (``paddr`` to ``maint_cmd`` in ``bt_regs``, for example) need a check on the assembled
 block.
+
+A gated bank clock leaves ``bt_l2`` as the clock of its bank and is timed as a clock in the
+bank's own runs, so it takes no output delay. The clock-gating cell and its output buffer make
+a bank's clock arrive later than the ungated clock of the other units (about 100 ps in
+``bt_l2_glue``), and the budgets above do not include that skew.
 
 The minimum delays give no credit for the neighbour's clock-to-output time or for clock skew.
 Hold is then met at every port even with the launching or capturing register right at the

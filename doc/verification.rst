@@ -925,6 +925,236 @@ hand-over. The write queue of ``bt_mramc`` around the engines (merging into an e
 of an active entry, forwarding to reads and the per-sub-array arrival order) has no proof. It is
 checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
 
+Cover points
+------------
+
+The functional cover points are ``cover property`` statements in cover modules, which are bound
+into their units as the checkers are (``rtl/<unit>/bt_*_cover.sv`` with
+``bt_*_cover_bind.sv``). They sit inside ```ifndef SYNTHESIS``, so elab and synthesis never
+read them. Each point is written once, in the unit whose signals it samples, and Verilator
+counts it with ``--coverage-user``. A point of a module with several instances, such as the four
+banks, is one point whose count is the sum over the instances. ``make coverage`` runs every test
+of ``dv/tests.txt`` on builds with coverage, merges the counts and fails if any point was never
+hit. Every point samples on the rising clock edge and is off while ``rst_n`` is low.
+
+We prefer a directed phase in a test to a waiver when the tests do not reach a point.
+``top_cover_regions_small`` (``dv/top/tb_top_cover.svh``) restricts every core to one SRAM way
+and then to one MRAM way and runs each request flow there: hits with each kind of holder, misses
+in which the L2 has dropped a line a core still holds, four cores loading one new line in the
+same cycle so that three requests merge, and prefetch streams whose first prefetches find their
+lines in the L2. Every response, grant and atomic result is checked by the reference model.
+``bank_cover`` (``dv/bank/tb_bank_cover.svh``) fills the bank's tables against slow memory:
+16 loads of new lines against fills of 300 cycles, twelve stores waiting behind the MSHRs of
+four stores of the same lines, 30 dirty MRAM victims evicted while memory accepts no write and
+then answers each write after 800 cycles, and four reads that need entries of a full filter set
+while no core answers a snoop. A request always leaves one eviction entry spare, so the test
+takes the last one with cleans by set/way. It then sends two reads and a prefetch after a miss
+on the same line in each region, and runs the misses of ``top_cover_regions_small`` whose fill
+goes to the other region: an atomic and a WriteBack with SRAM masked, and a CleanUnique with
+MRAM masked from a core whose copy a racing CleanUnique invalidated.
+
+Request outcomes
+~~~~~~~~~~~~~~~~
+
+``bt_bank_decision_cover`` counts every request pass from a core or from replay that commits in
+P3 with a legal opcode (reserved opcodes and refused atomics are answered with an error and
+count nowhere). A hit is placed by the region of its way, a miss by the region of the way its
+MSHR fills, and a merge by the region of the MSHR it joins. A miss that bypasses the L2 and a
+merge into an MSHR that allocates nothing count in no region. Prefetches are ReadShared passes
+with the prefetch bit and have their own row. Only ReadShared and prefetches merge, and Evict,
+CleanShared and CleanInvalid allocate nothing on a miss, so these have one miss point each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - hit
+     - miss
+     - merge
+   * - ReadShared
+     - ``c_read_shared_hit_sram``, ``c_read_shared_hit_mram``
+     - ``c_read_shared_miss_sram``, ``c_read_shared_miss_mram``
+     - ``c_read_shared_merge_sram``, ``c_read_shared_merge_mram``
+   * - prefetch
+     - ``c_prefetch_hit_sram``, ``c_prefetch_hit_mram``
+     - ``c_prefetch_miss_sram``, ``c_prefetch_miss_mram``
+     - ``c_prefetch_merge_sram``, ``c_prefetch_merge_mram``
+   * - ReadUnique
+     - ``c_read_unique_hit_sram``, ``c_read_unique_hit_mram``
+     - ``c_read_unique_miss_sram``, ``c_read_unique_miss_mram``
+     -
+   * - CleanUnique
+     - ``c_clean_unique_hit_sram``, ``c_clean_unique_hit_mram``
+     - ``c_clean_unique_miss_sram``, ``c_clean_unique_miss_mram``
+     -
+   * - WriteBack
+     - ``c_write_back_hit_sram``, ``c_write_back_hit_mram``
+     - ``c_write_back_miss_sram``, ``c_write_back_miss_mram``
+     -
+   * - Evict
+     - ``c_evict_hit_sram``, ``c_evict_hit_mram``
+     - ``c_evict_miss``
+     -
+   * - Atomic
+     - ``c_atomic_hit_sram``, ``c_atomic_hit_mram``
+     - ``c_atomic_miss_sram``, ``c_atomic_miss_mram``
+     -
+   * - CleanShared
+     - ``c_clean_shared_hit_sram``, ``c_clean_shared_hit_mram``
+     - ``c_clean_shared_miss``
+     -
+   * - CleanInvalid
+     - ``c_clean_invalid_hit_sram``, ``c_clean_invalid_hit_mram``
+     - ``c_clean_invalid_miss``
+     -
+
+Each atomic operation has a point for each size, ``c_atomic_<op>_32`` and ``c_atomic_<op>_64``
+for swap, add, and, or, xor, smin, smax, umin, umax and cas (20 points). It counts the MSHR pass
+that sends the atomic's response.
+
+Snoop filter
+~~~~~~~~~~~~
+
+A filter entry is in one of four classes: none (invalid, or valid with no holder), one sharer,
+several sharers, or owned (one core in E or M). ``bt_bank_decision_cover`` compares every way of
+the row read in P2 with the row written in P3 and counts a transition when the class changes, or
+when the class stays and the holders change. A way whose new tag differs from its old one holds
+another line, which is a filter eviction and not a transition. A snoop response changes the
+entry of its own core only, so a request that snoops moves the entry one holder at a time. Owned
+to several sharers is owned to one sharer and then one to several, and owned to owned, several
+to owned and several to none pass through none or one sharer in the same way. These four and
+none to one (a lone reader is granted E) never happen in one write, so they have no point. The
+bank testbench run below hit each of the nine points that remain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - points
+   * - none
+     - ``c_filter_none_to_owned``, ``c_filter_none_to_many``
+   * - one sharer
+     - ``c_filter_one_to_many``, ``c_filter_one_to_owned``, ``c_filter_one_to_none``
+   * - several sharers
+     - ``c_filter_many_to_many``, ``c_filter_many_to_one``
+   * - owned
+     - ``c_filter_owned_to_one``, ``c_filter_owned_to_none``
+
+A request that evicts a listed filter entry starts a back-invalidation. ``c_backinv_shared``,
+``c_backinv_owned`` and ``c_backinv_many`` count it by the victim's holders (shared, owned, more
+than one core), and ``c_backinv_done`` counts the pass that ends one.
+
+Bank structures and scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+   * - ``c_mshr_full``, ``c_evict_full``, ``c_replay_full``, ``c_backinv_full``, ``c_await_full``
+     - all 8 MSHRs, 8 eviction entries, 8 replay entries, 4 back-invalidation entries or 16
+       entries of the awaiting-write-response list are valid (``bt_bank_cover``)
+   * - ``c_walk``, ``c_bank_ready``
+     - the initialization walk runs, and the bank becomes ready
+   * - ``c_write_queue_full``, ``c_read_queue_full``, ``c_over_threshold``
+     - the MRAM write queue holds 16 lines, the read slots have no space, the queue is above
+       WQ_THRESHOLD (``bt_mramc_cover``)
+   * - ``c_compare_skip``, ``c_verify_fail``, ``c_retire``, ``c_forward``
+     - a compare-before-write skips a sub-array write, a write-verify fails, a retirement is
+       requested, a read is forwarded from the write queue
+   * - ``c_scrub_corrected``, ``c_scrub_dropped``, ``c_scrub_poisoned``
+     - a scrub pass rewrites a corrected line, drops an uncorrectable clean line, or poisons an
+       uncorrectable dirty line (``bt_bank_decision_cover``)
+
+Migration, maintenance and power
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - hit when
+   * - ``c_swap``, ``c_demotion``
+     - a commit step of a swap or of a demotion is done (``bt_migrate_cover``)
+   * - ``c_give_up``
+     - a give-up step is done
+   * - ``c_cancel_read``, ``c_cancel_swap``, ``c_cancel_demotion``
+     - the bank cancels a read step, the commit of a swap or the commit of a demotion
+   * - ``c_retry``
+     - the bank asks for a step again
+   * - ``c_swap_backoff_end``, ``c_demotion_backoff_end``
+     - a commit held above the write-queue threshold reaches the end of its backoff
+   * - ``c_clean_set_way``, ``c_clean_invalidate_set_way``, ``c_invalidate_set_way``,
+       ``c_clean_address``, ``c_clean_invalidate_address``, ``c_flush_all``
+     - the maintenance sequencer accepts that operation (``bt_maint_cover``)
+   * - ``c_refused``, ``c_done``
+     - a command is written while the sequencer is busy, and an operation finishes
+   * - ``c_quiesce``, ``c_drain_start``, ``c_drain``, ``c_checkpoint``, ``c_accept``
+     - the power sequencer is in that phase (``bt_pwr_cover``)
+   * - ``c_deny_at_request``
+     - a power-down request is denied at once
+   * - ``c_abort_in_quiesce``, ``c_abort_in_drain``, ``c_abort_in_checkpoint``
+     - a power-down is abandoned in that phase
+   * - ``c_deny_after_abort``
+     - an abandoned power-down ends in a deny because the request is still high
+   * - ``c_pair_drain_wait``, ``c_pair_drain_busy``, ``c_pair_off_job``, ``c_pair_off_run``,
+       ``c_pair_gated``, ``c_pair_on_job``, ``c_pair_on_run``
+     - a way pair waits for its drain (and an MSHR still holds it), is cleaned and switched off,
+       or is switched on and invalidated (``bt_pwr_pair_cover``)
+   * - ``c_wake_empty``, ``c_restore``, ``c_restore_error``
+     - a wake finds no valid checkpoint, restores one, or cannot restore a set
+       (``bt_pwr_shadow_cover``)
+   * - ``c_validity``, ``c_checkpoint``, ``c_finish``, ``c_sealed``, ``c_failed``, ``c_drain``
+     - the tag-shadow engine writes a validity record, checkpoints, finishes, seals, fails, or
+       drains after an abort
+   * - ``c_gate_stop``, ``c_gate_wake``
+     - an idle bank's clock stops, and a request wakes it (``bt_pwr_gate_cover``)
+
+Results
+~~~~~~~
+
+We counted the points with ``make test COVERAGE=1`` on the bank, power, migration, maintenance
+and MRAM controller testbenches and merged the counts with ``verilator_coverage``. The
+top-level testbench was not part of this run, so ``top_cover_regions_small`` has not run yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover modules
+     - tests
+     - points
+     - hit
+   * - ``bt_bank_cover``, ``bt_bank_decision_cover``
+     - ``bank_cover``, ``bank_smoke``, ``bank_o2``, ``bank_o2_migrate``,
+       ``bank_random16_seed11``, ``bank_random16_busy``, ``bank_errors``, ``bank_refetch``,
+       ``bank_prefetch``, ``bank_maint_ops``, ``bank_scrub``, ``bank_pwr_pairs`` and the five
+       ``bank_migrate_*`` tests
+     - 80
+     - 80
+   * - ``bt_migrate_cover``
+     - the bank tests above and the six ``migrate_*`` tests
+     - 9
+     - 9
+   * - ``bt_mramc_cover``
+     - the bank tests above and ``tb_mramc_small``
+     - 7
+     - 7
+   * - ``bt_maint_cover``
+     - ``maint_flush``, ``maint_set_way``, ``maint_address``, ``maint_refuse``,
+       ``maint_random_s5``
+     - 8
+     - 8
+   * - ``bt_pwr_cover``, ``bt_pwr_pair_cover``, ``bt_pwr_shadow_cover``, ``bt_pwr_gate_cover``
+     - the seven ``pwr_small_*`` tests
+     - 28
+     - 27
+
+``c_failed`` of ``bt_pwr_shadow_cover`` was not hit. The shadow engine fails only when a
+validity record write fails its verify twice, and no test injects a fault there. The bank tests
+alone leave four migration points (``c_cancel_swap``, ``c_cancel_demotion``, ``c_retry``,
+``c_swap_backoff_end``) and ``c_read_queue_full`` to the unit testbenches.
+
 Mutants
 -------
 
@@ -938,13 +1168,20 @@ gone.
 
 The 31 rows are shared out as follows: bank 9, MRAM controller 3, ECC 3, ingress 3, AXI master
 2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
-(M01 to M33, without M17 and M32). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
+(M01 to M33, without M17). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
 table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
 the engine's own testbench. Two bank rows were drawn for the migration wiring when its bank tests
 first passed. M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed
 by ``bank_random16_seed11``, which its row now names. M32 (the busy ways of a migration dropped
-from the P3 victim choice) survived ``bank_o2`` and every bank test of migration, and was taken
-out of the table, as the README's known issues say. Two rows are
+from the P3 victim choice) survived ``bank_o2`` and every bank test of migration at first,
+because a fill that takes a busy way only makes the swap's commit cancel.
+``bank_migrate_fill_busy`` drives a store miss into a set whose only empty way of the core's SRAM
+mask is the partner of a swap in flight and checks that the swap commits. Its row names that
+test, which killed the row in a run on a mutated copy (the swap did not commit). The bank checker
+also asserts that no pass but the swap's own commit writes the tag of a way a swap holds
+(``a_busy_way_kept``) and that no miss reserves such a way for its fill
+(``a_busy_way_not_reserved``). The second assertion was added after that mutant run, and the
+row was not run against it. Two rows are
 waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
 value, and a fault on the early bank wake. When a row survived its first test, a directed test
 that reaches its line was written and named in the row (``bank_refetch`` and
@@ -977,7 +1214,9 @@ holds back an MSHR read that the design issues. The mutant is therefore not equi
 model. In simulation the unknown condition takes no branch, which hides it.
 
 M16 changes the early wake, which is an output of ``bt_ingress``, so it could only be equivalent
-at the ``bt_l2`` ports, and a proof there would take in the whole cache. We also doubt the
-reason in its waiver when clock gating and patrol scrub are both on. A wrong early wake runs the
-clock of an idle bank, and a bank counts the scrub interval only while its clock runs, so that
-bank's next scrub read can come earlier. This comes from reading the code and has not been run.
+at the ``bt_l2`` ports, and a proof there would take in the whole cache. It is not proved. Its
+waiver used to miss one case, clock gating with patrol scrub on, in which a wrong early wake ran
+an idle bank's clock and so moved its next scrub read. The scrub interval now counts on the
+ungated clock, and ``bank_scrub_gated`` checks that wake pulses without input, which run the
+bank clock as a wrong early wake does, leave every patrol pass in its cycle. That test runs the
+bank alone, not the mutated ingress.

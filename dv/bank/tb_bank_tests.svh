@@ -427,10 +427,10 @@
       evict_all();
       tick(50);
     end
-    $display("latency: worst SRAM read hit %0d cycles (limit 6), worst MRAM read hit %0d cycles (limit 19)",
+    $display("latency: worst SRAM read hit %0d cycles (limit 6), worst MRAM read hit %0d cycles (limit 20)",
              worst_sram, worst_mram);
     expect_that(worst_sram <= 6, $sformatf("latency: SRAM read hit took %0d cycles", worst_sram));
-    expect_that(worst_mram <= 19, $sformatf("latency: MRAM read hit took %0d cycles", worst_mram));
+    expect_that(worst_mram <= 20, $sformatf("latency: MRAM read hit took %0d cycles", worst_mram));
   endtask
 
   // WAY MASKS
@@ -973,9 +973,12 @@
       "migrate_verify": test_migrate_verify();
       "migrate_retire": test_migrate_retire();
       "migrate_setway": test_migrate_setway();
+      "migrate_fill_busy": test_migrate_fill_busy();
+      "migrate_backinv": test_migrate_backinv();
       "pwr_idle": test_pwr_idle();
       "pwr_pairs": test_pwr_pairs();
       "pwr_step_replay": test_pwr_step_replay();
+      "pwr_drain_busy": test_pwr_drain_busy();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();
@@ -984,6 +987,8 @@
       "maint_addr": test_maint_addr();
       "maint_flush": test_maint_flush();
       "scrub": test_scrub();
+      "cover": test_cover();
+      "scrub_gated": test_scrub_gated();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

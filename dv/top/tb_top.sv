@@ -1578,6 +1578,7 @@ module tb_top;
   `BT_TOP_TEST("stress_race", test_stress_race())
   `BT_TOP_TEST("gate_scrub", test_gate_scrub())
   `BT_TOP_TEST("snoop_count", test_snoop_count())
+  `include "tb_top_cover.svh"
 
   `include "tb_top_gaps.svh"
   `BT_TOP_TEST("drain_bound", test_drain_bound())
