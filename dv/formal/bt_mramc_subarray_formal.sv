@@ -69,6 +69,7 @@ module bt_mramc_subarray_formal
       .finish_kind_o  (finish_kind),
       .finish_failed_o(finish_failed),
       .write_issue_o  (write_issue),
+      .compare_issue_o(),
       .skip_o         (skip),
       .verify_fail_o  (verify_fail),
       .retire_o       (retire)
