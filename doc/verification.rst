@@ -907,15 +907,15 @@ arbiters in ``bt_ingress_egress_checker``, and the sub-array write properties in
 
 With two jobs ``make formal`` took 127 s for the first seven proofs on a shared machine, the
 longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
-``make formal PROOFS="mramc_write mramc_write_bound"`` took 79 s with two jobs (``mramc_write``
-17.4 s, ``mramc_write_bound`` 79.4 s).
+``make formal PROOFS="mramc_write mramc_write_bound"`` took 77 s with two jobs (``mramc_write``
+15.5 s, ``mramc_write_bound`` 77.3 s).
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
 per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
 it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
 is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
-caught in 90 s, and the two MRAM faults were caught in 10 s and 7 s, each run alone (``python3 dv/formal/run.py
---faults``, which ``make formal-faults`` calls).
+caught in 90 s, and ``make formal-faults PROOFS="mramc_write mramc_write_bound"`` caught the two MRAM faults in
+12 s.
 
 The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
 started is checked only by the simulation assertion ``a_finish_started``, because pdr did not
