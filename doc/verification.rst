@@ -902,8 +902,10 @@ entry can be replayed, wait again and wake again while a younger one waits.
 The same properties run in simulation as concurrent assertions in the units' bound checkers:
 egress order, MSHR entries, eviction counts and the snoop-filter rules in
 ``bt_bank_checker``, and the bank order of both channels and the grant bound of their two
-arbiters in ``bt_ingress_egress_checker``, and the sub-array write properties in
-``bt_mramc_subarray_write_checker``. The replay order has no simulation counterpart yet.
+arbiters in ``bt_ingress_egress_checker``. The replay order and the MRAM sub-array write
+properties have no simulation counterpart yet. The write properties were written as SVA, but
+they were run only in the MRAM controller and one bank test, and their bound may not hold when
+reads of the other sub-arrays share the read issue, so they are not bound into the tests.
 
 With two jobs ``make formal`` took 127 s for the first seven proofs on a shared machine, the
 longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
@@ -918,8 +920,7 @@ caught in 90 s, and ``make formal-faults PROOFS="mramc_write mramc_write_bound"`
 12 s.
 
 The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
-started is checked only by the simulation assertion ``a_finish_started``, because pdr did not
-close it reliably within the time limit. The 154 cycles are the bound of 158 for a
+started is not proved, because pdr did not close it reliably within the time limit. The 154 cycles are the bound of 158 for a
 write with no other queued write, less the two cycles of accept and start and the two of the
 hand-over. The write queue of ``bt_mramc`` around the engines (merging into an entry, the restart
 of an active entry, forwarding to reads and the per-sub-array arrival order) has no proof. It is

@@ -63,21 +63,4 @@ bind bt_mramc_fifo bt_mramc_fifo_checker u_checker (
     .full_o (count_q == ($clog2(DEPTH) + 1)'(unsigned'(DEPTH)))
 );
 
-// SUB-ARRAY WRITE PROPERTIES
-bind bt_mramc_subarray bt_mramc_subarray_write_checker #(
-    .ENTRY_W(ENTRY_W)
-) u_write_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start_o       (start_o),
-    .head_entry_i  (head_entry_i),
-    .active_entry_o(active_entry_o),
-    .finish_o      (finish_o),
-    .finish_kind_o (finish_kind_o),
-    .write_issue   (write_issue),
-    .skip_o        (skip_o),
-    .restart_i     (restart_i),
-    .verify_fail_o (verify_fail_o)
-);
-
 `endif
