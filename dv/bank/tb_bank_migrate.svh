@@ -13,7 +13,7 @@
   int unsigned last_swap_sram_way = 0;
   line_t watch_line = '0;
   bit watch_in_swap = 0;  // a core pass of watch_line reached P4 while a migration was in flight
-  bit hold_armed = 0;  // drop the write-queue threshold to 0 once the next swap is taken
+  bit swap_threshold_armed = 0;  // drop the write-queue threshold to 0 at the next swap
   int unsigned watch_snoops = 0;  // snoops of watch_line sent while a migration was in flight
   int unsigned backinv_in_swap = 0;  // back-invalidations while a migration was in flight
 
@@ -25,9 +25,9 @@
           swap_requests++;
           last_swap_cold_valid = dut.u_pipe.u_migrate.mig_if.req_cold_valid;
           last_swap_sram_way = int'(dut.u_pipe.u_migrate.mig_if.req_sram_way);
-          if (hold_armed) begin
+          if (swap_threshold_armed) begin
             cfg.wq_threshold = 5'd0;
-            hold_armed = 0;
+            swap_threshold_armed = 0;
           end
         end
       end
@@ -592,7 +592,7 @@
     watch_line = partner;
     watch_snoops = 0;
     backinv_in_swap = 0;
-    hold_armed = 1;
+    swap_threshold_armed = 1;
     push_kind(0, OP_EVICT, hot);
     wait_migrate_busy("migrate_backinv");
     wait_all();
