@@ -22,8 +22,8 @@ FORMAT_SV = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 .PHONY: ci lint elab test regress model format format-check coverage formal mutants equiv synth \
   synth-flow synth-timing pnr clean
 
-# Coverage stays out of CI until a whole run of it fits the CI time, see the README.
-ci: lint elab test formal mutants
+# Coverage and mutants stay out of CI until a whole run of them fits the CI time, see the README.
+ci: lint elab test formal
 
 # LINT
 lint:

@@ -1221,6 +1221,104 @@ now sends its tag reads and writes through two-entry queues, and those three sig
 queue pointers and a registered count. The full-size netlist of the whole design has not been
 rerun since.
 
+Where the cells go
+~~~~~~~~~~~~~~~~~~
+
+The full-size ``make synth`` of ``bt_l2`` keeps every module above 2,000 NAND2 equivalents as
+its own hierarchy, so its statistics give the cells of each unit. The bank body is mapped once
+and counted four times. Macros count as one cell each. The parts of the bank come from the unit
+runs above, which keep every port and can therefore hold a little logic that the block would
+remove.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells per instance
+     - instances
+     - cells in the block
+     - what takes the cells
+   * - ``bt_bank``
+     - 764,135
+     - 4
+     - 3,056,540
+     - see the next table
+   * - ``bt_pwr_shadow``
+     - 158,404
+     - 4
+     - 633,616
+     - the check bits of the four tag-shadow slots, 193 x 21 each, in flip-flops with their
+       read multiplexers (21,375 cells a slot, 85,500 an engine), the engine's own control and
+       group buffers (41,620), the BCH decoder (21,314) and encoder (2,422), five CRC-32 units
+       (7,516) and 32 macros
+   * - ``bt_ingress``
+     - 222,804
+     - 1
+     - 222,804
+     - the crossbar and arbitration (57,376), four egress streams (26,000 each), four
+       snoop-response ports, four request ports and four prefetchers
+   * - ``bt_axi``
+     - 36,060
+     - 1
+     - 36,060
+     - the write line buffers (31,257 in ``bt_axi_write``) and the read path
+   * - ``bt_place``
+     - 31,190
+     - 1
+     - 31,190
+     - four slices of 6,039 cells with two predictor RAMs each, the terms and the crossbar
+   * - ``bt_regs``
+     - 22,413
+     - 1
+     - 22,413
+     - the 16 event counters (16,398) and the registers
+   * - ``bt_pwr`` control, ``bt_maint`` and the top
+     - 2,948
+     - 1
+     - 2,948
+     - the sequencer and clock gates, with ``bt_maint`` mapped into the top
+
+The whole block is 4,006,693 cells and 2,282,028 um2, of which 7.95% is sequential area.
+Inside a bank, the unit runs give the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the bank
+     - cells
+     - what takes the cells
+   * - ``bt_mramc``
+     - 343,959
+     - four sub-array stand-ins with their per-group row and enable registers, the 16-entry
+       write queue and 16 read slots in flip-flops (8,528 bits each) with their read
+       multiplexers for the issue head, read hits, retirement and forwarding, and the BCH
+       encoder and decoder
+   * - ``bt_bank_decision``
+     - 72,075
+     - the P3 flows, victim choice over 16 ways and the P4 stage registers
+   * - ``bt_bank_arrays``
+     - 57,932
+     - the tile row gating of the tag and SRAM data RAM views and the SECDED decoders
+   * - ``bt_bank_inq``
+     - 55,656
+     - the four input queues (9,328 bits of flip-flops) and their head multiplexers
+   * - ``bt_bank_select``, ``bt_migrate``, ``bt_bank_match``
+     - 17,556, 15,932 and 10,400
+     - P0 selection, the migration engine, the P1 matches and P2 compares
+   * - the rest
+     - about 190,000
+     - egress streams, MSHRs and eviction buffers, replay buffer, refetch, snoop filter, stage
+       registers, reports and the joins, without unit figures yet
+
+The MRAM controllers and the tag-shadow engines hold half of the block's cells, far more than
+their function needs. Both keep arrays of a few thousand bits in flip-flops, and each such array
+is read through several wide multiplexers in the same cycle. They are the first candidates for
+a cut: the check bits of a tag-shadow slot (4,053 bits, just under the flip-flop limit of the
+tiling rule, 342,000 cells in the block) can go into a macro like its data words, and the write
+queue data can move to a single-port RAM with a one-entry bypass for the head. Neither cut is
+made yet. The input queues and egress streams keep their flip-flops for the reasons given in
+"Flip-flop arrays".
+
 Boundary timing
 ---------------
 

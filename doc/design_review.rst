@@ -146,8 +146,9 @@ Budgets
      - medium
      - The buffer frees when the AXI master takes the line, and the address waits in the
        awaiting-write-response list.
-     - ``top_bandwidth_misses`` (clean miss streams); miss streams over dirty MRAM lines are not
-       measured yet
+     - ``top_bandwidth_misses`` (clean miss streams, R channel 82.0%) and
+       ``top_bandwidth_misses_dirty`` (miss streams over 5,600 dirty SRAM and MRAM lines, R
+       channel 82.0% and W channel 82.2% at 60-cycle memory)
    * - B5. Read-modify-write streams over resident MRAM lines need 0.15 MRAM writes per cycle
        per bank against 0.1.
      - medium

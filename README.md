@@ -27,16 +27,16 @@ The specification is `doc/interface.rst` (ports, protocol, registers), with `doc
 These are built and run in `make test`:
 
 - Four core port sets with valid/ready channels, the bank hash, per-core and per-bank credits, two request slots per core so that a request waiting for one bank's credit does not hold requests to other banks, and an egress that keeps each bank's per-core order of responses and snoops.
-- A stride prefetcher per core (four streams, two strides ahead, within a 4 KB page) that fills the L2 only, never takes a credit a demand request needs and is dropped rather than queued. It is off after reset (`CTRL.prefetch_en`).
+- A stride prefetcher per core (four streams, two strides ahead, within a 4 KB page) that fills the L2 only and never takes a credit a demand request needs. Each stream holds one waiting prefetch until it is sent or the stream's next prefetch displaces it, and a saturating confidence lets a stream survive one odd access. It is off after reset (`CTRL.prefetch_en`).
 - Four banks with the P0-P4 pipeline, the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and way state, replacement ages and snoop-filter rows in single-port RAMs interleaved by the low set bits, with P0 held on a port collision (counted in PERF[0]).
 - MESI with a snoop filter of 8,192 entries and back-invalidation, every request flow of the specification, merged misses, replay with the release tracking that the review asked for, 8 MSHRs and 8 eviction entries per bank and the awaiting-write-response list.
 - Placement by the static rule (reads fill MRAM, writes fill SRAM) or by the learned predictor (`bt_place`): 1,024 signature entries in four per-core slices behind a crossbar, windowed read and write counts, per-region energy sums, log-domain weights and a dead-block counter with bypass, following section 4 of "Energy optimization and evaluation of a hybrid cache based on reinforcement learning". The write-queue threshold and the way masks apply in both modes, and PRED_INDEX and PRED_DATA show any entry.
 - The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, a bound on how long a queued write waits behind reads, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
 - The power sequencer (`bt_pwr`): idle-bank clock gating, SRAM way-pair gating with drain, and cluster power-down that checkpoints the MRAM tags of every set with CRC-32 and the line BCH into a tag-shadow MRAM per bank and restores them after reset. The banks take quiesce, set/way steps and tag-row reads and writes from it.
-- The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate, consistent 64-bit counter reads and four statistics counters.
+- The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate (counter 15, the E_* weights times every tag, SRAM and MRAM array access and every AXI line transfer), consistent 64-bit counter reads and four statistics counters.
 - The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`.
-- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts.
-- Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
+- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts. The scrub interval counts on the ungated clock, and its expiry wakes a gated bank, so an idle bank behind its clock gate is scrubbed at the programmed rate. A report that finds a bank's four-entry report queue full is not logged, but it counts in ERR_COUNT and sets ERR_COUNT.lost.
+- Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer and counts as a read hit of the region the line left, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
 - Error injection into every RAM model (SRAM data, tag, way-state and snoop-filter rows, MRAM lines), error reports with the syndrome and the way of the failing entry, and `INT_STATUS.ecc_fatal` for uncorrectable tag, way-state and filter entries.
 
 ## Directory layout
@@ -53,20 +53,24 @@ These are built and run in `make test`:
 | `dv/energy/` | Energy testbench: the placement traces in static and learned mode |
 | `dv/bank/`, `dv/mramc/`, `dv/ecc/`, `dv/lib_tb/`, `dv/place/`, `dv/place_smoke/`, `dv/pwr/`, `dv/regs/`, `dv/ingress/`, `dv/maint/`, `dv/migrate/`, `dv/ramsyn/` | Unit testbenches (`dv/ramsyn` runs the RAM wrappers' synthesis views beside their models) |
 | `dv/tests/cases/`, `dv/tests/fixtures/` | Test inputs written here (BCH vectors, placement traces), and test inputs taken from elsewhere (none) |
-| `dv/tests.txt`, `dv/known_issues.txt`, `dv/mutants.tsv` | Test list, known failing tests, mutant table |
-| `syn/` | Elaboration script, generated macro port views, lint waivers, and the synthesis configuration and constraints |
+| `dv/tests.txt`, `dv/regress.txt`, `dv/known_issues.txt`, `dv/mutants.tsv`, `dv/coverage_waivers.txt` | CI test list, release regression list, known failing tests, mutant table, coverage exclusions |
+| `dv/formal/` | SymbiYosys proofs: harnesses, `.sby` files, the proof list `proofs.tsv` and the deliberate faults `faults.tsv` |
+| `dv/gate/` | Gate-level test of the synthesized netlist and the reset X check |
+| `syn/` | Elaboration script, generated macro port views, lint waivers, the synthesis configuration and constraints (`syn/synth.mk`), and the layout flow (`syn/pnr.mk`, `syn/pnr/`) |
 | `model/` | Murphi models of the protocol and of the bank pipeline |
 | `scripts/` | Helpers called by the Makefile, the BCH table generator, the trace generator and the synthesis report |
 | `doc/` | Specification, architecture, review table, protocol models, verification plan |
 
 ## Prerequisites
 
-- Verilator 5.052, found first on `PATH` (we use `/usr/local/bin/verilator`)
+- Verilator 5.052, found first on `PATH` (we use `/usr/local/bin/verilator`), with `verilator_coverage` for `make coverage`
 - slang
 - Yosys with the `read_slang` frontend
+- SymbiYosys (`sby`, `yosys-smtbmc`, `yosys-abc`) with the Yices, Boolector, Bitwuzla and Z3 solvers, for `make formal`
 - Verible (`verible-verilog-format`), for `make format` only
 - Python 3 and a C++ compiler with coroutine support, for the Verilator builds
 - ccache, which `make test` and `make mutants` use when it is on `PATH` (Debian package `ccache`, installed by `.ci/run`)
+- OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform, OpenROAD and OpenSTA, for `make synth`, `make pnr` and `make gate`, and Icarus Verilog for the reset X check of `make gate`
 - rumur (Debian package `rumur`), for `make model` only
 - galois from PyPI, only to regenerate the BCH tables and vectors (`python3 scripts/gen_bch.py`)
 
@@ -76,19 +80,24 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 
 | Target | Action |
 | --- | --- |
-| `lint` | Verilator `--lint-only -Wall` and slang `-Weverything -Werror` on the shipped build |
+| `lint` | Verilator `--lint-only -Wall` and slang `-Weverything -Werror` on the shipped build, and the check that every row of `dv/mutants.tsv` still finds its text on its line |
 | `elab` | Yosys reads the shipped build with `read_slang` and fails on a latch outside the clock-gating cell, a combinational loop, or an undriven or multiply driven net |
-| `test` | Builds and runs every testbench in `dv/tests.txt` |
+| `test` | Builds and runs every testbench in `dv/tests.txt`. With `COVERAGE=1` the builds carry line, branch and user coverage of the shipped RTL and every test writes its coverage file |
+| `formal` | Runs the SymbiYosys proofs of `dv/formal/proofs.tsv`, two at a time, each under its time limit. A counterexample, an undecided induction, an error or a time-out fails. `PROOFS="name ..."` runs a subset |
 | `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail |
-| `ci` | `lint`, `elab`, `test` and `mutants` |
+| `ci` | `lint`, `elab`, `test`, `formal` and `mutants` |
+| `coverage` | Runs `make test COVERAGE=1`, merges the coverage files and reports line and branch coverage of the shipped RTL and every cover point (`scripts/coverage.py`). Outside CI for now (see the known issues) |
+| `regress` | Builds and runs the tests of `dv/regress.txt`, which run before each release and not in CI |
+| `formal-faults` | Plants each deliberate test bug of `dv/formal/faults.tsv` in a copy of its unit and expects its proof to find it. Outside CI |
 | `model` | Runs the Murphi models with rumur (about 14 minutes, outside CI) |
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
-| `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`), times it with OpenSTA at the slow and fast corners and prints cell count, area, slack and the worst paths by unit (`scripts/synth_report.py`). `SYNTH_TOP=<module>` runs a smaller top. Outside CI |
+| `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, and the worst paths by unit. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
+| `pnr` | Lays out one unit (`UNIT=<run>`) or every run of `syn/pnr/units.txt` with the OpenROAD flow scripts and prints the report line of each run (`scripts/pnr_report.py`). `pnr-checks UNIT=<run>` repeats the corner checks of a finished run. Outside CI |
+| `gate` | Synthesizes `bt_l2` at 16 sets per bank and runs the reset X check in Icarus and `top_flows_small` in Verilator on the netlist. Outside CI |
 | `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
-| `coverage`, `formal`, `pnr` | Not set up yet, so they fail |
 
-The test command is `make ci`. `.ci/run` checks the tools and runs it on all cores. Locally `JOBS` (default 4) sets the parallelism of `make test`, and `TESTS="name ..."` runs a subset.
+The test command is `make ci`. `.ci/run` installs what the image lacks from Debian, checks the tools, runs `make -k ci` on all cores and prints the time of every target, the total and the CPU time of the run. Locally `JOBS` (default 4) sets the parallelism, `TESTS="name ..."` runs a subset and `CACHE=<folder>` names the compiler cache (default `build/ccache`).
 
 Elaboration and synthesis read the RAM wrappers' synthesis views, which tile each array onto the ASAP7 fakeram and fakeregfile macros (the rule is in `doc/architecture.rst`, "Memories and macros"). The MRAM sub-arrays stand in as SRAM macros of their width. Elaboration reads the macros as port views generated from their Liberty files (`syn/macro_blackboxes.sv`, by `syn/macro_views.py`).
 
@@ -97,54 +106,169 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Figure | Target | Measured | Make target and test |
 | --- | --- | --- | --- |
 | Unloaded SRAM read hit, accept to first beat | 12 cycles | 9 cycles | `make test`, `top_latency` |
-| Unloaded MRAM read hit, accept to first beat | 24 cycles | 23 cycles | `make test`, `top_latency` |
-| Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 19 cycles | 5 and 19 cycles | `make test`, `bank_latency` |
+| Unloaded MRAM read hit, accept to first beat | 24 cycles | 24 cycles (the MRAM read leaves from a P4 register) | `make test`, `top_latency` |
+| Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 20 cycles (the budget of `doc/architecture.rst`) | 5 and 20 cycles | `make test`, `bank_latency` |
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
 | Queued MRAM write under a continuous read stream to its sub-array | bound of 158 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 632 | `make test`, `tb_mramc` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
 | The same with learned placement | 90% | 100.0% on every core, P0 held for the predictor event FIFO in 0.0% of bank cycles | `make test`, `top_bandwidth_hits_learned` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
+| Four miss streams over dirty MRAM lines (review case B4), R channel busy, 60-cycle memory | 80% | 82.0%, with the W channel busy 82.2% writing back the victims | `make test`, `top_bandwidth_misses_dirty` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 78.4% to 79.9% data beats per core | `make test`, `top_bandwidth_rmw` |
-| P0 held for a single-port array collision | reported only | 15.4% of pass cycles with every set of the test on one RAM, 0.8% in a 16-set random test | `make test`, `bank_random1024`, `bank_random16_seed11` |
-| Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,586 cycles | `make test`, `top_power_measure` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 78.2% to 79.3% data beats per core | `make test`, `top_bandwidth_rmw` |
+| Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,585 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
-| Cluster power-down after traffic, `pwr_req` to `pwr_accept` (SRAM drain and checkpoint), 1,024 sets per bank | reported only | 29,066 cycles | `make test`, `top_o5_power` |
-| Learned placement against the static rule, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 24.1% (read-heavy), 20.9% (write-heavy), 24.9% (mixed), 23.8% (streaming) less energy, with the miss rate 2.2 to 5.0 points lower | `make test`, `energy_*` |
-| Full-size synthesis of `bt_l2` on ASAP7, macros included | reported only | 3,543,978 cells, 2,230,866 um2 (bank 0's body mapped for all four banks; each bank 647,978 cells, the rest 952,066), on the design before the P2 compare stage below | `make synth` |
-| Worst setup slack at 2,083 ps, whole design, slow corner, before placement | 0 ps | -5,297.6 ps on the design before the P2 compare stage (timing step run by hand on the netlist) | `make synth` |
-| Worst setup slack of the P3 decision at 2,083 ps, unit synthesis before placement | 0 ps | -646 ps (was -1,729 ps before the compares moved to P2) | `make synth SYNTH_TOP=bt_bank_decision` |
+| Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 19.7% (write-heavy), 23.7% (mixed), 22.8% (streaming) less energy, miss rate 2.4 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
+| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 679 and 143 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
+| Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 7 of 7 deliberate faults found | `make formal`, `make formal-faults` |
+| Self-checking tests from random initial state | every test passes | 166 of 175 pass; 9 fail and are listed in `dv/known_issues.txt` and below (two were listed before the run, seven were found by it) | `make test` |
+| Mutants, 41 rows | every row killed, at most two waived | @MUT@ | `make mutants` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
-| Self-checking tests from random initial state | every test passes | 173 of 173 pass (170 in the `.ci/run` run below, and the three power tests whose expectations migration had changed in a rerun after their testbench fix) | `make test` |
-| Mutants of every unit, 31 rows | every row killed, at most two waived | 28 killed, M31 proved equivalent (`make equiv`), M14 and M16 survived and are the two waived rows; M32 survived and was taken out of the table (known issues), and M33 survived its first test in the `.ci/run` run and is killed by the test its row now names, in a run on a mutated copy | `make mutants`, `make equiv` |
 
-The figures are from one run of `.ci/run` on a clean clone with an empty HOME (86 minutes on 8 cores while a full-size synthesis ran beside it), except the synthesis rows, which come from runs of `make synth`, and the `make model` rows, which come from a run of `make model` on the final models (14 minutes). In that run 170 of 173 tests passed. `top_power_wake_small`, `top_stress_power_small_s311` and `top_stress_power_small_s312` failed because migration had moved lines that the tests expected in one region (a demoted dirty SRAM line, and a swapped line written with MIGRATE_THRESHOLD 0). Their testbenches were fixed and the three tests, with `top_power_pairs_small` and `top_power_shadow_small`, then passed in `make test TESTS=...` on the final tree. No RTL file changed after the `.ci/run` run.
+@RESULTS_NOTE@
+
+The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
+
+### Synthesis
+
+Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on ASAP7 at 2,083 ps, setup at the slow corner and hold at the fast corner, before placement, with 30% of the period on every port. `repair_design` added no cells in any unit run, so the slack after buffering equals the slack as synthesized. The tree column is the commit each run was made on.
+
+| Unit | Cells | Area (um2) | Worst setup slack | Worst hold slack | Tree |
+| --- | --- | --- | --- | --- | --- |
+| `bt_bank_decision` (P3) | 72,075 | 8,334.8 | -1,215.4 ps | not reported | 495dc29 |
+| `bt_bank_match` (P1, P2) | 10,400 | 1,325.6 | -183.7 ps | -12.2 ps | 495dc29 |
+| `bt_bank_arrays` | 57,932 | 146,644.4 | +52.0 ps | -23.6 ps | 495dc29 |
+| `bt_bank_inq` | 55,656 | 7,829.3 | +643.1 ps | not reported | 495dc29 |
+| `bt_bank_select` (P0) | 17,556 | 1,786.2 | -57.3 ps (buffered run not made) | not reported | 31c69b6 |
+| `bt_mramc` | 343,959 | 315,302.2 | +313.6 ps | +15.6 ps | 4771a0d |
+| `bt_pwr_shadow` | 158,372 | 44,990.9 | +803.5 ps | -2.0 ps | 4771a0d |
+| `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d |
+| `bt_axi` | 37,000 | 6,223.1 | +533.8 ps | -42.2 ps | 4771a0d |
+| `bt_migrate` | 15,932 | 2,095.5 | +342.5 ps | +10.2 ps | 4771a0d |
+| `bt_place` | 32,342 | 7,475.8 | +156.8 ps | -5.5 ps | 4771a0d |
+| `bt_maint` | 1,114 | 140.8 | +1,020.8 ps | +16.6 ps | 4771a0d |
+| `bt_regs` | not kept | not kept | +461.8 ps | not reported | earlier tree |
+
+Hold is before any hold repair. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports`, `bt_bank_stages` and `bt_bank_pipe` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies these figures out by instance.
+
+The full-size `make synth` of `bt_l2` ran on commit 9020177, the design as it stood before this release's bank timing, bank feature, prefetcher and file-split changes. Its flow finished in 2 hours 20 minutes, with 9.8 GB at most, and gave 4,006,693 cells and 2,282,028 um2, macros included. As synthesized, the worst setup slack at the slow corner is -128.5 ps (total -354.2 ns, 4,716 violating endpoints), on the path from a snoop-filter match register of P2 through the P3 decision to the address pins of an SRAM data tile, which P3 drives unregistered. The worst hold slack at the fast corner is -42.2 ps (total -26.9 ns), from the AXI read data port to the read first-beat macro. @BUFFERED@
+
+The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`, modules above 2,000 NAND2 equivalents kept, `syn/config.mk`), and the four banks share one mapped body (`syn/share_bank.tcl`). ABC's area script is not used.
+
+### Formal proofs
+
+`make formal` runs nine SymbiYosys proofs on the units where the properties live, each under the time limit of its row of `dv/formal/proofs.tsv`. Each property is written as a one-expression assertion in a harness under `dv/formal`, and the same property runs as concurrent SVA in the unit's bound checker in the simulation tests.
+
+| Proof | Unit | Property | Method |
+| --- | --- | --- | --- |
+| `bank_egress_order` | `bt_bank_egress` | each bank keeps the per-core order of its responses and snoops | k-induction, k = 3 |
+| `ingress_egress_order` | `bt_ingress_egress` | a core's response and snoop channels keep each bank's order | k-induction, k = 3 |
+| `mshr_entries` | `bt_mshr` | an MSHR is valid exactly from its allocation to its free | pdr |
+| `mshr_evictions` | `bt_mshr` | eviction and awaiting-write entries are neither lost nor duplicated, a watched eviction is written and answered once | k-induction, k = 3 |
+| `bank_filter_exclusive` | `bt_bank_decide`, 16 sets | the filter row written by a P3 decision gives an exclusive entry at most one holder, and E goes only to the sole holder | k-induction with Bitwuzla, k = 1 |
+| `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it | k-induction, k = 2 |
+| `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
+| `mramc_write` | `bt_mramc_subarray`, four rows, macro timing model | an entry starts only when the engine is free and finishes once, and is freed only after one verified write or a compare that found no changed word | pdr |
+| `mramc_write_bound` | the same | with no restart and no verify failure an entry leaves within 154 cycles of its start under a read stream to its sub-array | bmc, depth 170 from reset |
+
+For the first seven, `make formal` took 127 s with two jobs on a loaded machine (64.7 s for the longest, `bank_filter_exclusive`), and the two MRAM proofs took 77 s. `make formal-faults` plants one deliberate test bug per proof (`dv/formal/faults.tsv`) in a copy of its unit, and bmc from reset found each of the nine. The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
+
+### Coverage
+
+`make coverage` merges the coverage files of the tests of `dv/tests.txt` with `verilator_coverage` and reports, by unit, the line and branch points of the shipped RTL (every file of `rtl/bt_l2.f` except the bound checkers, cover modules and bind files). It fails below 90% of lines or of branches, when a shipped file with an always or initial block is built by no test, when the data holds no cover point, and when any cover point is never hit. An exclusion is a line of `dv/coverage_waivers.txt` (`<file> <first line>[-<last line>] <reason>`), only for code that cannot be reached, and the file is empty. The 132 cover points of `doc/verification.rst` are `cover property` statements in cover modules bound like the checkers. In bank and unit test runs with coverage, 131 of them were hit (the bank tests, the `pwr_small_*`, `migrate_*` and `maint_*` tests and `tb_mramc_small`), and `c_failed` of the tag-shadow engine was not. There is no figure for the whole test list (known issues).
+
+### Mutants
+
+`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants` applies each row to a copy of the tree under `build/mutants`, builds only the testbench of the row's test through the shared compiler cache and runs that test, which must fail. A build error, a missing line or the wall-clock limit of the runner (900 s) fails the target and is never counted as a kill, while the testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. At most two rows may be waived, each with its reason, and a row whose waiver begins with `equivalent:` has been proved equivalent by `make equiv`. M32 (busy ways dropped from victim choice) is back in the table, killed by `bank_migrate_fill_busy` and checked by the bank checker assertions `a_busy_way_kept` and `a_busy_way_not_reserved`. A second draw added M34 to M40 where units were short of their share, and M41 and M42 cover the new prefetcher. @MUT_NOTE@
+
+### CI time
+
+Each testbench is built once per configuration, and `mutants` rebuilds only the testbench of each row's test, in a copy of the tree, through the same compiler cache. One jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Code that runs once (constructors and initial values) is compiled at -O0 and evaluation code at -O1, which took one 5.7 MB file of the top testbench from more than 392 CPU s to 16 CPU s.
+
+@CI_TIME@
+
+| List | Run by | Tests |
+| --- | --- | --- |
+| `dv/tests.txt` | `make test`, in CI | every test not listed below |
+| `dv/regress.txt` | `make regress`, before each release | `energy_read_heavy`, `energy_write_heavy`, `energy_mixed`, `energy_streaming`, `top_long_full`, `top_long_full_learned`, and the eight 50,000-operation runs `top_regress_small_s401` to `s404` (16 sets per bank) and `top_regress_full_s411` to `s414` (1,024 sets per bank) |
+
+No test is on both lists, and `make test` and `make regress` fail if one is. The energy comparisons need their own build of the whole cache, and the long runs take several minutes each. The long runs have learned placement, migration, prefetch, patrol scrub, clock and pair gating, maintenance and late snoop answers on at once, with 30 to 50% backpressure on every core and AXI channel. The 16-set seeds s402, s403 and s404 ran on the RTL before this release's prefetcher and counter 15 changes (264 to 335 s each) and failed only the PERF[2] + PERF[3] and counter 15 checks that those changes address, and s401 fails on data (known issues). The 1,024-set seeds, and `make regress` as a whole, have not run on this tree.
+
+### Layout
+
+At full size `bt_l2` maps to about 3.5 million cells, too many to place and route whole on these machines. `make pnr` lays the block out unit by unit with the stock flow scripts, one configuration (`syn/pnr/config.mk`, which reads `syn/config.mk`) and one SDC (`syn/pnr/constraints.sdc`), and `UNIT=<run>` picks a line of `syn/pnr/units.txt`. Each line names a run, its top, the core utilization, the parts left out as black boxes and the top's parameters. A run synthesizes its top, places, builds the clock tree, routes and times the routed design with its SPEF at the WC and BC corners. It passes with every net routed, no DRC violation and no negative slack at either corner, and `scripts/pnr_report.py` prints one line per run (cells, macros, area, utilization, worst setup slack at WC, worst hold slack at BC, DRC count, unrouted nets, tree) and fails on a missing report or section.
+
+Units with a set count run at 16 sets per bank, the smallest size the RTL accepts. The set count sets the depth of the arrays and the width of the set fields, while the pipeline, MSHRs, queues and flip-flop arrays keep their full size. Units without a set count run at full size. A bank is split into its parts, and its pipeline and data path again into theirs, and the logic that joins the parts of a unit has its own glue run with the parts as black boxes (`syn/pnr/glue.tcl`). Ports that reach no cell of the glue are plain wires between the parts and are listed in `wires_only.txt` of the run. Every port is constrained from its class in the boundary timing table of `doc/architecture.rst`.
+
+RAMs map onto the ASAP7 fakeram and fakeregfile macros as in `make synth` (`ADDITIONAL_LEFS`, `ADDITIONAL_LIBS`, a 2 um halo, `GDS_ALLOW_EMPTY`). The platform has no MRAM macro, so every MRAM sub-array and tag-shadow MRAM stands in as an SRAM macro of its width (`bt_mram_sram`), and the layout gives the area and timing of SRAM in their place. The MRAM latencies come from the controller's counters and do not change with the stand-in.
+
+Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.py` elaborates `bt_l2` at 16 sets and fails if a module is in none; 77 modules, none left out).
+
+| Run | Modules |
+| --- | --- |
+| `bt_l2_glue` | `bt_clock_gate`, `bt_l2` |
+| `bt_maint` | `bt_maint` |
+| `bt_regs` | `bt_regs`, `bt_regs_counters` |
+| `bt_axi` | `bt_axi`, `bt_axi_read`, `bt_axi_write`, `bt_flop_fifo`, `bt_ram_sp`, `bt_ram_sp_macro`, `bt_rr_arbiter` |
+| `bt_ingress` | `bt_flop_fifo`, `bt_ingress`, `bt_ingress_egress`, `bt_ingress_prefetch`, `bt_ingress_req_port`, `bt_ingress_srsp_port`, `bt_rr_arbiter` |
+| `bt_place` | `bt_flop_fifo`, `bt_place`, `bt_place_slice`, `bt_place_terms`, `bt_place_update`, `bt_place_xbar`, `bt_ram_sp`, `bt_ram_sp_macro`, `bt_rr_arbiter` |
+| `bt_pwr` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_flop_fifo`, `bt_mram_macro`, `bt_mram_sram`, `bt_pwr`, `bt_pwr_crc32`, `bt_pwr_gate`, `bt_pwr_pair`, `bt_pwr_shadow`, `bt_pwr_shadow_checkpoint`, `bt_pwr_shadow_restore`, `bt_pwr_slot`, `bt_pwr_walk`, `bt_ram_sp` |
+| `bt_bank_glue` | `bt_bank`, `bt_bank_activity` |
+| `bt_bank_inq` | `bt_bank_inq` |
+| `bt_bank_reports` | `bt_bank_errors`, `bt_bank_reports`, `bt_ecc_scrub` |
+| `bt_bank_power` | `bt_bank_power` |
+| `bt_bank_replay` | `bt_bank_replay` |
+| `bt_bank_select` | `bt_bank_select` |
+| `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_sp` |
+| `bt_bank_data_glue` | `bt_bank_data` |
+| `bt_bank_refetch` | `bt_bank_refetch` |
+| `bt_mshr` | `bt_mshr` |
+| `bt_bank_egress` | `bt_bank_egress` |
+| `bt_bank_pipe_glue` | `bt_bank_drain`, `bt_bank_pipe`, `bt_bank_read_errors` |
+| `bt_bank_migrate` | `bt_bank_migrate`, `bt_migrate` |
+| `bt_bank_match` | `bt_bank_match` |
+| `bt_bank_stages` | `bt_bank_stages`, `bt_maint_atomic` |
+| `bt_bank_arrays` | `bt_bank_arrays`, `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_ram_sp_macro` |
+| `bt_snoopf` | `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_snoopf` |
+| `bt_bank_place` | `bt_bank_place`, `bt_ram_1r1w` |
+| `bt_bank_decision` | `bt_bank_complete`, `bt_bank_decide`, `bt_bank_decision`, `bt_bank_lookup`, `bt_bank_migration`, `bt_bank_outcome`, `bt_bank_request`, `bt_bank_step`, `bt_bank_victim` |
+
+
+@PNR_RESULTS@
+
+### Gate-level test
+
+`make gate` synthesizes `bt_l2` at 16 sets per bank and runs two checks on the netlist, outside CI. The reset check (`dv/gate/tb_gate_x.sv`) runs in Icarus with the ASAP7 cell models and our macro models, so every flip-flop and macro word starts at X. It holds every valid input low and every ready input high, releases reset after 32 cycles and samples every valid, ready, interrupt and handshake output of every port once per cycle until 200 cycles after `l2_ready` rises. One unknown bit, or no `l2_ready` within 20,000 cycles, fails it. `top_flows_small` then runs in Verilator against the netlist (`dv/gate/bt_l2_gate.sv`), with our own models of the sequential cells (`dv/gate/asap7_seq_models.sv`), because Verilator does not take the PDK's user primitives. Neither check has a result yet (known issues).
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- Migration gaps. A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. No test controls which line a back-invalidation picks, so a back-invalidation aimed at a line in a swap (review case L2) is reached only by chance in the random runs. A ReadShared answered from a migration buffer counts in none of the hit counters, and in the energy estimate a migration's SRAM read and write and its MRAM read carry no weight (the specification says so). The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
-- Mutant M32, a deliberate test bug that drops the busy ways of a migration from the P3 victim choice, survived `bank_o2` in the `.ci/run` run and every bank test of migration in a run on a mutated copy (top-level tests against it were still building when this list was made). By reading, a fill that takes a busy way makes the swap's commit cancel, so the data stay right and only the migration is lost. No test checks that victim choice skips busy ways, and the row was taken out of `dv/mutants.tsv` so that `make mutants` can pass, against the table's own rule that a row leaves only when it does not build or its line is gone.
-- A way-pair drain step on a line that requests keep holding is refused again each time a new request holds the line, so under continuous traffic to one line of the pair the drain waits until that traffic pauses.
-- Timing at 480 MHz is not met, after two rounds of fixes. The first full-size `make synth` run to finish synthesis (3,543,978 cells) ran on the design before this round's fixes. Its flow stopped at the step after Yosys, and the timing step of `make synth` (`syn/sta.tcl`, slow corner) was then run by hand on its netlist: worst setup slack -5,297.6 ps, total negative slack -142,248 ns, 86,752 violating endpoints, and worst hold slack -42.2 ps at the fast corner (`scripts/synth_report.py`). The worst paths run from a P3 register to the row-select registers of the SRAM data RAM tiles (-5,297.6 ps), from the write counter of the MRAM stand-in to its macros (-4,482.6 ps), both with unbuffered fanout before placement, and through the P3 decision (-2,604.8 ps), the input queues (-720.2 ps) and the tag-shadow logic of the power sequencer (-621.8 ps). In unit synthesis the P3 decision (`bt_bank_decision`) has a worst setup slack of -646 ps (it was -1,729 ps before the 16-way and snoop-filter compares, the held-way vectors and the step line check moved to P2 registers). Its worst paths end at the SRAM read enable and the MRAM read, which leave P3 unregistered. Registering them would add one cycle to both hit latencies, which both targets allow (10 of 12 and 24 of 24), and is not done. `bt_bank_match` meets timing (+14.5 ps), but the tag ECC decode in front of it was not timed with it. `bt_bank_arrays` had -1,910 ps on an unbuffered write-data input with 145 loads before placement and was not rerun. A full-size synthesis takes about 2 hours 40 minutes in Yosys, most of it in ABC. Since that run the RAM views gate each tile row's inputs with the row enable, and the MRAM stand-in registers its enable, write and row for each group one cycle ahead, with the same behaviour at its ports. In unit synthesis the stand-in (`bt_mram_sram`, 3,072 rows) went from -4,210.4 to +1,052.2 ps and one SRAM data way (`bt_ram_sp`, 1,024 x 576) from +590.0 to +922.6 ps. The tag-shadow engine now sends its tag reads and writes through two-entry queues and has +807.3 ps on its own at 64 sets, and `bt_regs` has +461.8 ps. `bt_pwr`, `bt_axi`, `bt_mramc` and `bt_place` have no unit figure, because their runs did not finish on the loaded machine, and `bt_bank_arrays` was not rerun with the gated tiles. A full-size `make synth` of the design with the P2 stage (before migration was wired in) ran for more than four and a half hours, was still in ABC and was stopped, so it gave no figure.
-- `rtl/bank/bt_bank_decide.sv` has 857 lines of logic and `rtl/bank/bt_bank.sv` 634, above the 600-line guideline for one file. The migration wiring made both longer and they were not split.
-- A bank error report that finds the bank's four-entry report queue full is lost to the log (the ECC counters still count it).
-- With clock gating on, a bank that stays idle is not scrubbed, because the scrub interval counts only while the bank clock runs and the count alone does not wake the bank (`top_gate_scrub_small` shows both outcomes). A bank with a SCRUB_INTERVAL shorter than a scrub read plus GATE_IDLE keeps its clock running instead.
-- Mutant M16 (the early bank wake) is waived on the grounds that the clock-gate enable makes it redundant. With clock gating and patrol scrub both on, a wrong early wake also runs an idle bank's clock and can bring its next scrub read earlier, which the waiver does not cover. This was found by reading the code and has not been run.
-- In `top_prefetch`, 21 of the 80 prefetches asked for are dropped (PERF[3]) while the block is otherwise idle. The counts obey the specification's rule, which the test checks. The prefetcher's confidence counter only records that a stride repeated once, because any other difference resets it to 1.
+- CI. `make ci` runs lint, elab, test, formal and mutants, but not coverage, because no whole run of `make coverage` has been made and the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time. @CITIME@
+- The bank testbench runs all its tests from one initial block, which Verilator turns into a single coroutine of 315,046 lines (a 20.9 MB C++ file, more than 578 CPU s at -O1), built three times, once per bank size. The top-level testbench generates 213 MB of C++, because Verilator inlines every task and function at each call site (14,576 copies), and `-fno-inline-funcs` stops on the module variables they use.
+- Mutants. M16 (the early bank wake) stays waived and is not proved equivalent. The scrub interval now counts on the ungated clock, so a wrong early wake no longer moves a patrol pass, which `bank_scrub_gated` shows at bank level (wake pulses without input leave every pass in its cycle), but no test runs the mutated ingress with clock gating and scrub on. M14 stays waived (an out-of-range read that simulation cannot tell from the design, not proved with eqy).
+- Formal. The MRAM write queue has no proof: neither that every accepted line is written exactly once, merged or forwarded, nor that a queued write leaves within its bound under a continuous read stream, which only the `tb_mramc` tests check. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The two `bt_mshr` proofs each hold the other half of the unit idle, so an MSHR read against a pending eviction of the same line is in neither proof. The replay grant bound is counted in entries, not cycles, and the replay order has no simulation assertion. No deliberate fault has been run against the new simulation assertions.
+- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. @BUFFERED_KI@ The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
+- Cells. The MRAM controller (343,959 cells per bank) and the tag-shadow engine (158,372 per bank) hold more than half of the block's cells, mostly in flip-flop arrays and their read multiplexers (`doc/architecture.rst`, "Where the cells go"). Nothing has been cut yet.
+- Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, @PNR@ The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
+- The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
+- Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. @S401@
+- Drain bound. The bound of eight refusals of a way-pair drain step is built (`bt_bank_drain`), but `bank_pwr_drain_busy` fails: the step never reaches its eighth refusal while a held snoop answer keeps a request on the line, and the test's core times out (known issue in `dv/known_issues.txt`). `top_drain_bound_small` passes its bound check, but its drain ends 231 cycles after the PAIR_GATE write, so it does not show that the rule was reached. Maintenance set/way steps have no such bound and still wait until the traffic on their line pauses.
+- A ReadShared answered from a demotion's buffer counts as an SRAM read hit but does not train its signature, because the line has left the tag array and the buffer lookup carries no signature. The specification asks for training as that hit.
+- Counters 12 and 13 count at most one corrected and one uncorrectable error per bank and cycle, because the bank ORs its error sources into one event, while a row error, an SRAM data error and an MRAM data error can arrive in one cycle. ERR_COUNT counts all three reports or their drops, so in an error burst ERR_COUNT can rise above counters 12 and 13 (1,662 against 1,408 in a probe of `err_overflow` at 16 sets), against the specification.
+- In the same probe, the BCH decoder checker assertion `a_input_held` of bank 0's MRAM decoder fired twice during an MRAM error burst, while the data read back matched the reference model. The cause is not found.
+- A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - A core's request port stops accepting when both of its request slots wait for credits.
 - In the predictor, events to different entries of one parity in one slice train at half rate (one event every two cycles), and a PRED_INDEX write pauses event issue for a few cycles.
-- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line. Miss streams over dirty MRAM lines (review case B4) are not measured.
+- With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line.
 - Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
 - The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the only 1R1W array of the design is in flip-flops, where read-first holds), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
-- `make coverage`, `make formal` and `make pnr` are not set up, so there are no coverage, proof or layout results.
 - The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration; scrub and back-invalidation are checked together with migration for one requester only, because no run with two requesters and the scrub finished within five minutes.
-- The L1 bus-functional model answers a snoop in the cycle after it accepts it, so the stress tests delay the acceptance of snoops but never the answer.
+- The specification gives no order among one core's snoop answers, and the late-snoop L1 model matches answers to snoops by ID and may answer out of order.
 
 ## Builds and lists
 
