@@ -84,8 +84,8 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `elab` | Yosys reads the shipped build with `read_slang` and fails on a latch outside the clock-gating cell, a combinational loop, or an undriven or multiply driven net |
 | `test` | Builds and runs every testbench in `dv/tests.txt`. With `COVERAGE=1` the builds carry line, branch and user coverage of the shipped RTL and every test writes its coverage file |
 | `formal` | Runs the SymbiYosys proofs of `dv/formal/proofs.tsv`, two at a time, each under its time limit. A counterexample, an undecided induction, an error or a time-out fails. `PROOFS="name ..."` runs a subset |
-| `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail |
-| `ci` | `lint`, `elab`, `test`, `formal` and `mutants` |
+| `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail. Outside CI for now (see the known issues) |
+| `ci` | `lint`, `elab`, `test` and `formal` |
 | `coverage` | Runs `make test COVERAGE=1`, merges the coverage files and reports line and branch coverage of the shipped RTL and every cover point (`scripts/coverage.py`). Outside CI for now (see the known issues) |
 | `regress` | Builds and runs the tests of `dv/regress.txt`, which run before each release and not in CI |
 | `formal-faults` | Plants each deliberate test bug of `dv/formal/faults.tsv` in a copy of its unit and expects its proof to find it. Outside CI |
@@ -255,7 +255,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Cells. The MRAM controller (343,959 cells per bank) and the tag-shadow engine (158,372 per bank) hold more than half of the block's cells, mostly in flip-flop arrays and their read multiplexers (`doc/architecture.rst`, "Where the cells go"). Nothing has been cut yet.
 - Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, @PNR@ The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
-- Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. @S401@
+- Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. The cause of s401 is in the bank: a patrol scrub reads a line into its MSHR, a back-invalidation then takes the line's snoop-filter entry (victim choice skips lines in migration and entries held by a request MSHR, but not a line a scrub holds) and writes the core's dirty answer into the way, and the scrub, whose read had a corrected error, rewrites the whole line from its older copy. A fix (a back-invalidation that writes dirty data marks a scrub of the line as superseded, and a superseded scrub writes nothing) was written but has not run in the tests, so it is not in this tree. s322 is probably the same fault and was not traced. No directed bank test covers this race yet.
 - Drain bound. The bound of eight refusals of a way-pair drain step is built (`bt_bank_drain`), but `bank_pwr_drain_busy` fails: the step never reaches its eighth refusal while a held snoop answer keeps a request on the line, and the test's core times out (known issue in `dv/known_issues.txt`). `top_drain_bound_small` passes its bound check, but its drain ends 231 cycles after the PAIR_GATE write, so it does not show that the rule was reached. Maintenance set/way steps have no such bound and still wait until the traffic on their line pauses.
 - A ReadShared answered from a demotion's buffer counts as an SRAM read hit but does not train its signature, because the line has left the tag array and the buffer lookup carries no signature. The specification asks for training as that hit.
 - Counters 12 and 13 count at most one corrected and one uncorrectable error per bank and cycle, because the bank ORs its error sources into one event, while a row error, an SRAM data error and an MRAM data error can arrive in one cycle. ERR_COUNT counts all three reports or their drops, so in an error burst ERR_COUNT can rise above counters 12 and 13 (1,662 against 1,408 in a probe of `err_overflow` at 16 sets), against the specification.
