@@ -120,15 +120,17 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 19.7% (write-heavy), 23.7% (mixed), 22.8% (streaming) less energy, miss rate 2.4 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
-| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 679 and 143 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
-| Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 7 of 7 deliberate faults found | `make formal`, `make formal-faults` |
+| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
+| Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
+| Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
+| Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 9 of 9 deliberate faults found | `make formal`, `make formal-faults` |
 | Self-checking tests from random initial state | every test passes | 166 of 175 pass; 9 fail and are listed in `dv/known_issues.txt` and below (two were listed before the run, seven were found by it) | `make test` |
 | Mutants, 41 rows | every row killed, at most two waived | @MUT@ | `make mutants` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-@RESULTS_NOTE@
+The simulation figures come from one `.ci/run` on a clean clone of commit 58c419b with an empty HOME, on 8 cores shared with two layout runs, a full-size synthesis and other builds. The tree that lands differs from that commit in documents, the known-issue list, the layout run table and the formal proof files. In that run the snoop-filter proof failed because its file list lacked the files of the split decision, and `make formal` on the landing tree then passed all nine proofs in 147 s. The synthesis and layout rows name their own trees.
 
 The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -150,17 +152,17 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_migrate` | 15,932 | 2,095.5 | +342.5 ps | +10.2 ps | 4771a0d |
 | `bt_place` | 32,342 | 7,475.8 | +156.8 ps | -5.5 ps | 4771a0d |
 | `bt_maint` | 1,114 | 140.8 | +1,020.8 ps | +16.6 ps | 4771a0d |
-| `bt_regs` | not kept | not kept | +461.8 ps | not reported | earlier tree |
+| `bt_regs` | not recorded | not recorded | +461.8 ps | not reported | an earlier tree, before this release |
 
 Hold is before any hold repair. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports`, `bt_bank_stages` and `bt_bank_pipe` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies these figures out by instance.
 
-The full-size `make synth` of `bt_l2` ran on commit 9020177, the design as it stood before this release's bank timing, bank feature, prefetcher and file-split changes. Its flow finished in 2 hours 20 minutes, with 9.8 GB at most, and gave 4,006,693 cells and 2,282,028 um2, macros included. As synthesized, the worst setup slack at the slow corner is -128.5 ps (total -354.2 ns, 4,716 violating endpoints), on the path from a snoop-filter match register of P2 through the P3 decision to the address pins of an SRAM data tile, which P3 drives unregistered. The worst hold slack at the fast corner is -42.2 ps (total -26.9 ns), from the AXI read data port to the read first-beat macro. @BUFFERED@
+The full-size `make synth` of `bt_l2` ran on commit 9020177, the design as it stood before this release's bank timing, bank feature, prefetcher and file-split changes. Its flow finished in 2 hours 20 minutes, with 9.8 GB at most, and gave 4,006,693 cells and 2,282,028 um2, macros included. As synthesized, the worst setup slack at the slow corner is -128.5 ps (total -354.2 ns, 4,716 violating endpoints), on the path from a snoop-filter match register of P2 through the P3 decision to the address pins of an SRAM data tile, which P3 drives unregistered. The worst hold slack at the fast corner is -42.2 ps (total -26.9 ns), from the AXI read data port to the read first-beat macro. The timing after `repair_design` did not finish: OpenROAD reached 13.6 GB on the four-million-cell netlist and was stopped by the kernel for lack of memory while the CI run built its testbenches beside it. There is therefore no buffered figure, and `scripts/synth_report.py` has not run on this netlist.
 
 The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`, modules above 2,000 NAND2 equivalents kept, `syn/config.mk`), and the four banks share one mapped body (`syn/share_bank.tcl`). ABC's area script is not used.
 
 ### Formal proofs
 
-`make formal` runs nine SymbiYosys proofs on the units where the properties live, each under the time limit of its row of `dv/formal/proofs.tsv`. Each property is written as a one-expression assertion in a harness under `dv/formal`, and the same property runs as concurrent SVA in the unit's bound checker in the simulation tests.
+`make formal` runs nine SymbiYosys proofs on the units where the properties live, each under the time limit of its row of `dv/formal/proofs.tsv`. Each property is written as a one-expression assertion in a harness under `dv/formal`. The same properties run as concurrent SVA in the units' bound checkers in the simulation tests, except the replay order and the two MRAM proofs, whose assertions are not bound yet (known issues).
 
 | Proof | Unit | Property | Method |
 | --- | --- | --- | --- |
@@ -188,7 +190,7 @@ For the first seven, `make formal` took 127 s with two jobs on a loaded machine 
 
 Each testbench is built once per configuration, and `mutants` rebuilds only the testbench of each row's test, in a copy of the tree, through the same compiler cache. One jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Code that runs once (constructors and initial values) is compiled at -O0 and evaluation code at -O1, which took one 5.7 MB file of the top testbench from more than 392 CPU s to 16 CPU s.
 
-@CI_TIME@
+In the `.ci/run` on a clean clone of commit 58c419b (8 cores, shared with two layout runs, a full-size synthesis and other builds), lint took 35 s, elab 239 s, test 2,177 s (20 builds in 9,235 CPU s, 175 runs in 1,139 CPU s) and formal 48 s, about 42 minutes for what `make ci` runs today. The builds take nearly all of it: the two top-level testbenches took 1,836 and 1,860 CPU s and the four bank testbenches about 1,140 CPU s each. On two cores the CPU time of `make test` alone comes to 86 minutes per core, so `make ci` would take about 90 minutes there. The run went on with the mutant table, which was part of `make ci` then. @MUTTIME@
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -237,7 +239,12 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_bank_decision` | `bt_bank_complete`, `bt_bank_decide`, `bt_bank_decision`, `bt_bank_lookup`, `bt_bank_migration`, `bt_bank_outcome`, `bt_bank_request`, `bt_bank_step`, `bt_bank_victim` |
 
 
-@PNR_RESULTS@
+| Run | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Result | Tree |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `bt_maint` | 1,348 | 0 | 142.8 | 50.1% | +352.2 | +20.6 | 0 | 0 | pass | ca47515 |
+| `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.0 | +21.2 | 0 | 0 | pass | 191f9be |
+
+The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. The other 25 runs have no result yet (known issues).
 
 ### Gate-level test
 
@@ -247,13 +254,13 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI. `make ci` runs lint, elab, test, formal and mutants, but not coverage, because no whole run of `make coverage` has been made and the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time. @CITIME@
+- CI. `make ci` runs lint, elab, test and formal, and neither coverage nor mutants, against the target of all six within about 30 minutes on 8 cores. What it runs took about 42 minutes on a shared 8-core machine and would take about 90 minutes on two. The mutant table rebuilds the bank testbench for every bank row and the top-level testbench for every row tested at the top, and in the CI run it took @MUTCI@, which would have taken the run past its 120-minute limit. No whole run of `make coverage` has been made, so the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time.
 - The bank testbench runs all its tests from one initial block, which Verilator turns into a single coroutine of 315,046 lines (a 20.9 MB C++ file, more than 578 CPU s at -O1), built three times, once per bank size. The top-level testbench generates 213 MB of C++, because Verilator inlines every task and function at each call site (14,576 copies), and `-fno-inline-funcs` stops on the module variables they use.
 - Mutants. M16 (the early bank wake) stays waived and is not proved equivalent. The scrub interval now counts on the ungated clock, so a wrong early wake no longer moves a patrol pass, which `bank_scrub_gated` shows at bank level (wake pulses without input leave every pass in its cycle), but no test runs the mutated ingress with clock gating and scrub on. M14 stays waived (an out-of-range read that simulation cannot tell from the design, not proved with eqy).
-- Formal. The MRAM write queue has no proof: neither that every accepted line is written exactly once, merged or forwarded, nor that a queued write leaves within its bound under a continuous read stream, which only the `tb_mramc` tests check. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The two `bt_mshr` proofs each hold the other half of the unit idle, so an MSHR read against a pending eviction of the same line is in neither proof. The replay grant bound is counted in entries, not cycles, and the replay order has no simulation assertion. No deliberate fault has been run against the new simulation assertions.
-- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. @BUFFERED_KI@ The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
+- Formal. The MRAM proofs cover one sub-array write engine, with the macro replaced by a timing model and reads of this sub-array only. The write queue around the engines (merging into an entry, the restart of an active entry, forwarding to reads, the per-sub-array arrival order) has no proof, so "every accepted line is written exactly once, merged or forwarded" is proved only from the engine's start of an entry to its finish, and that the finishing entry is the one that started is not proved. The write bound is a bmc to 170 cycles from reset, so it holds only for an entry started in the first 15 cycles, and it assumes that the reads ahead of an aged write issue as soon as the macro is free, while reads of the other three sub-arrays share the read issue of `bt_mramc_read` and can delay them (found by reasoning, not measured). The MRAM properties were written as SVA but ran only in `tb_mramc`, `tb_mramc_small` and `bank_random16_seed11`, so they are not bound into the tests yet, and the replay order has no simulation assertion. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The two `bt_mshr` proofs each hold the other half of the unit idle, so an MSHR read against a pending eviction of the same line is in neither proof. The replay grant bound is counted in entries, not cycles. No deliberate fault has been run against the new simulation assertions.
+- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The MRAM controller (343,959 cells per bank) and the tag-shadow engine (158,372 per bank) hold more than half of the block's cells, mostly in flip-flop arrays and their read multiplexers (`doc/architecture.rst`, "Where the cells go"). Nothing has been cut yet.
-- Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, @PNR@ The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
+- Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, two pass (`bt_maint` and `bt_l2_glue`) and the other 25 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. The cause of s401 is in the bank: a patrol scrub reads a line into its MSHR, a back-invalidation then takes the line's snoop-filter entry (victim choice skips lines in migration and entries held by a request MSHR, but not a line a scrub holds) and writes the core's dirty answer into the way, and the scrub, whose read had a corrected error, rewrites the whole line from its older copy. A fix (a back-invalidation that writes dirty data marks a scrub of the line as superseded, and a superseded scrub writes nothing) was written but has not run in the tests, so it is not in this tree. s322 is probably the same fault and was not traced. No directed bank test covers this race yet.
 - Drain bound. The bound of eight refusals of a way-pair drain step is built (`bt_bank_drain`), but `bank_pwr_drain_busy` fails: the step never reaches its eighth refusal while a held snoop answer keeps a request on the line, and the test's core times out (known issue in `dv/known_issues.txt`). `top_drain_bound_small` passes its bound check, but its drain ends 231 cycles after the PAIR_GATE write, so it does not show that the rule was reached. Maintenance set/way steps have no such bound and still wait until the traffic on their line pauses.
