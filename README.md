@@ -124,13 +124,13 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
 | Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 9 of 9 deliberate faults found | `make formal`, `make formal-faults` |
-| Self-checking tests from random initial state | every test passes | 166 of 175 pass; 9 fail and are listed in `dv/known_issues.txt` and below (two were listed before the run, seven were found by it) | `make test` |
+| Self-checking tests from random initial state | every test passes | 168 of 175 pass (166 in the `.ci/run` run, and `bank_o1_write` and `bank_maint_addr` in a rerun after their testbench fix); 7 fail and are listed in `dv/known_issues.txt` and below | `make test` |
 | Mutants, 41 rows | every row killed, at most two waived | @MUT@ | `make mutants` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The simulation figures come from one `.ci/run` on a clean clone of commit 58c419b with an empty HOME, on 8 cores shared with two layout runs, a full-size synthesis and other builds. The tree that lands differs from that commit in documents, the known-issue list, the layout run table and the formal proof files. In that run the snoop-filter proof failed because its file list lacked the files of the split decision, and `make formal` on the landing tree then passed all nine proofs in 147 s. The synthesis and layout rows name their own trees.
+The simulation figures come from one `.ci/run` on a clean clone of commit 58c419b with an empty HOME, on 8 cores shared with two layout runs, a full-size synthesis and other builds. The tree that lands differs from that commit in documents, the known-issue list, the layout run table, the formal proof files and one testbench fix. In that run `bank_o1_write` and `bank_maint_addr` failed because a flag declared in the migration tests' include file shadowed the bank memory model's flag of the same name in the testbench package. After the rename they passed, with `bank_migrate_backinv`, the one test that uses the renamed flag, and three other bank tests. In that run the snoop-filter proof failed because its file list lacked the files of the split decision, and `make formal` on the landing tree then passed all nine proofs in 147 s. The synthesis and layout rows name their own trees.
 
 The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -275,6 +275,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the only 1R1W array of the design is in flip-flops, where read-first holds), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration; scrub and back-invalidation are checked together with migration for one requester only, because no run with two requesters and the scrub finished within five minutes.
+- A module-scope name declared in an included testbench file silently shadows a name imported from the testbench package, which is how the bank memory model's write-response hold stopped working for two tests. No lint check catches it, and the other package names were not checked for such collisions.
 - The specification gives no order among one core's snoop answers, and the late-snoop L1 model matches answers to snoops by ID and may answer out of order.
 
 ## Builds and lists
