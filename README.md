@@ -264,6 +264,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. The cause of s401 is in the bank: a patrol scrub reads a line into its MSHR, a back-invalidation then takes the line's snoop-filter entry (victim choice skips lines in migration and entries held by a request MSHR, but not a line a scrub holds) and writes the core's dirty answer into the way, and the scrub, whose read had a corrected error, rewrites the whole line from its older copy. A fix (a back-invalidation that writes dirty data marks a scrub of the line as superseded, and a superseded scrub writes nothing) was written but has not run in the tests, so it is not in this tree. s322 is probably the same fault and was not traced. No directed bank test covers this race yet.
 - Drain bound. The bound of eight refusals of a way-pair drain step is built (`bt_bank_drain`), but `bank_pwr_drain_busy` fails: the step never reaches its eighth refusal while a held snoop answer keeps a request on the line, and the test's core times out (known issue in `dv/known_issues.txt`). `top_drain_bound_small` passes its bound check, but its drain ends 231 cycles after the PAIR_GATE write, so it does not show that the rule was reached. Maintenance set/way steps have no such bound and still wait until the traffic on their line pauses.
+- Counter 15 reads 40 pJ, four tag accesses at the reset weight and one per bank, below the weighted array and memory accesses at the quiet end of `top_counters` and `top_migrate_random_full`. By reading the code, a tag read whose pass never reaches P4 is not reported, which the specification counts; this is not confirmed. In `top_counter_rules` the test's model of counter 15 under counter writes takes the access cycles at the arrays, while the banks report tag reads at P4, memory reads at their handshake and SRAM accesses at the P3 enable, so every counter write keeps a slightly different window (about 90 pJ per write); the model is wrong there, and the specification does not say how the report cycle relates to the access cycle.
+- `top_place_small_w1` (training window of one access) trains no signature towards MRAM on seed 112, and on seeds 113 and 116 of a probe the dead-allocation bound of the test fails. With a window of one, every miss trains towards SRAM and only read hits towards MRAM. The predictor matches the reference model fed with the design's events, and which change of this release moved the outcome was not found.
 - A ReadShared answered from a demotion's buffer counts as an SRAM read hit but does not train its signature, because the line has left the tag array and the buffer lookup carries no signature. The specification asks for training as that hit.
 - Counters 12 and 13 count at most one corrected and one uncorrectable error per bank and cycle, because the bank ORs its error sources into one event, while a row error, an SRAM data error and an MRAM data error can arrive in one cycle. ERR_COUNT counts all three reports or their drops, so in an error burst ERR_COUNT can rise above counters 12 and 13 (1,662 against 1,408 in a probe of `err_overflow` at 16 sets), against the specification.
 - In the same probe, the BCH decoder checker assertion `a_input_held` of bank 0's MRAM decoder fired twice during an MRAM error burst, while the data read back matched the reference model. The cause is not found.
