@@ -125,7 +125,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
 | Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 9 of 9 deliberate faults found | `make formal`, `make formal-faults` |
 | Self-checking tests from random initial state | every test passes | 168 of 175 pass (166 in the `.ci/run` run, and `bank_o1_write` and `bank_maint_addr` in a rerun after their testbench fix); 7 fail and are listed in `dv/known_issues.txt` and below | `make test` |
-| Mutants, 41 rows | every row killed, at most two waived | @MUT@ | `make mutants` |
+| Mutants, 41 rows | every row killed, at most two waived | 38 killed, M31 proved equivalent (`make equiv`), and M14 and M16 survived and are the two waived rows. M32 is killed by `bank_migrate_fill_busy` | `make mutants` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
@@ -184,13 +184,13 @@ For the first seven, `make formal` took 127 s with two jobs on a loaded machine 
 
 ### Mutants
 
-`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants` applies each row to a copy of the tree under `build/mutants`, builds only the testbench of the row's test through the shared compiler cache and runs that test, which must fail. A build error, a missing line or the wall-clock limit of the runner (900 s) fails the target and is never counted as a kill, while the testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. At most two rows may be waived, each with its reason, and a row whose waiver begins with `equivalent:` has been proved equivalent by `make equiv`. M32 (busy ways dropped from victim choice) is back in the table, killed by `bank_migrate_fill_busy` and checked by the bank checker assertions `a_busy_way_kept` and `a_busy_way_not_reserved`. A second draw added M34 to M40 where units were short of their share, and M41 and M42 cover the new prefetcher. @MUT_NOTE@
+`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants` applies each row to a copy of the tree under `build/mutants`, builds only the testbench of the row's test through the shared compiler cache and runs that test, which must fail. A build error, a missing line or the wall-clock limit of the runner (900 s) fails the target and is never counted as a kill, while the testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. At most two rows may be waived, each with its reason, and a row whose waiver begins with `equivalent:` has been proved equivalent by `make equiv`. M32 (busy ways dropped from victim choice) is back in the table, killed by `bank_migrate_fill_busy` and checked by the bank checker assertions `a_busy_way_kept` and `a_busy_way_not_reserved`. A second draw added M34 to M40 where units were short of their share, and M41 and M42 cover the new prefetcher. In the CI run all 41 rows ran in 3,140 s on 8 jobs: 38 killed, M31 equivalent, M14 and M16 survived and are waived. A bank row that changes the largest generated file of the bank testbench rebuilt for 800 to 2,444 s, and a row tested at the top for 869 to 1,651 s.
 
 ### CI time
 
 Each testbench is built once per configuration, and `mutants` rebuilds only the testbench of each row's test, in a copy of the tree, through the same compiler cache. One jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Code that runs once (constructors and initial values) is compiled at -O0 and evaluation code at -O1, which took one 5.7 MB file of the top testbench from more than 392 CPU s to 16 CPU s.
 
-In the `.ci/run` on a clean clone of commit 58c419b (8 cores, shared with two layout runs, a full-size synthesis and other builds), lint took 35 s, elab 239 s, test 2,177 s (20 builds in 9,235 CPU s, 175 runs in 1,139 CPU s) and formal 48 s, about 42 minutes for what `make ci` runs today. The builds take nearly all of it: the two top-level testbenches took 1,836 and 1,860 CPU s and the four bank testbenches about 1,140 CPU s each. On two cores the CPU time of `make test` alone comes to 86 minutes per core, so `make ci` would take about 90 minutes there. The run went on with the mutant table, which was part of `make ci` then. @MUTTIME@
+In the `.ci/run` on a clean clone of commit 58c419b (8 cores, shared with two layout runs, a full-size synthesis and other builds), lint took 35 s, elab 239 s, test 2,177 s (20 builds in 9,235 CPU s, 175 runs in 1,139 CPU s) and formal 48 s, about 42 minutes for what `make ci` runs today. The builds take nearly all of it: the two top-level testbenches took 1,836 and 1,860 CPU s and the four bank testbenches about 1,140 CPU s each. On two cores the CPU time of `make test` alone comes to 86 minutes per core, so `make ci` would take about 90 minutes there. The run went on with the mutant table, which was part of `make ci` then. The mutant table then took 3,140 s (52 minutes), which brought the whole run to 94 minutes on 8 cores, and the run's CPU time (21,799 s) would come to 182 minutes per core on two cores, past the 120-minute limit. That is why mutants left `make ci`.
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -254,7 +254,7 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI. `make ci` runs lint, elab, test and formal, and neither coverage nor mutants, against the target of all six within about 30 minutes on 8 cores. What it runs took about 42 minutes on a shared 8-core machine and would take about 90 minutes on two. The mutant table rebuilds the bank testbench for every bank row and the top-level testbench for every row tested at the top, and in the CI run it took @MUTCI@, which would have taken the run past its 120-minute limit. No whole run of `make coverage` has been made, so the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time.
+- CI. `make ci` runs lint, elab, test and formal, and neither coverage nor mutants, against the target of all six within about 30 minutes on 8 cores. What it runs took about 42 minutes on a shared 8-core machine and would take about 90 minutes on two. The mutant table rebuilds the bank testbench for every bank row and the top-level testbench for every row tested at the top, and in the CI run it took 52 minutes on 8 cores (94 minutes for the whole run, and 182 minutes of CPU time per core on two cores), which would have taken the run past its 120-minute limit. No whole run of `make coverage` has been made, so the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time.
 - The bank testbench runs all its tests from one initial block, which Verilator turns into a single coroutine of 315,046 lines (a 20.9 MB C++ file, more than 578 CPU s at -O1), built three times, once per bank size. The top-level testbench generates 213 MB of C++, because Verilator inlines every task and function at each call site (14,576 copies), and `-fno-inline-funcs` stops on the module variables they use.
 - Mutants. M16 (the early bank wake) stays waived and is not proved equivalent. The scrub interval now counts on the ungated clock, so a wrong early wake no longer moves a patrol pass, which `bank_scrub_gated` shows at bank level (wake pulses without input leave every pass in its cycle), but no test runs the mutated ingress with clock gating and scrub on. M14 stays waived (an out-of-range read that simulation cannot tell from the design, not proved with eqy).
 - Formal. The MRAM proofs cover one sub-array write engine, with the macro replaced by a timing model and reads of this sub-array only. The write queue around the engines (merging into an entry, the restart of an active entry, forwarding to reads, the per-sub-array arrival order) has no proof, so "every accepted line is written exactly once, merged or forwarded" is proved only from the engine's start of an entry to its finish, and that the finishing entry is the one that started is not proved. The write bound is a bmc to 170 cycles from reset, so it holds only for an entry started in the first 15 cycles, and it assumes that the reads ahead of an aged write issue as soon as the macro is free, while reads of the other three sub-arrays share the read issue of `bt_mramc_read` and can delay them (found by reasoning, not measured). The MRAM properties were written as SVA but ran only in `tb_mramc`, `tb_mramc_small` and `bank_random16_seed11`, so they are not bound into the tests yet, and the replay order has no simulation assertion. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The two `bt_mshr` proofs each hold the other half of the unit idle, so an MSHR read against a pending eviction of the same line is in neither proof. The replay grant bound is counted in entries, not cycles. No deliberate fault has been run against the new simulation assertions.
