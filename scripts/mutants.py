@@ -1,17 +1,25 @@
 #!/usr/bin/env python3
 """Draw and run the one-line RTL mutants listed in dv/mutants.tsv."""
 import argparse
+import collections
 import concurrent.futures
 import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
 import time
 
+import equiv
+
 TABLE = "dv/mutants.tsv"
+TESTS = "dv/tests.txt"
+PROOFS = "dv/formal/proofs.tsv"
+EQUIVALENT = "equivalent:"
+FORMAL = "formal:"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # Fixed operator list, tried in this order from a start point given by the row number. "<=" is
@@ -51,17 +59,17 @@ CONTROL_WORDS = re.compile(r"\b(if|case)\b|valid|ready|state|credit|hold|stall|b
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|inout|parameter|localparam|typedef|`|assert|cover|assume|property|endproperty|\$)")
 
 
-def read_table():
+def read_table(path=TABLE):
     rows = []
-    if not os.path.exists(TABLE):
+    if not os.path.exists(path):
         return rows
-    with open(TABLE) as handle:
+    with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             if number == 1 or not raw.strip():
                 continue
             fields = raw.rstrip("\n").split("\t")
             if len(fields) != len(COLUMNS):
-                sys.exit(f"mutants: {TABLE}:{number}: expected {len(COLUMNS)} columns")
+                sys.exit(f"mutants: {path}:{number}: expected {len(COLUMNS)} columns")
             rows.append(dict(zip(COLUMNS, fields)))
     return rows
 
@@ -174,6 +182,8 @@ def check(args):
     # Every row's old text must still be on its line, so a row whose line moved fails here
     # before any mutant is built.
     rows = read_table()
+    with open(TESTS) as handle:
+        tests = {line.split()[0] for line in handle if line.split()}
     bad = 0
     for row in rows:
         problem = None
@@ -187,84 +197,212 @@ def check(args):
                 problem = f"the file has only {len(lines)} lines"
             elif find(strip_comment(lines[index]), row["old"]) < 0:
                 problem = f"{row['old']!r} is not on the line: {lines[index].strip()}"
+        if problem is None:
+            problem = check_test(row, tests)
         if problem:
             bad += 1
             print(f"mutants: {row['id']} {row['file']}:{row['line']}: {problem}")
-    print(f"mutants check: {len(rows)} rows, {bad} whose old text is not on its line")
+    print(f"mutants check: {len(rows)} rows, {bad} whose old text is not on its line or whose "
+          f"test is not found")
     return 1 if bad else 0
 
 
-def run_one(row, build, jobs, jobserver, cache, coverage):
-    work = os.path.join(build, row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for folder in ("rtl", "dv", "scripts", "syn"):
-        shutil.copytree(folder, os.path.join(work, folder))
-    if not apply(row, work):
-        return row, "line gone", 0.0, 0.0
-    # run_tests.py sets the ccache base folder to the copy, so the paths of the copy hash like
-    # those of the tree and every file the mutant leaves unchanged is found in the cache.
+def proof_limits():
+    limits = {}
+    with open(PROOFS) as handle:
+        lines = [line.rstrip("\n").split("\t") for line in handle
+                 if line.strip() and not line.startswith("#")]
+    header = lines[0]
+    for fields in lines[1:]:
+        row = dict(zip(header, fields))
+        limits[row["proof"]] = int(row["limit"])
+    return limits
+
+
+def proof_files(proof):
+    files, section = [], None
+    with open(os.path.join("dv/formal", proof + ".sby")) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("["):
+                section = line
+            elif section == "[files]" and line and not line.startswith("#"):
+                files.append(line)
+    return files
+
+
+class Tokens:
+    # The jobserver of make mutants. A proof holds one token, and a test run hands the pipe to
+    # run_tests.py, which takes one per build job and simulation.
+    def __init__(self, jobs):
+        self.read, self.write = os.pipe()
+        os.write(self.write, b"+" * jobs)
+
+    def __enter__(self):
+        self.token = os.read(self.read, 1)
+        return self
+
+    def __exit__(self, *_):
+        os.write(self.write, self.token)
+
+
+def check_test(row, tests):
+    if row["test"].startswith(FORMAL):
+        proof = row["test"].split(":", 1)[1]
+        if proof not in proof_limits():
+            return f"{proof} is not a proof of {PROOFS}"
+        if row["file"] not in proof_files(proof):
+            return f"the proof {proof} does not read {row['file']}"
+    elif row["test"] not in tests:
+        return f"{row['test']} is not a test of {TESTS}"
+    if row["waiver"].startswith(EQUIVALENT):
+        stem = os.path.splitext(os.path.basename(row["file"]))[0]
+        if not os.path.exists(os.path.join(equiv.CONFIG_DIR, f"{stem}.eqy")):
+            return f"no eqy configuration for {row['file']} in {equiv.CONFIG_DIR}"
+    return None
+
+
+def run_formal(row, work, tokens):
+    # The proof runs unchanged on the copy, so a counterexample is the only kill. An error or
+    # the proof's time limit decides nothing.
+    proof = row["test"].split(":", 1)[1]
+    limit = proof_limits()[proof]
+    log = os.path.join(work, "sby.log")
+    began = time.time()
+    with tokens, open(log, "w") as handle:
+        process = subprocess.Popen(["sby", "-f", "-d", "sby", f"dv/formal/{proof}.sby"], cwd=work,
+                                   stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "not decided (TIMEOUT)", time.time() - began
+    with open(log) as handle:
+        done = re.search(r"DONE \((\w+), rc=(\d+)\)", handle.read())
+    status = done.group(1) if done else "ERROR"
+    if status == "FAIL":
+        return "killed", time.time() - began
+    if status == "PASS":
+        return "survived", time.time() - began
+    return f"not decided ({status})", time.time() - began
+
+
+def run_test(row, work, args, tokens):
+    # run_tests.py builds only the row's testbench, in the copy, through the shared cache.
     command = [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known",
-               "/dev/null", "--build", "build/test", "--jobs", str(jobs), "--select", row["test"],
-               "--cache", cache, "--jobserver", f"{jobserver[0]},{jobserver[1]}"]
-    if coverage:
+               "/dev/null", "--build", "build/test", "--jobs", str(args.jobs), "--select",
+               row["test"], "--cache", args.cache, "--jobserver", f"{tokens.read},{tokens.write}",
+               "--optimize", args.optimize]
+    if args.coverage:
         command.append("--coverage")
     with open(os.path.join(work, "run.log"), "w") as handle:
         subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                       pass_fds=jobserver)
+                       pass_fds=(tokens.read, tokens.write))
     try:
         with open(os.path.join(work, "build", "test", "results.json")) as handle:
             reason = json.load(handle)[row["test"]]
-        with open(os.path.join(work, "build", "test", "times.json")) as handle:
-            times = json.load(handle)
+        with open(os.path.join(work, "build", "test", "costs.json")) as handle:
+            costs = json.load(handle)
     except (OSError, KeyError, ValueError):
-        return row, "runner error", 0.0, 0.0
-    run_seconds = times.get(row["test"], 0.0)
-    build_seconds = sum(value for key, value in times.items() if key != row["test"])
+        return "runner error", {}
     if reason == "build failed":
-        outcome = "does not build"
+        outcome = "not built"
     elif reason and reason.startswith("wall-clock time-out"):
         # Only the testbench's own cycle watchdog counts as a kill.
         outcome = "timed out"
     elif reason:
         outcome = "killed"
-    elif row["waiver"].startswith("equivalent:"):
-        # A survivor whose waiver starts with "equivalent:" was proved equivalent by make equiv.
-        outcome = "equivalent"
     else:
         outcome = "survived"
-    return row, outcome, build_seconds, run_seconds
+    return outcome, costs
+
+
+def run_one(row, args, tokens):
+    work = os.path.join(args.build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    began = time.time()
+    result = dict(costs={}, proof_seconds=0.0)
+    if row["waiver"].startswith(EQUIVALENT):
+        # The proof is run again on every make mutants, and only a passing proof counts.
+        with tokens:
+            outcome, _ = equiv.prove(row, work)
+        result["outcome"] = outcome if outcome in ("equivalent", "line gone") else \
+            f"not decided ({outcome})"
+        result["proof_seconds"] = time.time() - began
+        return row, result
+    for folder in ("rtl", "dv", "scripts", "syn"):
+        shutil.copytree(folder, os.path.join(work, folder))
+    if not apply(row, work):
+        result["outcome"] = "line gone"
+    elif row["test"].startswith(FORMAL):
+        result["outcome"], result["proof_seconds"] = run_formal(row, work, tokens)
+    else:
+        result["outcome"], result["costs"] = run_test(row, work, args, tokens)
+    return row, result
+
+
+def describe(row, result):
+    text = f"{row['id']}  {row['unit']:8} {row['file']}:{row['line']:<5} {row['old']!r} -> " \
+           f"{row['new']!r}  {row['test']}: {result['outcome']}"
+    for key, build in sorted(result["costs"].get("builds", {}).items()):
+        files = build.get("hit", 0) + build.get("miss", 0)
+        text += f", build {build['seconds']:.0f} s ({build['cpu']:.0f} CPU s"
+        if files:
+            text += f", {build['hit']} of {files} C++ files from the cache"
+        text += ")"
+    for name, run in sorted(result["costs"].get("runs", {}).items()):
+        text += f", run {run['seconds']:.0f} s"
+    if result["proof_seconds"]:
+        text += f", proof {result['proof_seconds']:.0f} s"
+    return text
 
 
 def run(args):
-    rows = [row for row in read_table() if not args.ids or row["id"] in args.ids]
+    table = read_table(args.table)
+    rows = [row for row in table if not args.ids or row["id"] in args.ids]
+    missing = set(args.ids) - {row["id"] for row in rows}
+    if missing:
+        sys.exit(f"mutants: no such rows: {' '.join(sorted(missing))}")
     if not rows:
         sys.exit("mutants: no rows to run")
     os.makedirs(args.build, exist_ok=True)
     start = time.time()
-    jobserver = os.pipe()
-    os.write(jobserver[1], b"+" * args.jobs)
+    tokens = Tokens(args.jobs)
     outcomes = []
+    # Rows that share a testbench start one after the other, so that each finds the C++ files
+    # of the one before it in the cache.
+    rows.sort(key=lambda row: (row["test"].startswith(FORMAL), row["test"], row["id"]))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = pool.map(lambda row: run_one(row, args.build, args.jobs, jobserver, args.cache,
-                                               args.coverage), rows)
-        for row, outcome, build_seconds, run_seconds in results:
-            outcomes.append((row, outcome))
-            print(f"{row['id']}  {row['unit']:8} {row['kind']:7} {row['file']}:{row['line']:5} "
-                  f"{row['old']!r} -> {row['new']!r}  {row['test']}: {outcome}, build "
-                  f"{build_seconds:.0f} s, run {run_seconds:.0f} s", flush=True)
-    survived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] == "-"]
-    equivalent = [row for row, outcome in outcomes if outcome == "equivalent"]
-    waived = [row for row, outcome in outcomes if outcome == "survived" and row["waiver"] != "-"]
-    broken = [row for row, outcome in outcomes
-              if outcome in ("does not build", "line gone", "timed out", "runner error")]
-    killed = sum(outcome == "killed" for _, outcome in outcomes)
-    print(f"mutants: {len(outcomes)} run, {killed} killed, {len(survived)} survived, "
-          f"{len(equivalent)} equivalent, {len(waived)} waived, {len(broken)} not applicable "
-          f"or not decided, in {time.time() - start:.0f} s on {args.jobs} jobs")
-    if len(waived) > 2:
-        print("mutants: more than two waivers")
-    return 1 if survived or broken or len(waived) > 2 else 0
+        for row, result in pool.map(lambda row: run_one(row, args, tokens), rows):
+            outcomes.append((row, result))
+            print(describe(row, result), flush=True)
+
+    counts = collections.Counter()
+    for row, result in outcomes:
+        outcome = result["outcome"]
+        if outcome == "survived" and row["waiver"] != "-":
+            outcome = "waived"
+        counts[outcome.split(" (")[0]] += 1
+        result["counted"] = outcome
+    build_cpu = sum(build["cpu"] for _, result in outcomes
+                    for build in result["costs"].get("builds", {}).values())
+    run_cpu = sum(run["cpu"] for _, result in outcomes
+                  for run in result["costs"].get("runs", {}).values())
+    print(f"mutants: {len(outcomes)} rows: {counts['killed']} killed, {counts['equivalent']} "
+          f"proved equivalent, {counts['waived']} waived, {counts['survived']} survived, "
+          f"{counts['not built']} not built, {counts['line gone']} line gone, "
+          f"{counts['timed out']} timed out, {counts['not decided']} not decided, "
+          f"{counts['runner error']} runner errors")
+    print(f"mutants: {time.time() - start:.0f} s on {args.jobs} jobs, builds {build_cpu:.0f} CPU s, "
+          f"runs {run_cpu:.0f} CPU s")
+    failed = len(outcomes) - counts["killed"] - counts["equivalent"] - counts["waived"]
+    if counts["waived"] > 2:
+        print(f"mutants: {counts['waived']} rows waived, at most two may be")
+        failed += 1
+    return 1 if failed else 0
 
 
 def main():
@@ -282,8 +420,11 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--coverage", action="store_true",
                             help="build as make test does with COVERAGE=1, to share its cache")
+    run_parser.add_argument("--optimize", default="-O1",
+                            help="gcc optimization of the evaluation code of mutant builds")
     run_parser.add_argument("--cache", default=os.path.abspath("build/ccache"),
                             help="ccache folder, shared with make test so unchanged files hit")
+    run_parser.add_argument("--table", default=TABLE)
     run_parser.add_argument("ids", nargs="*")
     commands.add_parser("check")
     args = parser.parse_args()

@@ -84,6 +84,9 @@ def read_known(path):
                 continue
             if len(words) < 2:
                 sys.exit(f"run_tests: {path}:{number}: a known issue needs a reason")
+            # Known coverage misses are read by scripts/coverage.py.
+            if words[0].startswith(("coverage:", "cover:")):
+                continue
             known[words[0]] = words[1].strip()
     return known
 
@@ -158,7 +161,7 @@ def call(command, log, env=None, cwd=None, timeout=None, fds=()):
 
 
 # BUILD
-def build(key, test, root, cache, coverage, shipped, jobserver):
+def build(key, test, root, cache, coverage, shipped, jobserver, optimize):
     directory = os.path.join(root, key)
     shutil.rmtree(directory, ignore_errors=True)
     os.makedirs(directory)
@@ -168,7 +171,7 @@ def build(key, test, root, cache, coverage, shipped, jobserver):
         listing, error = flatten(test["flist"])
         if listing is None:
             log.write(error)
-            return False, cpu
+            return False, cpu, {}
         files = os.path.join(directory, "files.f")
         with open(files, "w") as handle:
             handle.write(listing)
@@ -194,7 +197,7 @@ def build(key, test, root, cache, coverage, shipped, jobserver):
         status, seconds = call(command, log)
         cpu += seconds
         if status != 0:
-            return False, cpu
+            return False, cpu, {}
 
         # -O1 for the C++ halves the build time of the top-level testbench against -O2,
         # and the tests run for seconds either way. -O0 would make the simulation about nine
@@ -203,20 +206,41 @@ def build(key, test, root, cache, coverage, shipped, jobserver):
         # Without the precompiled header, because gcc writes a different one in every build
         # folder and the cache would then miss on every file of a mutant's build.
         command = ["make", "-C", obj, "-f", f"V{test['top']}.mk",
-                   "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1",
+                   f"OPT_FAST={optimize}", "OPT_SLOW=-O0", f"OPT_GLOBAL={optimize}",
                    "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
         env = jobserver.make_env(os.environ)
+        statslog = os.path.join(directory, "ccache.log")
         if cache:
             # The base folder makes the cached paths relative to the tree, so the copies that
             # make mutants builds in share the entries of the tree itself.
             command.append("OBJCACHE=ccache")
             env.update(CCACHE_DIR=cache, CCACHE_BASEDIR=os.getcwd(), CCACHE_MAXSIZE="20G",
-                       CCACHE_NOHASHDIR="1",
+                       CCACHE_NOHASHDIR="1", CCACHE_STATSLOG=statslog,
                        CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
                                          "include_file_ctime")
         status, seconds = call(command, log, env=env, fds=(jobserver.read, jobserver.write))
         cpu += seconds
-    return status == 0, cpu
+    return status == 0, cpu, cache_use(statslog, obj)
+
+
+def cache_use(statslog, obj):
+    # Files compiled and files found in the cache, with their sizes, from ccache's own log.
+    use = dict(hit=0, miss=0, hit_bytes=0, miss_bytes=0)
+    if not os.path.exists(statslog):
+        return use
+    with open(statslog) as handle:
+        blocks = handle.read().split("# ")[1:]
+    for block in blocks:
+        lines = block.splitlines()
+        source = os.path.join(obj, lines[0].strip())
+        size = os.path.getsize(source) if os.path.isfile(source) else 0
+        if "direct_cache_hit" in lines or "preprocessed_cache_hit" in lines:
+            use["hit"] += 1
+            use["hit_bytes"] += size
+        elif "cache_miss" in lines:
+            use["miss"] += 1
+            use["miss_bytes"] += size
+    return use
 
 
 # RUN
@@ -288,11 +312,16 @@ def schedule(tests, args, cache, shipped):
         began = time.time()
         try:
             if kind == "build":
-                passed, cpu = build(item, builds[item][0], args.build, cache, args.coverage,
-                                    shipped, jobserver)
+                passed, cpu, use = build(item, builds[item][0], args.build, cache,
+                                         args.coverage, shipped, jobserver, args.optimize)
                 seconds = time.time() - began
+                cached = ""
+                if use.get("hit", 0) + use.get("miss", 0):
+                    cached = (f", {use['hit']} of {use['hit'] + use['miss']} C++ files from the "
+                              f"cache, {use['miss_bytes'] / 1e6:.1f} of "
+                              f"{(use['hit_bytes'] + use['miss_bytes']) / 1e6:.1f} MB compiled")
                 print(f"build {item}: {'ok' if passed else 'FAILED'} in {seconds:.1f} s "
-                      f"({cpu:.0f} CPU s), at {time.time() - start:.0f} s", flush=True)
+                      f"({cpu:.0f} CPU s{cached}), at {time.time() - start:.0f} s", flush=True)
             else:
                 reason, cpu = run(item, args.build, args.timeout, args.coverage)
                 seconds = time.time() - began
@@ -300,7 +329,7 @@ def schedule(tests, args, cache, shipped):
             jobserver.give(token)
         with lock:
             if kind == "build":
-                build_results[item] = (passed, seconds, cpu)
+                build_results[item] = (passed, seconds, cpu, use)
                 for test in builds[item]:
                     if passed:
                         push(history.get(test["name"], 0.0), "test", test)
@@ -341,6 +370,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--select", default="")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--optimize", default="-O1",
+                        help="gcc optimization of the evaluation code (make mutants uses less)")
     parser.add_argument("--jobserver", default=None,
                         help="read and write descriptors of a jobserver to take tokens from")
     parser.add_argument("--cache", default=None,
@@ -408,6 +439,12 @@ def main():
                     handle.write(f"{test['name']} {data}\n")
     with open(os.path.join(args.build, "results.json"), "w") as handle:
         json.dump({test["name"]: results[test["name"]][0] for test in tests}, handle, indent=1)
+    costs = dict(builds={key: dict(seconds=value[1], cpu=value[2], **value[3])
+                         for key, value in builds.items()},
+                 runs={name: dict(seconds=value[1], cpu=value[2])
+                       for name, value in results.items()})
+    with open(os.path.join(args.build, "costs.json"), "w") as handle:
+        json.dump(costs, handle, indent=1, sort_keys=True)
     with open(os.path.join(args.build, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
