@@ -294,7 +294,9 @@ def run_test(row, work, args, tokens):
     command = [sys.executable, "scripts/run_tests.py", "--tests", "dv/tests.txt", "--known",
                "/dev/null", "--build", "build/test", "--jobs", str(args.jobs), "--select",
                row["test"], "--cache", args.cache, "--jobserver", f"{tokens.read},{tokens.write}",
-               "--optimize", args.optimize]
+               f"--optimize={args.optimize}", "--reference", args.reference]
+    if args.changed_optimize:
+        command.append(f"--changed-optimize={args.changed_optimize}")
     if args.coverage:
         command.append("--coverage")
     with open(os.path.join(work, "run.log"), "w") as handle:
@@ -317,6 +319,27 @@ def run_test(row, work, args, tokens):
     else:
         outcome = "survived"
     return outcome, costs
+
+
+def expected_seconds(row, args):
+    # Longest first, from the build and run times of make test in the reference folder.
+    times, tests = {}, {}
+    try:
+        with open(os.path.join(args.reference, "times.json")) as handle:
+            times = json.load(handle)
+    except (OSError, ValueError):
+        pass
+    with open(TESTS) as handle:
+        for line in handle:
+            words = line.split()
+            if words:
+                tests[words[0]] = words
+    if row["test"] not in tests:
+        return 60.0
+    _, flist, top = tests[row["test"]][:3]
+    key = top + "__" + re.sub(r"[^A-Za-z0-9]+", "_", flist) + ("__coverage" if args.coverage
+                                                              else "")
+    return times.get(key, 600.0) + times.get(row["test"], 0.0)
 
 
 def run_one(row, args, tokens):
@@ -372,9 +395,7 @@ def run(args):
     start = time.time()
     tokens = Tokens(args.jobs)
     outcomes = []
-    # Rows that share a testbench start one after the other, so that each finds the C++ files
-    # of the one before it in the cache.
-    rows.sort(key=lambda row: (row["test"].startswith(FORMAL), row["test"], row["id"]))
+    rows.sort(key=lambda row: -expected_seconds(row, args))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, result in pool.map(lambda row: run_one(row, args, tokens), rows):
             outcomes.append((row, result))
@@ -421,7 +442,12 @@ def main():
     run_parser.add_argument("--coverage", action="store_true",
                             help="build as make test does with COVERAGE=1, to share its cache")
     run_parser.add_argument("--optimize", default="-O1",
-                            help="gcc optimization of the evaluation code of mutant builds")
+                            help="gcc optimization of the evaluation code, as in make test")
+    run_parser.add_argument("--changed-optimize", default="-O0",
+                            help="gcc optimization of the generated files a row changes")
+    run_parser.add_argument("--reference", default=os.path.abspath("build/test"),
+                            help="build folder of make test, whose generated files a row's "
+                                 "build is compared with")
     run_parser.add_argument("--cache", default=os.path.abspath("build/ccache"),
                             help="ccache folder, shared with make test so unchanged files hit")
     run_parser.add_argument("--table", default=TABLE)

@@ -161,7 +161,24 @@ def call(command, log, env=None, cwd=None, timeout=None, fds=()):
 
 
 # BUILD
-def build(key, test, root, cache, coverage, shipped, jobserver, optimize):
+def changed_files(obj, reference):
+    # Generated C++ files that differ from those of the same testbench in the reference build.
+    changed = []
+    for name in sorted(os.listdir(obj)):
+        if not name.endswith(".cpp"):
+            continue
+        other = os.path.join(reference, name)
+        if not os.path.isfile(other):
+            changed.append(name)
+            continue
+        with open(os.path.join(obj, name), "rb") as mine, open(other, "rb") as theirs:
+            if mine.read() != theirs.read():
+                changed.append(name)
+    return changed
+
+
+def build(key, test, root, cache, coverage, shipped, jobserver, optimize, reference=None,
+          changed_optimize=None):
     directory = os.path.join(root, key)
     shutil.rmtree(directory, ignore_errors=True)
     os.makedirs(directory)
@@ -208,8 +225,20 @@ def build(key, test, root, cache, coverage, shipped, jobserver, optimize):
         command = ["make", "-C", obj, "-f", f"V{test['top']}.mk",
                    f"OPT_FAST={optimize}", "OPT_SLOW=-O0", f"OPT_GLOBAL={optimize}",
                    "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+
+        # A mutant's build compiles the files its fault changed with less optimization, and
+        # takes every other file from the cache at the flags of the reference build.
+        reference_obj = os.path.join(reference, key, "obj") if reference else None
+        if changed_optimize and reference_obj and os.path.isdir(reference_obj):
+            changed = changed_files(obj, reference_obj)
+            with open(os.path.join(obj, "changed.mk"), "w") as handle:
+                for name in changed:
+                    handle.write(f"{name[:-4]}.o: override OPT_FAST := {changed_optimize}\n")
+            command[5:5] = ["-f", "changed.mk"]
+            log.write(f"{len(changed)} generated files differ from {reference_obj}: "
+                      f"{' '.join(changed)}\n")
         env = jobserver.make_env(os.environ)
-        statslog = os.path.join(directory, "ccache.log")
+        statslog = os.path.abspath(os.path.join(directory, "ccache.log"))
         if cache:
             # The base folder makes the cached paths relative to the tree, so the copies that
             # make mutants builds in share the entries of the tree itself.
@@ -313,7 +342,8 @@ def schedule(tests, args, cache, shipped):
         try:
             if kind == "build":
                 passed, cpu, use = build(item, builds[item][0], args.build, cache,
-                                         args.coverage, shipped, jobserver, args.optimize)
+                                         args.coverage, shipped, jobserver, args.optimize,
+                                         args.reference, args.changed_optimize)
                 seconds = time.time() - began
                 cached = ""
                 if use.get("hit", 0) + use.get("miss", 0):
@@ -371,7 +401,11 @@ def main():
     parser.add_argument("--select", default="")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--optimize", default="-O1",
-                        help="gcc optimization of the evaluation code (make mutants uses less)")
+                        help="gcc optimization of the evaluation code")
+    parser.add_argument("--reference", default=None,
+                        help="build folder of the same testbenches from the unchanged tree")
+    parser.add_argument("--changed-optimize", default=None,
+                        help="gcc optimization of the files that differ from --reference")
     parser.add_argument("--jobserver", default=None,
                         help="read and write descriptors of a jobserver to take tokens from")
     parser.add_argument("--cache", default=None,
