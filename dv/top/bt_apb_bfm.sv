@@ -1,3 +1,7 @@
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module bt_apb_bfm (
     input  logic        clk,
     input  logic        rst_n,
@@ -27,6 +31,7 @@ module bt_apb_bfm (
   // ends the cycle.
   task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                          input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    /*verilator no_inline_task*/
     @(posedge clk);
     psel <= 1;
     penable <= 0;
@@ -45,11 +50,13 @@ module bt_apb_bfm (
   endtask
 
   task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit error);
+    /*verilator no_inline_task*/
     access (0, addr, '0, '0, data, error);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output bit error);
+    /*verilator no_inline_task*/
     logic [31:0] unused;
     access (1, addr, data, strb, unused, error);
   endtask

@@ -1,3 +1,7 @@
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module bt_axi_mem_bfm
   import bt_pkg::*;
   import bt_ref_pkg::*;
@@ -63,14 +67,17 @@ module bt_axi_mem_bfm
   bit         mem_poison[line_t];
 
   function automatic line_data_t peek(input line_t line);
+    /*verilator no_inline_task*/
     return mem.exists(line) ? mem[line] : mem_init(line);
   endfunction
 
   function automatic void inject_read_error(input line_t line);
+    /*verilator no_inline_task*/
     read_error_line[line] = 1;
   endfunction
 
   function automatic void inject_write_error(input line_t line);
+    /*verilator no_inline_task*/
     write_error_line[line] = 1;
   endfunction
 
@@ -122,6 +129,7 @@ module bt_axi_mem_bfm
   longint                             writes_issued = 0;
 
   function automatic string where();
+    /*verilator no_inline_task*/
     return $sformatf("axi cycle %0d", cycle);
   endfunction
 
@@ -129,6 +137,7 @@ module bt_axi_mem_bfm
                                       input logic [ADDR_W-1:0] addr, input logic [7:0] len,
                                       input logic [2:0] size, input logic [1:0] burst,
                                       input logic [3:0] cache, input logic [2:0] prot);
+    /*verilator no_inline_task*/
     expect_true(
         addr[OFFSET_W-1:0] == 0 && len == 8'd1 && size == 3'd5 && burst == 2'b01 &&
                 cache == 4'b0011 && prot == 3'b000,
@@ -159,6 +168,7 @@ module bt_axi_mem_bfm
 
   // Oldest entry of each ID is eligible, and one of them is picked at random.
   function automatic int pick_read();
+    /*verilator no_inline_task*/
     int candidates[$];
     foreach (reads[i]) begin
       bit older;
@@ -171,6 +181,7 @@ module bt_axi_mem_bfm
   endfunction
 
   function automatic int pick_write_rsp();
+    /*verilator no_inline_task*/
     int candidates[$];
     foreach (write_rsps[i]) begin
       bit older;

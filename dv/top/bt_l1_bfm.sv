@@ -1,3 +1,7 @@
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module bt_l1_bfm
   import bt_pkg::*;
   import bt_ref_pkg::*;
@@ -149,10 +153,12 @@ module bt_l1_bfm
   longint             cycle;
 
   function automatic string where(input line_t line);
+    /*verilator no_inline_task*/
     return $sformatf("core %0d cycle %0d line %h", CORE, cycle, line);
   endfunction
 
   function automatic int count_entries();
+    /*verilator no_inline_task*/
     int n;
     n = 0;
     foreach (table_q[i]) if (table_q[i].valid) n++;
@@ -160,6 +166,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic int allocate_id();
+    /*verilator no_inline_task*/
     for (int k = 0; k < 64; k++) begin
       int id;
       id = (next_id + k) % 64;
@@ -174,6 +181,7 @@ module bt_l1_bfm
   // SENDING REQUESTS
   function automatic int send(input cmd_t cmd, input bit internal, input logic [3:0] opcode,
                               input line_t line, input line_data_t payload, input bit poison);
+    /*verilator no_inline_task*/
     request_t request;
     int id;
     id = allocate_id();
@@ -205,6 +213,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic void drop_line(input line_t line);
+    /*verilator no_inline_task*/
     state.delete(line);
     data.delete(line);
     line_poison.delete(line);
@@ -214,6 +223,7 @@ module bt_l1_bfm
   // Evict a clean line or write back a dirty one. The dirty copy stays in the write-back buffer
   // until the Ack, because snoops can still hit it.
   function automatic void evict_line(input line_t line, input bit internal, input cmd_t cmd);
+    /*verilator no_inline_task*/
     if (state[line] == MESI_M) begin
       wb_buffer[line] = data[line];
       wb_poison[line] = line_poison[line];
@@ -225,6 +235,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic bit make_room();
+    /*verilator no_inline_task*/
     line_t candidates[$];
     cmd_t  none;
     if (state.num() + fills < capacity) return 1;
@@ -254,6 +265,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic void check_copy(input line_t line);
+    /*verilator no_inline_task*/
     if (poisoned.exists(line)) return;
     expect_true(
         data[line] == current(line), $sformatf(
@@ -261,6 +273,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic void do_store(input line_t line, input cmd_t cmd);
+    /*verilator no_inline_task*/
     data[line][WORD_W*cmd.word+:WORD_W] = cmd.data;
     state[line] = MESI_M;
     set_state(CORE, line, MESI_M);
@@ -270,6 +283,7 @@ module bt_l1_bfm
   // COMMANDS
   // Returns 1 when the head command has been consumed.
   function automatic bit issue(input cmd_t cmd);
+    /*verilator no_inline_task*/
     line_t line;
     result_t result;
     int offset;
@@ -371,6 +385,7 @@ module bt_l1_bfm
   // RESPONSES
   function automatic void expect_data(input line_t line, input line_data_t payload,
                                       input bit poison);
+    /*verilator no_inline_task*/
     if (read_error_line.exists(line) || poisoned.exists(line)) begin
       expect_true(poison, $sformatf("%s: fill after a read error without poison", where(line)));
       poisoned[line] = 1;
@@ -398,6 +413,7 @@ module bt_l1_bfm
   endfunction
 
   function automatic void expect_memory(input line_t line, input int from_version);
+    /*verilator no_inline_task*/
     if (write_error_line.exists(line) || poisoned.exists(line)) return;
     if (in_history(line, memory_value(line), from_version)) begin
       check_count++;
@@ -419,6 +435,7 @@ module bt_l1_bfm
 
   function automatic void install(input line_t line, input mesi_e new_state,
                                   input line_data_t payload, input bit poison);
+    /*verilator no_inline_task*/
     state[line] = new_state;
     data[line] = payload;
     line_poison[line] = poison;
@@ -429,6 +446,7 @@ module bt_l1_bfm
   function automatic void handle_response(input logic [5:0] id, input rsp_op_e op,
                                           input grant_e grant, input bit error, input bit poison,
                                           input line_data_t payload);
+    /*verilator no_inline_task*/
     entry_t  entry;
     line_t   line;
     result_t result;
@@ -564,6 +582,7 @@ module bt_l1_bfm
   // SNOOPS
   // Heavy tail: most answers come within a few cycles, one in twenty after 64 or more.
   function automatic int late_delay();
+    /*verilator no_inline_task*/
     int pick;
     if (!late_snoops) return 0;
     pick = $urandom_range(99);
@@ -576,6 +595,7 @@ module bt_l1_bfm
 
   function automatic void take_snoop(input logic [5:0] id, input snp_op_e op,
                                      input logic [ADDR_W-1:0] addr);
+    /*verilator no_inline_task*/
     line_t line;
     line = line_of_addr(addr);
     expect_true(addr[OFFSET_W-1:0] == 0 && op <= SNP_CLEAN, $sformatf(
@@ -594,6 +614,7 @@ module bt_l1_bfm
   // if clean, WriteBack if dirty, so the answer must then come from the write-back buffer or
   // be a miss.
   function automatic void drop_waiting_lines();
+    /*verilator no_inline_task*/
     foreach (waiting_q[i]) begin
       line_t line;
       line = waiting_q[i].line;
@@ -612,6 +633,7 @@ module bt_l1_bfm
 
   // Answers go out in the order their delays end, so a later snoop can be answered first.
   function automatic void answer_due_snoops();
+    /*verilator no_inline_task*/
     int i;
     i = 0;
     while (i < waiting_q.size()) begin
@@ -630,6 +652,7 @@ module bt_l1_bfm
 
   function automatic void handle_snoop(input logic [5:0] id, input snp_op_e op,
                                        input line_t line);
+    /*verilator no_inline_task*/
     reply_t reply;
     reply = '{id: id, resp: SRSP_MISS, poison: 0, data: '0};
 

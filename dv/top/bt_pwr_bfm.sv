@@ -1,3 +1,7 @@
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module bt_pwr_bfm
   import bt_ref_pkg::*;
 (
@@ -12,6 +16,7 @@ module bt_pwr_bfm
 
   // Raise the request and wait for an answer, at most timeout cycles.
   task automatic request(input int timeout, output pwr_outcome_e outcome, output int cycles);
+    /*verilator no_inline_task*/
     outcome = PWR_NONE;
     cycles  = 0;
     @(posedge clk);
@@ -25,17 +30,20 @@ module bt_pwr_bfm
   endtask
 
   task automatic release_request();
+    /*verilator no_inline_task*/
     @(posedge clk);
     pwr_req <= 0;
   endtask
 
   // Raise the request and return, so that the caller can act while the power-down runs.
   task automatic raise();
+    /*verilator no_inline_task*/
     @(posedge clk);
     pwr_req <= 1;
   endtask
 
   task automatic wait_answer(input int timeout, output pwr_outcome_e outcome, output int cycles);
+    /*verilator no_inline_task*/
     outcome = PWR_NONE;
     cycles  = 0;
     while (outcome == PWR_NONE && cycles < timeout) begin
@@ -48,6 +56,7 @@ module bt_pwr_bfm
 
   // The cluster drops the request together with the power, at the reset.
   function automatic void cut();
+    /*verilator no_inline_task*/
     pwr_req <= 0;
   endfunction
 

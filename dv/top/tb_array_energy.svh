@@ -94,6 +94,7 @@ always @(negedge clk) begin
 end
 
 function automatic longint array_grand_total();
+  /*verilator no_inline_task*/
   access_counts_t counts;
   longint total;
   array_counts(counts);
@@ -104,6 +105,7 @@ endfunction
 
 // Counts since time 0. Runs compare two snapshots.
 function automatic void array_counts(output access_counts_t counts);
+  /*verilator no_inline_task*/
   foreach (counts[k]) counts[k] = 0;
   for (int b = 0; b < NUM_BANKS; b++) begin
     for (int w = 0; w < SRAM_WAYS; w++) begin
@@ -125,11 +127,13 @@ endfunction
 
 function automatic void array_delta(input access_counts_t earlier, input access_counts_t later,
                                     output access_counts_t delta);
+  /*verilator no_inline_task*/
   foreach (delta[k]) delta[k] = later[k] - earlier[k];
 endfunction
 
 function automatic longint array_energy(input access_counts_t delta,
                                         input int unsigned weight[ACCESS_KINDS]);
+  /*verilator no_inline_task*/
   longint energy;
   energy = 0;
   foreach (delta[k]) energy += delta[k] * longint'(weight[k]);
@@ -137,6 +141,7 @@ function automatic longint array_energy(input access_counts_t delta,
 endfunction
 
 function automatic string array_text(input access_counts_t delta);
+  /*verilator no_inline_task*/
   string text;
   text = "";
   foreach (delta[k]) text = {text, $sformatf(" %s=%0d", access_name[k], delta[k])};
@@ -145,6 +150,7 @@ endfunction
 
 // Quiet: no array or memory access for the given number of cycles.
 task automatic wait_arrays_quiet(input int cycles = 400, input int timeout = 400_000);
+  /*verilator no_inline_task*/
   longint start;
   start = array_edges;
   while (array_edges - array_last_change < cycles) begin

@@ -2,6 +2,10 @@
 `define BT_TB_SETS_PER_BANK 1024
 `endif
 
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module tb_top;
 
   import bt_pkg::*;
@@ -393,10 +397,12 @@ module tb_top;
 
   // HELPERS
   task automatic tick(input int cycles = 1);
+    /*verilator no_inline_task*/
     repeat (cycles) @(posedge clk);
   endtask
 
   task automatic apply_reset(input int cycles = 8);
+    /*verilator no_inline_task*/
     rst_n <= 0;
     tick(cycles);
     for (int c = 0; c < NUM_CORES; c++) cmd_q[c].delete();
@@ -406,6 +412,7 @@ module tb_top;
   endtask
 
   task automatic wait_ready();
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (!l2_ready) begin
@@ -416,6 +423,7 @@ module tb_top;
   endtask
 
   task automatic wait_idle(input int timeout = 200_000);
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (!all_idle()) begin
@@ -439,6 +447,7 @@ module tb_top;
   endtask
 
   function automatic cmd_t new_cmd(input cmd_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     cmd_t cmd;
     cmd = empty_cmd();
     cmd.kind = kind;
@@ -450,6 +459,7 @@ module tb_top;
   endfunction
 
   task automatic run(input int core, input cmd_t cmd, output result_t result);
+    /*verilator no_inline_task*/
     int seq;
     int waited;
     seq = push_cmd(core, cmd);
@@ -465,25 +475,30 @@ module tb_top;
   endtask
 
   task automatic load(input int core, input line_t line, output result_t result);
+    /*verilator no_inline_task*/
     run(core, new_cmd(CMD_LOAD, line), result);
   endtask
 
   task automatic store(input int core, input line_t line, output result_t result);
+    /*verilator no_inline_task*/
     run(core, new_cmd(CMD_STORE, line), result);
   endtask
 
   task automatic evict(input int core, input line_t line, output result_t result);
+    /*verilator no_inline_task*/
     run(core, new_cmd(CMD_EVICT, line), result);
   endtask
 
   task automatic clean(input int core, input line_t line, input bit invalid,
                        output result_t result);
+    /*verilator no_inline_task*/
     run(core, new_cmd(invalid ? CMD_CLEAN_INVALID : CMD_CLEAN_SHARED, line), result);
   endtask
 
   task automatic atomic(input int core, input logic [ADDR_W-1:0] addr, input logic [3:0] op,
                         input bit size64, input logic [63:0] operand, input logic [63:0] swap,
                         output result_t result);
+    /*verilator no_inline_task*/
     cmd_t cmd;
     cmd = new_cmd(CMD_ATOMIC, line_of_addr(addr));
     cmd.addr = addr;
@@ -496,6 +511,7 @@ module tb_top;
 
   task automatic raw(input int core, input logic [3:0] opcode, input line_t line,
                      output result_t result);
+    /*verilator no_inline_task*/
     cmd_t cmd;
     cmd = new_cmd(CMD_RAW, line);
     cmd.opcode = opcode;
@@ -504,6 +520,7 @@ module tb_top;
 
   function automatic void expect_state(input int core, input line_t line, input mesi_e state,
                                        input string what);
+    /*verilator no_inline_task*/
     expect_true(state_of(core, line) == state, $sformatf(
                 "%s: core %0d line %h is %s, expected %s",
                 what,
@@ -518,6 +535,7 @@ module tb_top;
 
   function automatic void expect_result(input result_t result, input rsp_op_e op,
                                         input grant_e grant, input string what);
+    /*verilator no_inline_task*/
     expect_true(result.rsp_op == op && result.grant == grant && !result.error, $sformatf(
                 "%s: response op %s grant %s error %0d, expected %s grant %s",
                 what,
@@ -532,6 +550,7 @@ module tb_top;
   int fresh_count = 0;
 
   function automatic line_t fresh_line();
+    /*verilator no_inline_task*/
     fresh_count++;
     return make_line(
         fresh_count % NUM_BANKS, (fresh_count * 7) % SETS_PER_BANK, 64'h2000 + fresh_count
@@ -539,6 +558,7 @@ module tb_top;
   endfunction
 
   task automatic wait_snoop(input int core, input line_t line);
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (!(core_snp_valid[core] && line_of_addr(
@@ -551,6 +571,7 @@ module tb_top;
   endtask
 
   task automatic wait_request(input int core, input logic [3:0] opcode);
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     do begin
@@ -563,15 +584,18 @@ module tb_top;
 
   // APB
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output bit error);
+    /*verilator no_inline_task*/
     u_apb.read(addr, data, error);
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, output bit error);
+    /*verilator no_inline_task*/
     u_apb.write(addr, data, 4'hF, error);
   endtask
 
   task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
                             input string what);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     bit error;
     apb_read(addr, data, error);
@@ -584,6 +608,7 @@ module tb_top;
   line_t pool[$];
 
   function automatic void build_pool(input bit small_footprint, input int size);
+    /*verilator no_inline_task*/
     pool.delete();
     if (small_footprint) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -608,6 +633,7 @@ module tb_top;
   endfunction
 
   function automatic cmd_t random_cmd();
+    /*verilator no_inline_task*/
     line_t line;
     cmd_t cmd;
     int pick;
@@ -634,6 +660,7 @@ module tb_top;
   endfunction
 
   task automatic random_traffic(input int ops_per_core);
+    /*verilator no_inline_task*/
     int remaining[NUM_CORES];
     bit busy;
     foreach (remaining[c]) remaining[c] = ops_per_core;
@@ -657,6 +684,7 @@ module tb_top;
   // check memory. Memory may still be older than the latest value while the L2 holds a dirty
   // copy, so it is only required to hold some value the line really had.
   task automatic end_check();
+    /*verilator no_inline_task*/
     line_t lines[$];
     int index;
     for (int c = 0; c < NUM_CORES; c++) void'(push_cmd(c, new_cmd(CMD_FLUSH, '0)));
@@ -700,6 +728,7 @@ module tb_top;
 
   // Event counters are printed for information, so that a run shows which flows it reached.
   task automatic show_counters();
+    /*verilator no_inline_task*/
     string names[16];
     string line;
     logic [31:0] value;
@@ -732,6 +761,7 @@ module tb_top;
 
   // DIRECTED FLOWS
   task automatic test_flows();
+    /*verilator no_inline_task*/
     result_t r, r0, r1;
     line_t x;
     int snoops_before;
@@ -913,6 +943,7 @@ module tb_top;
   // the read first and must drop the WriteBack and the writer's presence.
   task automatic crossing_writeback(input line_t x, input int writer, input int reader,
                                     input int third);
+    /*verilator no_inline_task*/
     result_t r;
     int seq_read, seq_write, before_writer, before_reader;
     store(writer, x, r);
@@ -942,6 +973,7 @@ module tb_top;
 
   task automatic lock_worker(input int core, input int iterations, input line_t lock,
                              input line_t counter);
+    /*verilator no_inline_task*/
     result_t r;
     cmd_t cmd;
     int done;
@@ -990,6 +1022,7 @@ module tb_top;
   endtask
 
   task automatic test_o3_lock();
+    /*verilator no_inline_task*/
     line_t lock, counter;
     result_t r;
     cmd_t cmd;
@@ -1014,6 +1047,7 @@ module tb_top;
   endtask
 
   task automatic test_o4_same_cycle();
+    /*verilator no_inline_task*/
     int rounds;
     if (!$value$plusargs("ITERATIONS=%d", rounds)) rounds = 16;
     for (int round = 0; round < rounds; round++) begin
@@ -1055,6 +1089,7 @@ module tb_top;
   endtask
 
   task automatic test_o5(input bit power);
+    /*verilator no_inline_task*/
     result_t r;
     pwr_outcome_e outcome;
     int cycles;
@@ -1078,6 +1113,7 @@ module tb_top;
 
   // RESET UNDER TRAFFIC
   task automatic test_reset();
+    /*verilator no_inline_task*/
     result_t r;
     int seq;
     int resets;
@@ -1138,10 +1174,12 @@ module tb_top;
   function automatic void add_reg(input logic [11:0] addr, input string name,
                                   input reg_access_e access, input logic [31:0] reset,
                                   input logic [31:0] mask);
+    /*verilator no_inline_task*/
     regs.push_back('{addr: addr, name: name, access : access, reset: reset, mask: mask});
   endfunction
 
   function automatic void build_reg_map();
+    /*verilator no_inline_task*/
     regs.delete();
     add_reg(12'h000, "ID", REG_RO, 32'h4254_4C32, '1);
     add_reg(12'h004, "CONFIG", REG_RO, 32'(SETS_PER_BANK) | (4 << 16) | (16 << 20), '1);
@@ -1188,6 +1226,7 @@ module tb_top;
   endfunction
 
   task automatic test_regs();
+    /*verilator no_inline_task*/
     logic [31:0] data;
     bit error;
     logic [11:0] unmapped[$];
@@ -1279,6 +1318,7 @@ module tb_top;
 
   // LATENCY
   task automatic test_latency();
+    /*verilator no_inline_task*/
     result_t r;
     int sram_worst, mram_worst;
     logic [31:0] hits_sram_before, hits_mram_before, hits_sram_after, hits_mram_after;
@@ -1324,6 +1364,7 @@ module tb_top;
   // Three flipped bits in every MRAM row of the line's set make a clean line uncorrectable. The
   // read must still return memory's data, and INT_STATUS must report the error.
   task automatic test_ecc_errors();
+    /*verilator no_inline_task*/
     result_t r;
     line_t x;
     logic [bt_pkg::ADDR_W-1:0] addr;
@@ -1369,6 +1410,7 @@ module tb_top;
 
   // MEMORY ERRORS
   task automatic test_axi_errors();
+    /*verilator no_inline_task*/
     result_t r;
     line_t x;
     logic [31:0] data;
@@ -1438,6 +1480,7 @@ module tb_top;
   always @(posedge u_dut.g_bank[3].u_bank.clk) bank_clock_edges[3]++;
 
   task automatic enable_clock_gating();
+    /*verilator no_inline_task*/
     int gate_idle;
     bit error;
     if (!$value$plusargs("GATE_IDLE=%d", gate_idle)) gate_idle = 4;
@@ -1447,6 +1490,7 @@ module tb_top;
   endtask
 
   function automatic void report_clock_gating(input longint from_cycle);
+    /*verilator no_inline_task*/
     longint gated;
     gated = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1460,14 +1504,10 @@ module tb_top;
   endfunction
 
   // TEST SELECTION
-  // Every test runs in its own initial block, released once reset and initialization are over.
-  // Each block becomes one C++ function of the simulator, and one function holding every test
-  // took the compiler longer than the rest of the testbench together.
-  bit test_start = 0;
-  bit test_claimed = 0;
   int test_ops;
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     int pool_size;
     longint gate_from;
     bit gated;
@@ -1488,6 +1528,7 @@ module tb_top;
   endtask
 
   task automatic finish_test();
+    /*verilator no_inline_task*/
     tick(20);
     $display("%s: %0d reference checks, %0d cycles", test_name, check_count, cycle);
     bt_tb_pkg::check(check_count > 0, "the reference model made no check");
@@ -1513,79 +1554,73 @@ module tb_top;
     wait_ready();
     $display("%s: l2_ready after %0d cycles", name, cycle - reset_release_cycle);
 
-    test_start = 1;
-    tick(1);
-    if (!test_claimed) $fatal(1, "unknown test %s", name);
+    run_test(name);
+    finish_test();
   end
 
-`define BT_TOP_TEST(NAME, CALL) \
-  initial begin \
-    wait (test_start); \
-    if (test_name == NAME) begin \
-      test_claimed = 1; \
-      CALL; \
-      finish_test(); \
-    end \
-  end
-
-  `BT_TOP_TEST("flows", test_flows())
-  `BT_TOP_TEST("o3_lock", test_o3_lock())
-  `BT_TOP_TEST("o4_same_cycle", test_o4_same_cycle())
-  `BT_TOP_TEST("o5_crossing", test_o5(0))
-  `BT_TOP_TEST("o5_power", test_o5(1))
-  `BT_TOP_TEST("random", test_random())
-  `BT_TOP_TEST("reset", test_reset())
-  `BT_TOP_TEST("regs", test_regs())
-  `BT_TOP_TEST("latency", test_latency())
-  `BT_TOP_TEST("axi_errors", test_axi_errors())
-  `BT_TOP_TEST("ecc_errors", test_ecc_errors())
-  `BT_TOP_TEST("atomics", test_atomics())
-  `BT_TOP_TEST("masks", test_masks())
-  `BT_TOP_TEST("counters", test_counters())
-  `BT_TOP_TEST("energy", test_energy())
-  `BT_TOP_TEST("counter_rules", test_counter_rules())
-  `BT_TOP_TEST("interrupts", test_interrupts())
-  `BT_TOP_TEST("stream_hits", test_stream_hits())
-  `BT_TOP_TEST("stream_misses", test_stream_misses())
-  `BT_TOP_TEST("stream_rmw", test_stream_rmw())
-  `BT_TOP_TEST("power_wake", test_power_wake())
-  `BT_TOP_TEST("power_deny", test_power_deny())
-  `BT_TOP_TEST("power_shadow", test_power_shadow())
-  `BT_TOP_TEST("power_pairs", test_power_pairs())
-  `BT_TOP_TEST("power_reset", test_power_reset())
-  `BT_TOP_TEST("power_mshr_scrub", test_power_mshr_scrub())
-  `BT_TOP_TEST("power_measure", test_power_measure())
-  `BT_TOP_TEST("place", test_place())
-  `BT_TOP_TEST("prefetch", test_prefetch())
-  `BT_TOP_TEST("maint", test_maint())
-  `BT_TOP_TEST("migrate_random", test_migrate_random())
-  `BT_TOP_TEST("migrate_setway", test_migrate_setway())
-  `BT_TOP_TEST("migrate_snoop", test_migrate_snoop())
-  `BT_TOP_TEST("migrate_energy", test_migrate_energy())
-  `BT_TOP_TEST("errors", test_errors())
-  `BT_TOP_TEST("scrub", test_scrub())
-  `BT_TOP_TEST("err_overflow", test_err_overflow())
-  `BT_TOP_TEST("ecc_sram", test_ecc_sram())
-  `BT_TOP_TEST("ecc_tag", test_ecc_tag())
-  `BT_TOP_TEST("ecc_filter", test_ecc_filter())
-  `BT_TOP_TEST("ecc_syndrome", test_ecc_syndrome())
-
-  // STRESS TESTS
+  // STRESS, COVERAGE, GAP AND ECC TESTS
   `include "tb_top_stress.svh"
-  `BT_TOP_TEST("stress_all", test_stress_all())
-  `BT_TOP_TEST("stress_power", test_stress_power())
-  `BT_TOP_TEST("stress_hotset", test_stress_hotset())
-  `BT_TOP_TEST("stress_race", test_stress_race())
-  `BT_TOP_TEST("gate_scrub", test_gate_scrub())
-  `BT_TOP_TEST("snoop_count", test_snoop_count())
   `include "tb_top_cover.svh"
-
   `include "tb_top_gaps.svh"
-  `BT_TOP_TEST("drain_bound", test_drain_bound())
-  `BT_TOP_TEST("stream_misses_dirty", test_stream_misses_dirty())
-
-`undef BT_TOP_TEST
-
   `include "tb_top_ecc.svh"
+
+  // Every test is a task of its own, kept out of line, and this case is the only place that
+  // names them. One line per test.
+  task automatic run_test(input string name);
+    /*verilator no_inline_task*/
+    case (name)
+      "flows":               test_flows();
+      "o3_lock":             test_o3_lock();
+      "o4_same_cycle":       test_o4_same_cycle();
+      "o5_crossing":         test_o5(0);
+      "o5_power":            test_o5(1);
+      "random":              test_random();
+      "reset":               test_reset();
+      "regs":                test_regs();
+      "latency":             test_latency();
+      "axi_errors":          test_axi_errors();
+      "ecc_errors":          test_ecc_errors();
+      "atomics":             test_atomics();
+      "masks":               test_masks();
+      "counters":            test_counters();
+      "energy":              test_energy();
+      "counter_rules":       test_counter_rules();
+      "interrupts":          test_interrupts();
+      "stream_hits":         test_stream_hits();
+      "stream_misses":       test_stream_misses();
+      "stream_rmw":          test_stream_rmw();
+      "power_wake":          test_power_wake();
+      "power_deny":          test_power_deny();
+      "power_shadow":        test_power_shadow();
+      "power_pairs":         test_power_pairs();
+      "power_reset":         test_power_reset();
+      "power_mshr_scrub":    test_power_mshr_scrub();
+      "power_measure":       test_power_measure();
+      "place":               test_place();
+      "prefetch":            test_prefetch();
+      "maint":               test_maint();
+      "migrate_random":      test_migrate_random();
+      "migrate_setway":      test_migrate_setway();
+      "migrate_snoop":       test_migrate_snoop();
+      "migrate_energy":      test_migrate_energy();
+      "errors":              test_errors();
+      "scrub":               test_scrub();
+      "err_overflow":        test_err_overflow();
+      "ecc_sram":            test_ecc_sram();
+      "ecc_tag":             test_ecc_tag();
+      "ecc_filter":          test_ecc_filter();
+      "ecc_syndrome":        test_ecc_syndrome();
+      "stress_all":          test_stress_all();
+      "stress_power":        test_stress_power();
+      "stress_hotset":       test_stress_hotset();
+      "stress_race":         test_stress_race();
+      "gate_scrub":          test_gate_scrub();
+      "snoop_count":         test_snoop_count();
+      "drain_bound":         test_drain_bound();
+      "stream_misses_dirty": test_stream_misses_dirty();
+      "cover_regions":       test_cover_regions();
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+  endtask
 
 endmodule

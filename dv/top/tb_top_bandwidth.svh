@@ -37,6 +37,7 @@ always @(posedge clk) begin
 end
 
 function automatic void open_window();
+  /*verilator no_inline_task*/
   window_cycles = 0;
   axi_r_beats   = 0;
   axi_w_beats   = 0;
@@ -50,6 +51,7 @@ function automatic void open_window();
 endfunction
 
 function automatic real percent(input longint part, input longint whole);
+  /*verilator no_inline_task*/
   return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
 endfunction
 
@@ -59,6 +61,7 @@ int    stream_next [NUM_CORES];
 
 // Lines of one core, spread over every bank and over distinct sets.
 function automatic void build_stream_lines(input int lines_per_core, input longint tag_base);
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) begin
     stream_lines[c].delete();
     stream_next[c] = 0;
@@ -72,6 +75,7 @@ endfunction
 
 // Keep every core's command queue topped up with one kind of command over its own lines.
 task automatic stream(input cmd_kind_e kind, input int cycles, input bit wrap);
+  /*verilator no_inline_task*/
   for (int t = 0; t < cycles; t++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       while (cmd_q[c].size() < 8 && (wrap || stream_next[c] < stream_lines[c].size())) begin
@@ -88,6 +92,7 @@ endtask
 // Load every stream line once and drop it from the L1s with Evict, so the lines are resident
 // in the L2 (MRAM ways under the static rule) and in no L1.
 task automatic warm_stream_lines();
+  /*verilator no_inline_task*/
   for (int i = 0; i < stream_lines[0].size(); i++) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       while (cmd_q[c].size() >= 8) tick();
@@ -102,11 +107,13 @@ task automatic warm_stream_lines();
 endtask
 
 function automatic longint counter_value(input int n);
+  /*verilator no_inline_task*/
   return longint'(event_model[n]);
 endfunction
 
 task automatic report_window(input string name, input real target, input bit data_only,
                              input bit enforce);
+  /*verilator no_inline_task*/
   real worst;
   worst = 100.0;
   for (int c = 0; c < NUM_CORES; c++) begin
@@ -133,6 +140,7 @@ endtask
 // the target applies to the whole channel. With +STREAM_LINES larger than the window needs and
 // an L1 that holds them all, no line is evicted and the target applies to the data beats.
 task automatic test_stream_hits();
+  /*verilator no_inline_task*/
   int window;
   int lines;
   bit data_only;
@@ -175,6 +183,7 @@ endtask
 // Every core reads lines that are in no cache, with the memory at 60 cycles and no
 // backpressure. R-channel transfers are counted over the window.
 task automatic test_stream_misses();
+  /*verilator no_inline_task*/
   int  window;
   real r_share;
   if (!$value$plusargs("WINDOW=%d", window)) window = 4000;
@@ -197,6 +206,7 @@ endtask
 // Every core stores to its own lines resident in MRAM: ReadUnique hits, the store dirties the
 // line, and the L1 writes it back when it makes room. Reported only.
 task automatic test_stream_rmw();
+  /*verilator no_inline_task*/
   int window;
   longint mram_writes_before, write_hits_before[2];
   if (!$value$plusargs("WINDOW=%d", window)) window = 4000;

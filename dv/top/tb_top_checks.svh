@@ -1,6 +1,7 @@
 // SOFT CHECKS
 // Failures are counted and the test goes on, so one run shows every broken rule.
 function automatic void soft_check(input bit condition, input string message);
+  /*verilator no_inline_task*/
   bt_tb_pkg::check(condition, $sformatf("%s: cycle %0d: %s", test_name, cycle, message));
 endfunction
 
@@ -11,10 +12,12 @@ localparam int INT_AXI_WRITE_ERROR = 3;
 localparam int INT_COUNTER_OVERFLOW = 6;
 
 function automatic logic [11:0] event_lo_addr(input int n);
+  /*verilator no_inline_task*/
   return 12'h100 + 12'(8 * n);
 endfunction
 
 task automatic read_counter(input int n, output logic [63:0] reading, output longint lo_cycle);
+  /*verilator no_inline_task*/
   logic [31:0] lo, hi;
   bit error;
   apb_read(event_lo_addr(n), lo, error);
@@ -24,12 +27,14 @@ task automatic read_counter(input int n, output logic [63:0] reading, output lon
 endtask
 
 task automatic write_counter(input int n, input logic [63:0] count);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(event_lo_addr(n) + 12'h4, count[63:32], error);
   apb_write(event_lo_addr(n), count[31:0], error);
 endtask
 
 task automatic snapshot(output logic [63:0] values[EVENT_COUNTERS]);
+  /*verilator no_inline_task*/
   longint unused;
   for (int n = 0; n < EVENT_COUNTERS; n++) read_counter(n, values[n], unused);
 endtask
@@ -37,6 +42,7 @@ endtask
 // Wait until every core is idle and no bank has reported an event for a while, so the MRAM
 // write queues have drained and the counters stand still.
 task automatic wait_quiet();
+  /*verilator no_inline_task*/
   wait_idle();
   do tick(50); while (cycle - last_event_cycle < 400);
 endtask
@@ -44,6 +50,7 @@ endtask
 task automatic expect_delta(input logic [63:0] earlier[EVENT_COUNTERS],
                             input logic [63:0] later[EVENT_COUNTERS], input int n,
                             input longint expected, input string what);
+  /*verilator no_inline_task*/
   longint seen;
   seen = longint'(later[n] - earlier[n]);
   soft_check(seen == expected, $sformatf(
@@ -53,6 +60,7 @@ endtask
 // Every counter against the event model at a quiet point, counter 15 against the weighted array
 // and memory accesses.
 task automatic compare_counters(input string when);
+  /*verilator no_inline_task*/
   for (int n = 0; n < EVENT_COUNTERS; n++) begin
     logic [63:0] reading;
     longint unused;
@@ -72,6 +80,7 @@ endtask
 // ATOMICS
 // holder 0: the L2 only; 1: another core in M; 2: the requester in M; 3: both in S
 task automatic place_holder(input int core, input int other, input line_t x, input int holder);
+  /*verilator no_inline_task*/
   result_t r;
   case (holder)
     1: store(other, x, r);
@@ -90,6 +99,7 @@ endtask
 task automatic check_atomic(input int core, input int other, input line_t x, input int offset,
                             input logic [3:0] op, input bit size64, input int holder,
                             input logic [63:0] operand, input logic [63:0] swap, input string what);
+  /*verilator no_inline_task*/
   result_t r;
   line_data_t earlier, later;
   logic [63:0] old;
@@ -125,6 +135,7 @@ task automatic check_atomic(input int core, input int other, input line_t x, inp
 endtask
 
 task automatic test_atomics();
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   for (int op = 0; op <= AMO_CAS; op++) begin
@@ -166,6 +177,7 @@ endtask
 // Reserved operations and misaligned addresses are refused with Ack and error, and change
 // neither the line nor the holder.
 task automatic illegal_atomics();
+  /*verilator no_inline_task*/
   result_t r;
   line_t x;
   int refused;
@@ -215,15 +227,18 @@ localparam logic [11:0] WAY_MASK_ADDR = 12'h050;
 
 task automatic set_way_mask(input int core, input logic [SRAM_WAYS-1:0] sram,
                             input logic [MRAM_WAYS-1:0] mram);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(WAY_MASK_ADDR + 12'(4 * core), {4'b0, mram, 12'b0, sram}, error);
 endtask
 
 function automatic line_t line_in_set(input int bank, input int set, input int index);
+  /*verilator no_inline_task*/
   return make_line(bank, set, 64'h7_0000 + 64'(index));
 endfunction
 
 task automatic test_masks();
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   result_t r;
   line_t a, b, c, x, y, z, w;
@@ -320,6 +335,7 @@ endtask
 
 // WRITE HITS, MISSES AND READ HITS
 task automatic test_counters();
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   result_t r;
   line_t x, y, z;
@@ -392,6 +408,7 @@ endtask
 
 // ENERGY ESTIMATE
 task automatic test_energy();
+  /*verilator no_inline_task*/
   int ops;
   bit error;
   if (!$value$plusargs("OPS=%d", ops)) ops = 1000;
@@ -416,6 +433,7 @@ endtask
 bit background = 0;
 
 task automatic background_traffic();
+  /*verilator no_inline_task*/
   while (background) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       if (cmd_q[c].size() < 4) void'(push_cmd(c, random_cmd()));
@@ -428,6 +446,7 @@ endtask
 // wraps between the two reads. The counter gains at most two tag accesses per bank and cycle.
 // The check does not depend on when a counter write takes effect, which is checked at the end.
 task automatic counter_pairs(input int n, input int rounds, output int straddled);
+  /*verilator no_inline_task*/
   straddled = 0;
   for (int round = 0; round < rounds; round++) begin
     logic [63:0] start, previous;
@@ -462,6 +481,7 @@ task automatic counter_pairs(input int n, input int rounds, output int straddled
 endtask
 
 task automatic test_counter_rules();
+  /*verilator no_inline_task*/
   int straddled;
   logic [63:0] reading;
   longint unused;
@@ -494,6 +514,7 @@ endtask
 
 // INTERRUPTS
 task automatic expect_int_status(input logic [31:0] expected, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   bit error;
   apb_read(INT_STATUS_ADDR, data, error);
@@ -501,6 +522,7 @@ task automatic expect_int_status(input logic [31:0] expected, input string what)
 endtask
 
 task automatic test_interrupts();
+  /*verilator no_inline_task*/
   result_t r;
   line_t x;
   bit error;

@@ -4,10 +4,12 @@
 // still holds them. Grants are the ones the specification gives for each flow, and every data
 // and atomic result is checked by the reference model as usual.
 function automatic line_t region_line(input bit mram, input int index);
+  /*verilator no_inline_task*/
   return make_line(1, mram ? 5 : 3, 64'h9_0000 + 64'(mram ? 256 : 0) + 64'(index));
 endfunction
 
 task automatic restrict_allocation(input bit mram);
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) begin
     if (mram) set_way_mask(c, 4'b0000, 12'b0000_0000_0001);
     else set_way_mask(c, 4'b0001, 12'b0000_0000_0000);
@@ -15,6 +17,7 @@ task automatic restrict_allocation(input bit mram);
 endtask
 
 task automatic region_hits(input bit mram);
+  /*verilator no_inline_task*/
   result_t r;
   line_t   a;
   string   region;
@@ -49,6 +52,7 @@ endtask
 
 // One usable way per set, so each new line of the set pushes the last one out of the L2.
 task automatic region_misses(input bit mram);
+  /*verilator no_inline_task*/
   result_t r, r0, r1;
   line_t b, c, d, e, x, y;
   string region;
@@ -97,6 +101,7 @@ endtask
 // Every core loads the same new lines in the same cycle, so the later requests merge into the
 // first one's MSHR and all four are granted S.
 task automatic region_merges(input bit mram);
+  /*verilator no_inline_task*/
   int seq[NUM_CORES];
   string region;
   region = mram ? "MRAM" : "SRAM";
@@ -115,6 +120,7 @@ endtask
 // Stride streams that the prefetcher follows. The lines two strides ahead of each stream are
 // first read and dropped by another core, so the first prefetches find them in the L2.
 task automatic region_prefetches(input bit mram);
+  /*verilator no_inline_task*/
   load_stream_t streams[$];
   int demanded, expected_hits;
   bit error;
@@ -139,6 +145,7 @@ task automatic region_prefetches(input bit mram);
 endtask
 
 task automatic test_cover_regions();
+  /*verilator no_inline_task*/
   for (int region = 0; region < 2; region++) begin
     restrict_allocation(region == 1);
     region_hits(region == 1);
@@ -150,5 +157,3 @@ task automatic test_cover_regions();
   for (int c = 0; c < NUM_CORES; c++) set_way_mask(c, '1, '1);
   end_check();
 endtask
-
-`BT_TOP_TEST("cover_regions", test_cover_regions())

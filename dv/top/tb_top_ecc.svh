@@ -19,26 +19,32 @@ typedef bt_sram_inject_pkg::row_mask_t ecc_row_t;
 
 // MODEL ACCESS
 function automatic int bank_ram(input int bank, input string part);
+  /*verilator no_inline_task*/
   return bt_sram_inject_pkg::find($sformatf("g_bank[%0d].", bank), part);
 endfunction
 
 function automatic int tag_ram(input int bank, input int way);
+  /*verilator no_inline_task*/
   return bank_ram(bank, $sformatf(".u_pipe.u_arrays.g_tag[%0d].", way));
 endfunction
 
 function automatic int state_ram(input int bank, input int set);
+  /*verilator no_inline_task*/
   return bank_ram(bank, $sformatf(".u_pipe.u_arrays.u_state.g_ram[%0d].", set % ECC_ROW_RAMS));
 endfunction
 
 function automatic int data_ram(input int bank, input int way);
+  /*verilator no_inline_task*/
   return bank_ram(bank, $sformatf(".u_pipe.u_arrays.g_data[%0d].", way));
 endfunction
 
 function automatic int filter_ram(input int bank, input int sf_set);
+  /*verilator no_inline_task*/
   return bank_ram(bank, $sformatf(".u_pipe.u_snoopf.u_rows.g_ram[%0d].", sf_set % ECC_SF_RAMS));
 endfunction
 
 task automatic wait_model(input int ram);
+  /*verilator no_inline_task*/
   int waited;
   waited = 0;
   while (bt_sram_inject_pkg::pending(
@@ -53,12 +59,14 @@ task automatic wait_model(input int ram);
 endtask
 
 task automatic peek_row(input int ram, input int row, output ecc_row_t data);
+  /*verilator no_inline_task*/
   bt_sram_inject_pkg::peek(ram, row);
   wait_model(ram);
   data = bt_sram_inject_pkg::peek_data[ram];
 endtask
 
 task automatic flip_bits(input int ram, input int row, input int positions[$]);
+  /*verilator no_inline_task*/
   ecc_row_t mask;
   mask = '0;
   foreach (positions[i]) mask[positions[i]] = ~mask[positions[i]];
@@ -68,6 +76,7 @@ endtask
 
 // The L2 way that holds a line: its way state is valid and its tag entry holds the line's tag.
 task automatic find_way(input line_t line, output int way);
+  /*verilator no_inline_task*/
   ecc_row_t states, entry;
   logic [ADDR_W-1:0] addr;
   int bank, set;
@@ -88,6 +97,7 @@ endtask
 
 // The filter way of a line: a valid entry with the line's filter tag.
 task automatic find_filter_way(input line_t line, output int way);
+  /*verilator no_inline_task*/
   ecc_row_t row;
   logic [ECC_SF_ENTRY_W-1:0] entry;
   int bank, sf_set;
@@ -106,16 +116,19 @@ endtask
 // Bit positions are counted within one code word, data bits first and check bits above them.
 task automatic flip_data_word(input line_t line, input int way, input int word,
                               input int positions[$]);
+  /*verilator no_inline_task*/
   int shifted[$];
   foreach (positions[i]) shifted.push_back(word * ECC_WORD_CODE_W + positions[i]);
   flip_bits(data_ram(bank_of_line(line), way), set_of_line(line), shifted);
 endtask
 
 task automatic flip_tag(input line_t line, input int way, input int positions[$]);
+  /*verilator no_inline_task*/
   flip_bits(tag_ram(bank_of_line(line), way), set_of_line(line), positions);
 endtask
 
 task automatic flip_state(input line_t line, input int way, input int positions[$]);
+  /*verilator no_inline_task*/
   int shifted[$];
   int set;
   set = set_of_line(line);
@@ -124,6 +137,7 @@ task automatic flip_state(input line_t line, input int way, input int positions[
 endtask
 
 task automatic flip_filter(input line_t line, input int way, input int positions[$]);
+  /*verilator no_inline_task*/
   int shifted[$];
   int sf_set;
   sf_set = sf_set_of_line(line);
@@ -135,6 +149,7 @@ endtask
 // A clean SRAM line that no L1 holds: the ReadUnique fill goes to SRAM, the WriteBack makes it
 // dirty and CleanShared writes it to memory.
 task automatic setup_clean_sram(input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   store(0, line, r);
   evict(0, line, r);
@@ -143,6 +158,7 @@ task automatic setup_clean_sram(input line_t line);
 endtask
 
 task automatic setup_dirty_sram(input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   store(0, line, r);
   evict(0, line, r);
@@ -151,6 +167,7 @@ endtask
 
 // A dirty line that is dropped is lost, so its latest value is memory's again.
 function automatic void lose_line(input line_t line);
+  /*verilator no_inline_task*/
   set_value(line, memory_value(line));
 endfunction
 
@@ -159,6 +176,7 @@ typedef logic [31:0] ecc_counts_t[PROBE_COUNTERS];
 
 task automatic expect_counts(input ecc_counts_t earlier, input int corrected,
                              input int uncorrectable, input int misses, input string what);
+  /*verilator no_inline_task*/
   ecc_counts_t later;
   read_counters_lo(later);
   soft_check(
@@ -179,6 +197,7 @@ endtask
 // The first report since the last clear. A way or count below zero is not checked.
 task automatic expect_report(input string what, input line_t line, input err_type_e kind,
                              input err_store_e storage, input int way, input int count);
+  /*verilator no_inline_task*/
   err_log_t log;
   logic [ADDR_W-1:0] addr;
   addr = addr_of(line);
@@ -213,6 +232,7 @@ task automatic expect_report(input string what, input line_t line, input err_typ
 endtask
 
 task automatic ecc_start();
+  /*verilator no_inline_task*/
   bit error;
   apb_write(INT_ENABLE_ADDR, 0, error);
   apb_write(INT_STATUS_ADDR, 32'h7F, error);
@@ -220,12 +240,14 @@ task automatic ecc_start();
 endtask
 
 task automatic scrub_on(input int interval);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(SCRUB_INTERVAL_ADDR, 32'(interval), error);
   apb_write(CTRL_ADDR, 32'h4, error);
 endtask
 
 task automatic scrub_off();
+  /*verilator no_inline_task*/
   bit error;
   apb_write(CTRL_ADDR, 32'h0, error);
   wait_quiet();
@@ -233,6 +255,7 @@ endtask
 
 // SRAM DATA
 task automatic test_ecc_sram();
+  /*verilator no_inline_task*/
   ecc_counts_t earlier;
   line_t a, b, c, d, e, f;
   result_t r;
@@ -374,6 +397,7 @@ endtask
 
 // TAGS AND WAY STATES
 task automatic test_ecc_tag();
+  /*verilator no_inline_task*/
   ecc_counts_t earlier;
   line_t a, b, c, d;
   result_t r;
@@ -468,6 +492,7 @@ endtask
 
 // SNOOP FILTER
 task automatic test_ecc_filter();
+  /*verilator no_inline_task*/
   ecc_counts_t earlier;
   line_t a, b;
   result_t r;
@@ -527,6 +552,7 @@ endtask
 // GF(2^10) with x^10 + x^3 + 1, where check bits 0-19 are code positions 0-19, data bit i is
 // position 20 + i and check bit 20 is the overall parity.
 function automatic int unsigned secded_column(input int data_w, input int index);
+  /*verilator no_inline_task*/
   int check_w, count;
   check_w = secded_check_w(data_w);
   count   = 0;
@@ -543,6 +569,7 @@ function automatic int unsigned secded_column(input int data_w, input int index)
 endfunction
 
 function automatic logic [15:0] secded_syndrome(input int data_w, input int positions[$]);
+  /*verilator no_inline_task*/
   logic [15:0] syndrome;
   syndrome = '0;
   foreach (positions[i]) begin
@@ -553,6 +580,7 @@ function automatic logic [15:0] secded_syndrome(input int data_w, input int posi
 endfunction
 
 function automatic logic [9:0] alpha_power(input int exponent);
+  /*verilator no_inline_task*/
   logic [10:0] value;
   value = 11'd1;
   for (int i = 0; i < exponent % 1023; i++) begin
@@ -564,6 +592,7 @@ endfunction
 
 // Positions are bits of the stored MRAM row: data 0-511, then check bits 0-20.
 function automatic logic [15:0] bch_syndrome(input int positions[$]);
+  /*verilator no_inline_task*/
   logic [9:0] s1, s3;
   logic parity;
   s1 = '0;
@@ -581,6 +610,7 @@ function automatic logic [15:0] bch_syndrome(input int positions[$]);
 endfunction
 
 task automatic expect_syndrome(input string what, input logic [15:0] expected);
+  /*verilator no_inline_task*/
   err_log_t log;
   read_log(log);
   soft_check(log.info[31:16] == expected, $sformatf(
@@ -588,6 +618,7 @@ task automatic expect_syndrome(input string what, input logic [15:0] expected);
 endtask
 
 task automatic flip_mram_way(input line_t line, input int way, input int positions[$]);
+  /*verilator no_inline_task*/
   logic [MRAM_ROW_W-1:0] mask;
   int bank, set;
   bank = bank_of_line(line);
@@ -602,6 +633,7 @@ endtask
 task automatic syndrome_case_sram(input line_t line, input int first_word, input int first[$],
                                   input int second_word, input int second[$], input err_type_e kind,
                                   input int expected_word);
+  /*verilator no_inline_task*/
   result_t r;
   int way;
   string what;
@@ -619,6 +651,7 @@ task automatic syndrome_case_sram(input line_t line, input int first_word, input
 endtask
 
 task automatic test_ecc_syndrome();
+  /*verilator no_inline_task*/
   line_t x;
   result_t r;
   bit error;

@@ -28,6 +28,7 @@ logic [63:0] event_history[EVENT_COUNTERS][HISTORY];  // model after each edge, 
 int unsigned energy_weight[8] = '{180, 180, 80, 690, 10, 10, 2000, 2000};
 
 function automatic int unsigned events_in(input bank_events_t e, input int n);
+  /*verilator no_inline_task*/
   case (n)
     0: return e.read_hit_sram;
     1: return e.read_hit_mram;
@@ -78,11 +79,13 @@ localparam int MAX_REACH = 8;
 logic [63:0] recent[EVENT_COUNTERS][MAX_REACH];  // each counter's gain at the last edges
 
 function automatic int reach_of(input int n);
+  /*verilator no_inline_task*/
   return (n == 15) ? 6 : 2;
 endfunction
 
 function automatic void model_counter_write(input logic [11:0] addr, input logic [31:0] data,
                                             input logic [3:0] strobe);
+  /*verilator no_inline_task*/
   int n;
   logic [31:0] word;
   n = int'((addr - 12'h100) >> 3);

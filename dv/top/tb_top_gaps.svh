@@ -13,6 +13,7 @@ int drain_slowest = 0;
 longint drain_atomics = 0;
 
 task automatic drain_core_traffic(input int core, input line_t x);
+  /*verilator no_inline_task*/
   while (drain_traffic_on) begin
     cmd_t cmd;
     result_t r;
@@ -28,6 +29,7 @@ task automatic drain_core_traffic(input int core, input line_t x);
 endtask
 
 task automatic test_drain_bound();
+  /*verilator no_inline_task*/
   line_t x;
   result_t r;
   logic [31:0] status;
@@ -93,6 +95,7 @@ endtask
 // beforehand. Each miss then costs an AXI read and a write-back of a dirty line. The R channel
 // is measured as in the clean miss stream, with the memory at 60 cycles.
 task automatic prepare_dirty_ways(input int lines_per_core, input longint tag_base);
+  /*verilator no_inline_task*/
   localparam int BATCH = 8;
   bit error;
   apb_write(STRESS_WQ_THRESHOLD_ADDR, 32'd31, error);
@@ -119,6 +122,7 @@ task automatic prepare_dirty_ways(input int lines_per_core, input longint tag_ba
 endtask
 
 task automatic test_stream_misses_dirty();
+  /*verilator no_inline_task*/
   int window, lines;
   real r_share, w_share;
   logic [63:0] counts_before[EVENT_COUNTERS], counts_after[EVENT_COUNTERS];

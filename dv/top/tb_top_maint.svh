@@ -16,6 +16,7 @@ bit maint_busy_seen;
 // until both read zero. Returns 0 when the operation did not finish within the time-out.
 task automatic maint_run(input maint_op_e op, input bit flush_all, input logic [31:0] addr_lo,
                          input logic [31:0] addr_hi, input string what, output bit finished);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(MAINT_ADDR_LO_ADDR, addr_lo, error);
   apb_write(MAINT_ADDR_HI_ADDR, addr_hi, error);
@@ -24,6 +25,7 @@ task automatic maint_run(input maint_op_e op, input bit flush_all, input logic [
 endtask
 
 task automatic maint_wait(input string what, output bit finished);
+  /*verilator no_inline_task*/
   logic [31:0] command, status;
   bit error;
   longint started;
@@ -42,16 +44,19 @@ task automatic maint_wait(input string what, output bit finished);
 endtask
 
 function automatic logic [31:0] set_way_lo(input line_t line, input int way);
+  /*verilator no_inline_task*/
   return 32'(set_of_line(line)) | (32'(way) << 16);
 endfunction
 
 function automatic logic [31:0] set_way_hi(input line_t line);
+  /*verilator no_inline_task*/
   return 32'(bank_of_line(line)) << 8;
 endfunction
 
 // The line's way is not visible at the ports, so the operation goes to every way of its set.
 task automatic maint_set(input maint_op_e op, input line_t line, input string what,
                          output bit finished);
+  /*verilator no_inline_task*/
   bit done;
   finished = 1;
   for (int way = 0; way < NUM_WAYS; way++) begin
@@ -63,6 +68,7 @@ endtask
 
 task automatic maint_addr(input maint_op_e op, input line_t line, input string what,
                           output bit finished);
+  /*verilator no_inline_task*/
   logic [ADDR_W-1:0] addr;
   addr = addr_of(line);
   maint_run(op, 0, addr[31:0], 32'(addr[ADDR_W-1:32]), what, finished);
@@ -70,6 +76,7 @@ endtask
 
 // A dirty L2 copy that no L1 holds: ReadUnique, store, WriteBack
 task automatic make_dirty(input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   store(0, line, r);
   evict(0, line, r);
@@ -77,11 +84,13 @@ task automatic make_dirty(input line_t line);
 endtask
 
 task automatic expect_memory_latest(input line_t line, input string what);
+  /*verilator no_inline_task*/
   soft_check(memory_value(line) == current(line), $sformatf(
              "%s: memory of line %h is not the latest value", what, line));
 endtask
 
 task automatic test_maint();
+  /*verilator no_inline_task*/
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   logic [31:0] data;
   line_t x, y, z, w, v, p;
@@ -242,6 +251,7 @@ endtask
 // DATA ERRORS AND THE LOG
 // MRAM rows of a set: sub-array set % 4 of the bank, one row per way.
 task automatic flip_mram_set(input line_t line, input int bits, input int first_bit);
+  /*verilator no_inline_task*/
   logic [MRAM_ROW_W-1:0] mask;
   int bank, set, macro;
   bank  = bank_of_line(line);
@@ -258,6 +268,7 @@ endtask
 
 // A clean line in MRAM that no L1 holds
 task automatic setup_clean_mram(input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   load(0, line, r);
   evict(0, line, r);
@@ -266,6 +277,7 @@ endtask
 
 // A dirty line in MRAM: the ReadShared fill goes to MRAM, the WriteBack hits it there
 task automatic setup_dirty_mram(input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   load(0, line, r);
   store(0, line, r);
@@ -281,6 +293,7 @@ typedef struct {
 } err_log_t;
 
 task automatic read_log(output err_log_t log);
+  /*verilator no_inline_task*/
   bit error;
   apb_read(ERR_ADDR_LO_ADDR, log.addr_lo, error);
   apb_read(ERR_ADDR_HI_ADDR, log.addr_hi, error);
@@ -294,6 +307,7 @@ endtask
 logic [31:0] log_base[2];
 
 task automatic clear_log();
+  /*verilator no_inline_task*/
   logic [31:0] values[PROBE_COUNTERS];
   bit error;
   wait_quiet();
@@ -305,6 +319,7 @@ endtask
 
 task automatic expect_log(input line_t line, input err_type_e kind, input err_store_e storage,
                           input string what);
+  /*verilator no_inline_task*/
   err_log_t log;
   logic [ADDR_W-1:0] addr;
   logic [31:0] values[PROBE_COUNTERS];
@@ -341,6 +356,7 @@ endtask
 
 // Each interrupt source: set, masked on irq, raised when enabled, cleared by writing one.
 task automatic interrupt_cycle(input int source, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   bit error;
   apb_read(INT_STATUS_ADDR, data, error);
@@ -364,6 +380,7 @@ task automatic interrupt_cycle(input int source, input string what);
 endtask
 
 task automatic test_errors();
+  /*verilator no_inline_task*/
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   err_log_t log;
   line_t a, b, c, d;
@@ -454,6 +471,7 @@ endtask
 // Errors are injected into lines that nobody reads, and the scrub must find them.
 task automatic wait_counter_rise(input int n, input logic [31:0] from, input int timeout,
                                  input string what, output bit risen);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit error;
   longint started;
@@ -468,6 +486,7 @@ task automatic wait_counter_rise(input int n, input logic [31:0] from, input int
 endtask
 
 task automatic test_scrub();
+  /*verilator no_inline_task*/
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   line_t a, b, c;
   result_t r;
@@ -593,6 +612,7 @@ always @(posedge clk) begin
 end
 
 task automatic lost_reports();
+  /*verilator no_inline_task*/
   logic [31:0] counts[PROBE_COUNTERS];
   err_log_t log;
   longint errors;
@@ -640,6 +660,7 @@ task automatic lost_reports();
 endtask
 
 task automatic test_err_overflow();
+  /*verilator no_inline_task*/
   logic [31:0] counts[PROBE_COUNTERS];
   err_log_t log;
   bit error;

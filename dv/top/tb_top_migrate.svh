@@ -48,6 +48,7 @@ always @(posedge clk) begin
 end
 
 function automatic int migrations_between(input int bank, input longint from, input longint to);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   foreach (migration_pulses[bank][i]) begin
@@ -57,6 +58,7 @@ function automatic int migrations_between(input int bank, input longint from, in
 endfunction
 
 function automatic longint first_migration_after(input int bank, input longint from);
+  /*verilator no_inline_task*/
   foreach (migration_pulses[bank][i]) begin
     if (migration_pulses[bank][i] > from) return migration_pulses[bank][i];
   end
@@ -67,17 +69,20 @@ endfunction
 int unsigned mig_weight[8] = '{180, 180, 80, 690, 10, 10, 2000, 2000};
 
 task automatic set_wq_threshold(input int wq);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(WQ_THRESHOLD_ADDR, 32'(wq), error);
 endtask
 
 task automatic mig_configure(input int threshold, input int wq);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(MIGRATE_THRESHOLD_ADDR, 32'(threshold), error);
   set_wq_threshold(wq);
 endtask
 
 task automatic mig_set_weight(input weight_e w, input int unsigned value);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(ENERGY_WEIGHT_ADDR + 12'(4 * int'(w)), 32'(value), error);
   mig_weight[w] = value;
@@ -87,6 +92,7 @@ endtask
 longint base_write_backs, base_data_rsps, base_atomic_rsps;
 
 task automatic mig_open(output logic [63:0] base[EVENT_COUNTERS]);
+  /*verilator no_inline_task*/
   wait_quiet();
   snapshot(base);
   base_write_backs = tally_write_backs;
@@ -96,6 +102,7 @@ endtask
 
 function automatic longint delta_of(input logic [63:0] base[EVENT_COUNTERS],
                                     input logic [63:0] now[EVENT_COUNTERS], input int n);
+  /*verilator no_inline_task*/
   return longint'(now[n] - base[n]);
 endfunction
 
@@ -110,6 +117,7 @@ endfunction
 //   Data or AtomicData response.
 task automatic mig_counter_rules(input logic [63:0] base[EVENT_COUNTERS], input string what,
                                  input bit need_migration);
+  /*verilator no_inline_task*/
   logic [63:0] now[EVENT_COUNTERS];
   longint d[EVENT_COUNTERS];
   longint write_backs, data_rsps, atomic_rsps;
@@ -161,6 +169,7 @@ endtask
 // or two cores in S, must move counters 2 and 3 together by exactly one. Snoop data merged
 // first is not a write hit.
 task automatic atomic_write_hits();
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   result_t r;
   for (int region = 0; region < 2; region++) begin
@@ -207,6 +216,7 @@ endtask
 // Requests that take dirty data from a holder in M write it into the L2 copy, which is not a
 // write hit: ReadShared, ReadUnique, CleanShared and CleanInvalid over a line in either region.
 task automatic snoop_data_write_hits();
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   result_t r;
   string   names[4];
@@ -257,10 +267,12 @@ int     mig_lines = 20;
 longint mig_tag_base = 64'h9_0000;
 
 function automatic line_t mig_line(input int bank, input int k, input int t);
+  /*verilator no_inline_task*/
   return make_line(bank, (3 + 5 * k) % SETS_PER_BANK, mig_tag_base + t);
 endfunction
 
 function automatic line_t mig_pick();
+  /*verilator no_inline_task*/
   int t;
   if ($urandom_range(1) == 0) t = $urandom_range((mig_lines < 6) ? mig_lines - 1 : 5);
   else t = $urandom_range(mig_lines - 1);
@@ -268,6 +280,7 @@ function automatic line_t mig_pick();
 endfunction
 
 function automatic cmd_t mig_atomic(input line_t x);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   cmd = legal_atomic(x, 12'($urandom));
   if ($urandom_range(3) == 0) begin
@@ -280,6 +293,7 @@ endfunction
 // A reader only loads and drops lines. A writer mostly rewrites a line where it lives (load,
 // store, WriteBack), which is a write hit in MRAM when the line was filled by a read.
 function automatic void push_mig_script(input int core, input bit reader);
+  /*verilator no_inline_task*/
   line_t x;
   int pick;
   x = mig_pick();
@@ -314,6 +328,7 @@ endfunction
 // Cores 2 and 3 only read when readers is set. A core waits up to max_gap cycles between
 // scripts.
 task automatic migrate_traffic(input int scripts_per_core, input bit readers, input int max_gap);
+  /*verilator no_inline_task*/
   int remaining[NUM_CORES];
   int gap[NUM_CORES];
   bit busy;
@@ -344,6 +359,7 @@ endtask
 // and every fill goes to SRAM, so MRAM line writes come only from write hits in MRAM and snoop
 // data. The block is quiet at each change, so nothing is in flight across it.
 task automatic wq_zero_phase(input int scripts);
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   longint d3, d7, d9, d10;
   wait_quiet();
@@ -369,6 +385,7 @@ task automatic wq_zero_phase(input int scripts);
 endtask
 
 task automatic test_migrate_random();
+  /*verilator no_inline_task*/
   logic [63:0] base[EVENT_COUNTERS];
   int threshold, wq;
   if (!$value$plusargs("OPS=%d", mig_ops)) mig_ops = 1000;
@@ -402,16 +419,19 @@ int mig_commands = 0;
 
 function automatic line_t round_line(input int bank, input int set, input longint base,
                                      input int round, input int index);
+  /*verilator no_inline_task*/
   return make_line(bank, set, base + 64'(16 * round + index));
 endfunction
 
 task automatic mig_maint_address(input int bank, input int set, input int way);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(MAINT_ADDR_LO_ADDR, 32'(set) | (32'(way) << 16), error);
   apb_write(MAINT_ADDR_HI_ADDR, 32'(bank) << 8, error);
 endtask
 
 task automatic mig_maint_start(input maint_op_e op);
+  /*verilator no_inline_task*/
   bit error;
   apb_write(MAINT_CMD_ADDR, 32'h8000_0000 | 32'(op), error);
   mig_commands++;
@@ -419,6 +439,7 @@ endtask
 
 // INT_STATUS is read ahead of MAINT_CMD, so a done bit seen with start still one was set early.
 task automatic mig_maint_finish(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] command, status;
   bit error;
   bit finished;
@@ -445,6 +466,7 @@ endtask
 // Four dirty SRAM lines, then eight MRAM lines of which every other one is dirty. The setup
 // threshold keeps every write count below a swap.
 task automatic fill_set(input line_t sram[$], input line_t mram[$]);
+  /*verilator no_inline_task*/
   result_t r;
   foreach (sram[i]) begin
     store(i % NUM_CORES, sram[i], r);
@@ -458,6 +480,7 @@ task automatic fill_set(input line_t sram[$], input line_t mram[$]);
 endtask
 
 task automatic test_migrate_setway();
+  /*verilator no_inline_task*/
   logic [63:0] base[EVENT_COUNTERS], earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   line_t sram[$], mram[$], all[$];
   int rounds, races, rises;
@@ -568,6 +591,7 @@ int mid_swap_reads = 0;
 int answered_before_commit = 0;
 
 task automatic wait_write_back(input int core, input longint mark);
+  /*verilator no_inline_task*/
   int waited;
   waited = 0;
   while (write_back_accept[core] <= mark) begin
@@ -578,6 +602,7 @@ task automatic wait_write_back(input int core, input longint mark);
 endtask
 
 task automatic mid_swap_round(input int round);
+  /*verilator no_inline_task*/
   line_t sram[$];
   line_t hot;
   int bank, set, writer, reader, second, variant, seq_read;
@@ -649,6 +674,7 @@ task automatic mid_swap_round(input int round);
 endtask
 
 task automatic test_migrate_snoop();
+  /*verilator no_inline_task*/
   logic [63:0] base[EVENT_COUNTERS];
   int rounds;
   if (!$value$plusargs("OPS=%d", mig_ops)) mig_ops = 1000;
@@ -679,6 +705,7 @@ endtask
 // Counter 15 must rise over a phase by exactly the weighted accesses the arrays and memory
 // performed, migrations' SRAM and MRAM line reads and writes included.
 task automatic energy_phase(input string what, input int scripts);
+  /*verilator no_inline_task*/
   logic [63:0] earlier[EVENT_COUNTERS], later[EVENT_COUNTERS];
   access_counts_t accesses_before, accesses_after, accesses;
   int unsigned weight[ACCESS_KINDS];
@@ -708,6 +735,7 @@ task automatic energy_phase(input string what, input int scripts);
 endtask
 
 task automatic test_migrate_energy();
+  /*verilator no_inline_task*/
   logic [63:0] base[EVENT_COUNTERS];
   int unsigned tag;
   if (!$value$plusargs("OPS=%d", mig_ops)) mig_ops = 1000;

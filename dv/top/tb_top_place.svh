@@ -29,6 +29,7 @@ end
 
 function automatic void place_cfg_write(input logic [11:0] addr, input logic [31:0] data,
                                         input logic [3:0] strobe);
+  /*verilator no_inline_task*/
   logic [31:0] word;
   case (addr)
     WINDOW_ADDR: if (strobe[0]) place_cfg.window = data[7:0];
@@ -81,6 +82,7 @@ always @(posedge clk) begin
 end
 
 task automatic set_learned();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit error;
   apb_read(CTRL_ADDR, value, error);
@@ -89,6 +91,7 @@ task automatic set_learned();
 endtask
 
 function automatic int signature_of(input int core, input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   return (core << 8) | int'(pc[7:0] ^ {4'b0, pc[11:8]});
 endfunction
 
@@ -96,6 +99,7 @@ endfunction
 // Every entry the model touched, or a sample of at most +PRED_SAMPLES of them, and a few it
 // never touched. Training must have stopped.
 task automatic check_pred_data(input int samples);
+  /*verilator no_inline_task*/
   int touched_entries[$];
   int untouched[$];
   int picks[$];
@@ -156,6 +160,7 @@ line_t kind_pool[PC_KINDS][$];
 longint scan_next = 0;
 
 function automatic void build_place_pcs();
+  /*verilator no_inline_task*/
   bit used[int];
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < PC_KINDS; k++) begin
@@ -170,6 +175,7 @@ function automatic void build_place_pcs();
 endfunction
 
 function automatic void build_kind_pools(input int lines_per_kind);
+  /*verilator no_inline_task*/
   for (int k = 0; k < PC_KINDS; k++) begin
     kind_pool[k].delete();
     for (int i = 0; i < lines_per_kind; i++) begin
@@ -180,6 +186,7 @@ function automatic void build_kind_pools(input int lines_per_kind);
 endfunction
 
 function automatic cmd_t legal_atomic(input line_t line, input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   int offset;
   cmd = new_cmd(CMD_ATOMIC, line);
@@ -193,6 +200,7 @@ function automatic cmd_t legal_atomic(input line_t line, input logic [PC_W-1:0] 
 endfunction
 
 function automatic cmd_t place_cmd(input int core);
+  /*verilator no_inline_task*/
   pc_kind_e kind;
   logic [PC_W-1:0] pc;
   line_t line;
@@ -227,6 +235,7 @@ function automatic cmd_t place_cmd(input int core);
 endfunction
 
 task automatic place_traffic(input int ops_per_core);
+  /*verilator no_inline_task*/
   int remaining[NUM_CORES];
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
@@ -259,6 +268,7 @@ int dead_allocations = 0;
 int probes_done = 0;
 
 task automatic read_counters_lo(output logic [31:0] values[PROBE_COUNTERS]);
+  /*verilator no_inline_task*/
   bit error;
   for (int n = 0; n < PROBE_COUNTERS; n++) apb_read(event_lo_addr(n), values[n], error);
 endtask
@@ -271,18 +281,21 @@ typedef enum int {
 } region_e;
 
 function automatic string decision_text(input place_decision_t d);
+  /*verilator no_inline_task*/
   return $sformatf("valid %0d mram %0d dead %0d", d.valid, d.mram, d.dead);
 endfunction
 
 // The queues of a quiet block drain within a few cycles, the decision copies follow the entry
 // and the counters follow the events, all well inside the wait.
 task automatic probe_settle();
+  /*verilator no_inline_task*/
   wait_idle();
   tick(100);
 endtask
 
 // kind 0: ReadShared miss, 1: Atomic miss, 2: ReadUnique miss
 task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int kind);
+  /*verilator no_inline_task*/
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   place_decision_t decision;
   region_e expected, seen;
@@ -373,6 +386,7 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
 endtask
 
 task automatic probe_every_signature();
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < PC_KINDS; k++) begin
       for (int i = 0; i < PCS_PER_KIND; i++) begin
@@ -384,6 +398,7 @@ endtask
 
 // LEARNED PLACEMENT
 task automatic test_place();
+  /*verilator no_inline_task*/
   int ops, rounds, window;
   bit error;
   place_decision_t decision;
@@ -436,15 +451,18 @@ longint  demand_seen[line_t];  // first cycle a demand request for the line was 
 longint  ar_seen[line_t];  // first AR for the line
 
 function automatic int stream_of(input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   return bt_ref_prefetch_pkg::bt_ref_prefetch::stream_of(pc);
 endfunction
 
 function automatic void prefetch_clear();
+  /*verilator no_inline_task*/
   prefetch_model.clear();
 endfunction
 
 function automatic void prefetch_train(input int core, input line_t line,
                                        input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   longint target;
   if (prefetch_model.train(core, longint'(line), pc, target)) begin
     prefetch_asked++;
@@ -484,6 +502,7 @@ end
 // Stride load streams, one load per stream at a time and the block idle between steps, so that
 // every prefetch that was sent has filled before its line is demanded.
 task automatic read_perf(input int n, output logic [31:0] value);
+  /*verilator no_inline_task*/
   bit error;
   apb_read(PERF_ADDR + 12'(4 * n), value, error);
 endtask
@@ -497,6 +516,7 @@ typedef struct {
 
 // A PC for each wanted stream index, distinct per core
 function automatic logic [PC_W-1:0] pc_for_stream(input int s, input int salt);
+  /*verilator no_inline_task*/
   logic [PC_W-1:0] pc;
   do pc = PC_W'($urandom); while (stream_of(pc) != s || pc[1:0] == 2'(salt));
   return pc;
@@ -504,6 +524,7 @@ endfunction
 
 task automatic play_streams(ref load_stream_t streams[$], input int steps,
                             output int demanded, output int expected_hits);
+  /*verilator no_inline_task*/
   demanded = 0;
   expected_hits = 0;
   for (int step = 0; step < steps; step++) begin
@@ -528,10 +549,12 @@ endtask
 function automatic void add_stream(ref load_stream_t streams[$], input int core,
                                    input logic [PC_W-1:0] pc, input longint page,
                                    input int start, input int stride);
+  /*verilator no_inline_task*/
   streams.push_back('{core: core, pc: pc, next: page * 64 + start, stride: stride});
 endfunction
 
 task automatic test_prefetch();
+  /*verilator no_inline_task*/
   load_stream_t streams[$], later[$];
   logic [31:0] sent[2], dropped[2];
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
@@ -669,6 +692,7 @@ endtask
 // and must not end it. The useful prefetches are the model's targets that the stream demands
 // later: each of those loads must be a read hit, and every other demanded line a miss.
 task automatic serial_streams();
+  /*verilator no_inline_task*/
   logic [31:0] sent[2], dropped[2];
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   longint asked_before;

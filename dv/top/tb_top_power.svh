@@ -19,18 +19,22 @@ localparam int ShadowValidityRow = ShadowWords / MRAM_SUBARRAYS;
 localparam int ShadowMacroBase = 32;
 
 function automatic int shadow_macro(input int bank, input int word);
+  /*verilator no_inline_task*/
   return ShadowMacroBase + bank * MRAM_SUBARRAYS + word % MRAM_SUBARRAYS;
 endfunction
 
 function automatic int shadow_first_set(input int word);
+  /*verilator no_inline_task*/
   return word * LINE_W / ShadowRecordW;
 endfunction
 
 function automatic int shadow_last_set(input int word);
+  /*verilator no_inline_task*/
   return (word * LINE_W + LINE_W - 1) / ShadowRecordW;
 endfunction
 
 function automatic longint shadow_writes(input int bank);
+  /*verilator no_inline_task*/
   longint total;
   total = 0;
   for (int s = 0; s < MRAM_SUBARRAYS; s++) total += bt_mram_inject_pkg::writes_done[shadow_macro(bank, s)];
@@ -38,6 +42,7 @@ function automatic longint shadow_writes(input int bank);
 endfunction
 
 function automatic longint shadow_writes_all();
+  /*verilator no_inline_task*/
   longint total;
   total = 0;
   for (int b = 0; b < NUM_BANKS; b++) total += shadow_writes(b);
@@ -46,6 +51,7 @@ endfunction
 
 // Validity records sit in sub-arrays 0 and 1 only.
 function automatic longint validity_writes(input int bank);
+  /*verilator no_inline_task*/
   return bt_mram_inject_pkg::writes_done[shadow_macro(bank, 0)] +
       bt_mram_inject_pkg::writes_done[shadow_macro(bank, 1)];
 endfunction
@@ -63,11 +69,13 @@ end
 
 // HELPERS
 task automatic flush_cores();
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) void'(push_cmd(c, new_cmd(CMD_FLUSH, '0)));
   wait_idle();
 endtask
 
 task automatic read_status_bit(input logic [11:0] addr, input int bit_index, output bit value);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   bit error;
   apb_read(addr, data, error);
@@ -76,6 +84,7 @@ task automatic read_status_bit(input logic [11:0] addr, input int bit_index, out
 endtask
 
 task automatic wait_pwr_idle(input int timeout = 100_000);
+  /*verilator no_inline_task*/
   bit busy;
   int waited;
   waited = 0;
@@ -89,6 +98,7 @@ endtask
 
 // Answer must be accept. Returns the cycles from the request.
 task automatic power_down_accept(input string what, output int cycles);
+  /*verilator no_inline_task*/
   pwr_outcome_e outcome;
   longint shadow_before;
   shadow_before = shadow_writes_all();
@@ -113,6 +123,7 @@ endtask
 // Power is cut with the request high, and comes back with reset. The reference keeps the line
 // values when a restore is expected and forgets them otherwise.
 task automatic power_cycle(input bit restore_expected, input int hold = 8);
+  /*verilator no_inline_task*/
   u_pwr.cut();
   rst_n <= 0;
   tick(hold);
@@ -124,6 +135,7 @@ task automatic power_cycle(input bit restore_expected, input int hold = 8);
 endtask
 
 task automatic expect_restored(input bit expected, input string what);
+  /*verilator no_inline_task*/
   bit status;
   soft_check(l2_restored == expected, $sformatf(
              "%s: l2_restored %0d with l2_ready, expected %0d", what, l2_restored, expected));
@@ -133,6 +145,7 @@ task automatic expect_restored(input bit expected, input string what);
 endtask
 
 task automatic expect_restore_error(input bit expected, input string what);
+  /*verilator no_inline_task*/
   bit status;
   bit error;
   read_status_bit(INT_STATUS_ADDR, INT_RESTORE_ERROR, status);
@@ -145,6 +158,7 @@ endtask
 // Static placement fills MRAM on a read miss and SRAM on a write miss. A store to a line held E
 // and the WriteBack that follows leave the line dirty in whichever way it was filled into.
 task automatic make_dirty_mram(input int core, input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   load(core, line, r);
   store(core, line, r);
@@ -152,12 +166,14 @@ task automatic make_dirty_mram(input int core, input line_t line);
 endtask
 
 task automatic make_dirty_sram(input int core, input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   store(core, line, r);
   evict(core, line, r);
 endtask
 
 task automatic make_clean_mram(input int core, input line_t line);
+  /*verilator no_inline_task*/
   result_t r;
   load(core, line, r);
   evict(core, line, r);
@@ -168,6 +184,7 @@ line_t power_lines[$];
 // Core b sets up the lines of bank b, so the four banks fill in parallel. Every set in the list
 // gets a dirty MRAM line, a clean MRAM line and a dirty SRAM line.
 task automatic populate_bank(input int bank, input int sets[$], input longint tag_base);
+  /*verilator no_inline_task*/
   foreach (sets[i]) begin
     line_t dirty_mram, clean_mram, dirty_sram;
     dirty_mram = make_line(bank, sets[i], tag_base + 3 * i);
@@ -183,6 +200,7 @@ task automatic populate_bank(input int bank, input int sets[$], input longint ta
 endtask
 
 task automatic populate(input int sets[$], input longint tag_base);
+  /*verilator no_inline_task*/
   fork
     populate_bank(0, sets, tag_base);
     populate_bank(1, sets, tag_base);
@@ -193,6 +211,7 @@ endtask
 
 // Rewrite every listed line, so that the L2 holds data newer than any earlier checkpoint.
 task automatic rewrite_lines(input line_t lines[$]);
+  /*verilator no_inline_task*/
   fork
     rewrite_part(lines, 0);
     rewrite_part(lines, 1);
@@ -202,11 +221,13 @@ task automatic rewrite_lines(input line_t lines[$]);
 endtask
 
 task automatic rewrite_part(input line_t lines[$], input int core);
+  /*verilator no_inline_task*/
   foreach (lines[i]) if (i % NUM_CORES == core) make_dirty_mram(core, lines[i]);
 endtask
 
 // Every core reads its share of the lines, so the L1 models compare each with the reference.
 task automatic read_lines(input line_t lines[$]);
+  /*verilator no_inline_task*/
   foreach (lines[i]) begin
     int c;
     c = i % NUM_CORES;
@@ -217,12 +238,14 @@ task automatic read_lines(input line_t lines[$]);
 endtask
 
 function automatic void all_sets(ref int sets[$], input int step);
+  /*verilator no_inline_task*/
   sets.delete();
   for (int s = 0; s < SETS_PER_BANK; s += step) sets.push_back(s);
 endfunction
 
 // 1. POWER-DOWN AND WAKE WITH TRAFFIC
 task automatic test_power_wake();
+  /*verilator no_inline_task*/
   longint validity_start[NUM_BANKS];
   int sets[$];
   int cycles;
@@ -291,10 +314,12 @@ typedef enum int {
 longint bank_shadow_start[NUM_BANKS];
 
 function automatic bit bank_checkpoint_done(input int bank);
+  /*verilator no_inline_task*/
   return shadow_writes(bank) - bank_shadow_start[bank] >= ShadowWords + 2;
 endfunction
 
 task automatic deny_round(input deny_phase_e phase, input longint tag_base);
+  /*verilator no_inline_task*/
   int sets[$];
   pwr_outcome_e outcome;
   int cycles;
@@ -386,6 +411,7 @@ task automatic deny_round(input deny_phase_e phase, input longint tag_base);
 endtask
 
 task automatic test_power_deny();
+  /*verilator no_inline_task*/
   foreach (bank_shadow_start[b]) bank_shadow_start[b] = shadow_writes(b);
   deny_round(DENY_QUIESCE, 64'h1000);
   foreach (bank_shadow_start[b]) bank_shadow_start[b] = shadow_writes(b);
@@ -409,6 +435,7 @@ bt_ecc_bch_enc u_shadow_delta_code (
 );
 
 function automatic logic [MRAM_ROW_W-1:0] random_flips(input int count);
+  /*verilator no_inline_task*/
   logic [MRAM_ROW_W-1:0] mask;
   mask = '0;
   while ($countones(mask) < count) mask[$urandom_range(MRAM_ROW_W-1)] = 1'b1;
@@ -416,11 +443,13 @@ function automatic logic [MRAM_ROW_W-1:0] random_flips(input int count);
 endfunction
 
 task automatic lose_word(input int bank, input int word);
+  /*verilator no_inline_task*/
   for (int s = shadow_first_set(word); s <= shadow_last_set(word); s++) lose_set(bank, s);
 endtask
 
 // Dirty MRAM lines of the sets in a word whose latest value is not in memory.
 function automatic int dirty_in_word(input int bank, input int word);
+  /*verilator no_inline_task*/
   int count;
   count = 0;
   foreach (power_lines[i]) begin
@@ -434,6 +463,7 @@ function automatic int dirty_in_word(input int bank, input int word);
 endfunction
 
 task automatic test_power_shadow();
+  /*verilator no_inline_task*/
   int sets[$];
   int cycles;
   int failing_word, flipped_word, crc_word;
@@ -512,6 +542,7 @@ endtask
 
 // 4. WAY-PAIR GATING UNDER TRAFFIC (review cases L1 and R5)
 task automatic wait_pair_status(input logic [7:0] expected, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] data;
   bit error;
   int waited;
@@ -527,6 +558,7 @@ task automatic wait_pair_status(input logic [7:0] expected, input string what);
 endtask
 
 task automatic sram_hits(output logic [31:0] hits);
+  /*verilator no_inline_task*/
   logic [31:0] reads, writes;
   bit error;
   apb_read(event_lo_addr(EVENT_SRAM_READ_HITS), reads, error);
@@ -535,6 +567,7 @@ task automatic sram_hits(output logic [31:0] hits);
 endtask
 
 task automatic test_power_pairs();
+  /*verilator no_inline_task*/
   logic [31:0] hits_before, hits_after;
   int saved_latency;
   int ops;
@@ -614,6 +647,7 @@ endtask
 // A request waits at core 0 and must be taken in the first cycle of l2_ready.
 task automatic reset_with_eager_request(input bit restore_expected, input int hold,
                                         input line_t probe, output int seq);
+  /*verilator no_inline_task*/
   u_pwr.cut();
   rst_n <= 0;
   tick(hold);
@@ -631,6 +665,7 @@ task automatic reset_with_eager_request(input bit restore_expected, input int ho
 endtask
 
 task automatic test_power_reset();
+  /*verilator no_inline_task*/
   int late_offsets[3] = '{60, 30, 8};
   int sets[$];
   int cycles;
@@ -741,6 +776,7 @@ endtask
 
 // 6. POWER-DOWN WITH EVERY MSHR BUSY WHILE SCRUB FINDS AN UNCORRECTABLE ERROR
 task automatic test_power_mshr_scrub();
+  /*verilator no_inline_task*/
   line_t victim;
   line_t misses[$];
   pwr_outcome_e outcome;
@@ -834,6 +870,7 @@ endtask
 
 // 7. CHECKPOINT AND RESTORE TIMES
 task automatic test_power_measure();
+  /*verilator no_inline_task*/
   int sets[$];
   int cycles;
   longint accept_cycle, checkpoint_cycles, restore_cycles;

@@ -71,6 +71,7 @@ int stress_stream_stride[NUM_CORES][STRESS_STREAMS];
 
 function automatic void stress_add_set(input int bank, input int set, input int lines,
                                        input longint tag_base);
+  /*verilator no_inline_task*/
   stress_pool_set[bank*SETS_PER_BANK+set] = 1;
   for (int i = 0; i < lines; i++) stress_pool.push_back(make_line(bank, set, tag_base + i));
 endfunction
@@ -79,6 +80,7 @@ endfunction
 // pool loads never take over a stride stream.
 function automatic void stress_build(input int sets[$], input int lines_per_set,
                                      input int stream_share);
+  /*verilator no_inline_task*/
   stress_pool.delete();
   stress_pool_set.delete();
   for (int b = 0; b < NUM_BANKS; b++) begin
@@ -108,6 +110,7 @@ function automatic void stress_build(input int sets[$], input int lines_per_set,
 endfunction
 
 function automatic cmd_t stress_stream_cmd(input int core);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   int   s;
   s = $urandom_range(STRESS_STREAMS - 1);
@@ -122,6 +125,7 @@ endfunction
 
 // One atomic in twenty is refused: a reserved operation or a misaligned address.
 function automatic cmd_t stress_atomic(input line_t line);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   int   offset;
   cmd = new_cmd(CMD_ATOMIC, line);
@@ -141,6 +145,7 @@ function automatic cmd_t stress_atomic(input line_t line);
 endfunction
 
 function automatic cmd_t stress_cmd(input int core);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   line_t line;
   int pick;
@@ -163,6 +168,7 @@ function automatic cmd_t stress_cmd(input int core);
 endfunction
 
 task automatic stress_traffic(input int ops_per_core);
+  /*verilator no_inline_task*/
   int remaining[NUM_CORES];
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
@@ -187,6 +193,7 @@ endtask
 bit stress_hold_on = 0;
 
 task automatic stress_snoop_holder();
+  /*verilator no_inline_task*/
   int left[NUM_CORES];
   foreach (left[c]) left[c] = 0;
   while (stress_hold_on) begin
@@ -212,6 +219,7 @@ int stress_flips[longint];
 int stress_injected = 0;
 
 task automatic stress_flip_set(input int bank, input int set);
+  /*verilator no_inline_task*/
   int macro;
   macro = bank * 8 + set % MRAM_SUBARRAYS;
   for (int way = 0; way < MRAM_WAYS; way++) begin
@@ -232,6 +240,7 @@ task automatic stress_flip_set(input int bank, input int set);
 endtask
 
 function automatic int stress_set_flips(input int bank, input int set);
+  /*verilator no_inline_task*/
   int most;
   most = 0;
   for (int way = 0; way < MRAM_WAYS; way++) begin
@@ -244,6 +253,7 @@ function automatic int stress_set_flips(input int bank, input int set);
 endfunction
 
 task automatic stress_injector(input int gap);
+  /*verilator no_inline_task*/
   while (stress_inject_on) begin
     tick($urandom_range(gap / 2, gap));
     if (stress_inject_on) begin
@@ -266,6 +276,7 @@ int stress_pair_writes = 0;
 logic [63:0] stress_last_counter[EVENT_COUNTERS];
 
 task automatic stress_maint_close();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   bit error;
   apb_read(INT_STATUS_ADDR, status, error);
@@ -276,6 +287,7 @@ task automatic stress_maint_close();
 endtask
 
 task automatic stress_maint_step();
+  /*verilator no_inline_task*/
   logic [31:0] command, lo, hi;
   logic [ADDR_W-1:0] addr;
   bit error;
@@ -332,6 +344,7 @@ endtask
 
 // Waits for the running operation and checks its maint_done.
 task automatic stress_maint_settle();
+  /*verilator no_inline_task*/
   logic [31:0] command;
   bit error;
   longint started;
@@ -343,6 +356,7 @@ endtask
 
 // A consistent 64-bit read never goes back, also across a wrap of the low word.
 task automatic stress_counter_step();
+  /*verilator no_inline_task*/
   logic [63:0] reading;
   longint at;
   int n;
@@ -360,6 +374,7 @@ task automatic stress_counter_step();
 endtask
 
 task automatic stress_status_step();
+  /*verilator no_inline_task*/
   logic [31:0] status, interrupts, info;
   bit error;
   apb_read(STATUS_ADDR, status, error);
@@ -375,6 +390,7 @@ task automatic stress_status_step();
 endtask
 
 task automatic stress_pair_step();
+  /*verilator no_inline_task*/
   logic [31:0] pairs;
   bit error;
   pairs = 0;
@@ -387,6 +403,7 @@ endtask
 int stress_mask_writes = 0;
 
 task automatic stress_mask_step();
+  /*verilator no_inline_task*/
   logic [SRAM_WAYS-1:0] sram;
   logic [MRAM_WAYS-1:0] mram;
   sram = SRAM_WAYS'($urandom);
@@ -400,10 +417,12 @@ task automatic stress_mask_step();
 endtask
 
 task automatic stress_default_masks();
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) set_way_mask(c, '1, '1);
 endtask
 
 task automatic stress_agent();
+  /*verilator no_inline_task*/
   while (stress_agent_on) begin
     int pick;
     pick = $urandom_range(99);
@@ -424,6 +443,7 @@ bit stress_deny_on = 0;
 int stress_denies = 0;
 
 task automatic stress_deny_probes();
+  /*verilator no_inline_task*/
   while (stress_deny_on) begin
     int held;
     pwr_outcome_e outcome;
@@ -451,6 +471,7 @@ int stress_scrub_interval;
 logic [31:0] stress_ctrl;
 
 task automatic stress_run(input int ops, input bit deny_probes);
+  /*verilator no_inline_task*/
   stress_agent_on  = 1;
   stress_inject_on = 1;
   stress_hold_on   = 1;
@@ -478,6 +499,7 @@ endtask
 
 // Counters 14 and 15 start just below a low-word wrap, so the reads under traffic cross it.
 task automatic stress_configure();
+  /*verilator no_inline_task*/
   bit error;
   apb_write(STRESS_WQ_THRESHOLD_ADDR, 32'($urandom_range(2, 12)), error);
   apb_write(STRESS_MIGRATE_THRESHOLD_ADDR, 32'h0, error);
@@ -496,6 +518,7 @@ endtask
 int stress_ops;
 
 function automatic void stress_knobs();
+  /*verilator no_inline_task*/
   if (!$value$plusargs("OPS=%d", stress_ops)) stress_ops = 1500;
   if (!$value$plusargs("SCRUB_INTERVAL=%d", stress_scrub_interval)) stress_scrub_interval = 24;
   if (!$value$plusargs("INJECT_GAP=%d", stress_inject_gap)) stress_inject_gap = 2000;
@@ -514,6 +537,7 @@ endfunction
 // * counter 5 is every WriteBack accepted, counter 6 every AXI write and counter 7 every snoop
 //   a core accepted, back-invalidations and maintenance included.
 task automatic stress_counter_rules(input string when, input longint asked);
+  /*verilator no_inline_task*/
   logic [63:0] count[EVENT_COUNTERS];
   logic [31:0] sent, dropped;
   longint demand, hits_and_misses;
@@ -576,6 +600,7 @@ endtask
 // A fresh line read into MRAM in static mode gets one flip in every MRAM row of its set, and the
 // patrol scrub must find it. Clock gating and learned placement are cleared for the wait.
 task automatic stress_scrub_probe();
+  /*verilator no_inline_task*/
   logic [63:0] earlier, later;
   logic [31:0] interrupts;
   longint unused;
@@ -621,6 +646,7 @@ task automatic stress_scrub_probe();
 endtask
 
 task automatic stress_finish(input longint asked);
+  /*verilator no_inline_task*/
   int stale, checked;
   bit done, error;
   stress_scrub_probe();
@@ -651,6 +677,7 @@ endtask
 
 // 1. EVERY FEATURE AT ONCE
 task automatic test_stress_all();
+  /*verilator no_inline_task*/
   longint asked_before;
   int sets[$];
   stress_knobs();
@@ -674,6 +701,7 @@ endtask
 // placement, prefetch and clock gating on again. After the restore every touched line is read
 // back through the cores, so lost or stale MRAM and SRAM data shows in the L1 models.
 task automatic test_stress_power();
+  /*verilator no_inline_task*/
   longint asked_before;
   int sets[$];
   int rounds;
@@ -734,6 +762,7 @@ endtask
 // Both sets of a bank share one snoop-filter set, so 48 lines per bank compete for 16 ways
 // and eight filter entries.
 task automatic test_stress_hotset();
+  /*verilator no_inline_task*/
   longint asked_before;
   int sets[$];
   stress_knobs();
@@ -750,6 +779,7 @@ endtask
 // One core then fills the line's set with other lines, and a clean-invalidate by address or a
 // clean-invalidate sweep of the set runs over APB at the same time.
 task automatic stress_race_maint(input line_t x, input int variant);
+  /*verilator no_inline_task*/
   bit done;
   tick($urandom_range(12));
   case (variant)
@@ -761,6 +791,7 @@ task automatic stress_race_maint(input line_t x, input int variant);
 endtask
 
 function automatic cmd_t stress_race_cmd(input line_t x);
+  /*verilator no_inline_task*/
   int pick;
   pick = $urandom_range(9);
   if (pick < 5) return new_cmd(CMD_STORE, x);
@@ -771,6 +802,7 @@ function automatic cmd_t stress_race_cmd(input line_t x);
 endfunction
 
 task automatic stress_race_setup(input line_t x, input int kind, input int first);
+  /*verilator no_inline_task*/
   result_t r;
   case (kind)
     0: for (int c = 0; c < NUM_CORES; c++) load(c, x, r);
@@ -791,6 +823,7 @@ task automatic stress_race_setup(input line_t x, input int kind, input int first
 endtask
 
 task automatic test_stress_race();
+  /*verilator no_inline_task*/
   longint asked_before;
   int sets[$];
   int rounds;
@@ -866,10 +899,12 @@ endtask
 localparam int GATE_SCRUB_WAKE = 16;  // cycles a woken bank may take to start its scrub read
 
 task automatic bank_edges(output longint edges[NUM_BANKS]);
+  /*verilator no_inline_task*/
   foreach (edges[b]) edges[b] = bank_clock_edges[b];
 endtask
 
 function automatic longint bank_mram_reads(input int bank);
+  /*verilator no_inline_task*/
   longint total;
   total = 0;
   for (int s = 0; s < MRAM_SUBARRAYS; s++) total += bt_mram_inject_pkg::reads_done[bank*8+s];
@@ -877,6 +912,7 @@ function automatic longint bank_mram_reads(input int bank);
 endfunction
 
 task automatic test_gate_scrub();
+  /*verilator no_inline_task*/
   line_t flipped[NUM_BANKS];
   longint edges_start[NUM_BANKS], edges_end[NUM_BANKS];
   longint reads_start[NUM_BANKS], reads_end[NUM_BANKS];
@@ -982,6 +1018,7 @@ endtask
 
 // The block is never quiet while scrub runs, so wait for the cores and a fixed time.
 task automatic wait_quiet_scrubbing();
+  /*verilator no_inline_task*/
   wait_idle();
   tick(400);
 endtask
@@ -990,6 +1027,7 @@ endtask
 // Each flow runs from a quiet block, and the counters must move as the ports did: counter 7 by
 // the snoops the cores accepted, counter 4 by the AXI reads of the flow.
 task automatic snoop_count_flow(input string what, input line_t x, input int kind);
+  /*verilator no_inline_task*/
   logic [63:0] snoops_before, snoops_after, misses_before, misses_after;
   longint port_snoops, port_reads, unused;
   result_t r;
@@ -1046,6 +1084,7 @@ task automatic snoop_count_flow(input string what, input line_t x, input int kin
 endtask
 
 task automatic test_snoop_count();
+  /*verilator no_inline_task*/
   snoop_count_flow("ReadUnique with three S holders", fresh_line(), 0);
   snoop_count_flow("ReadShared with an E holder", fresh_line(), 1);
   snoop_count_flow("Atomic with the requester and another core in S", fresh_line(), 2);
