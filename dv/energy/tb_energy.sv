@@ -3,6 +3,10 @@
 `define BT_TB_SETS_PER_BANK 64
 `endif
 
+// Every task and function is kept out of line, and Verilator reports each one that uses a
+// module variable as IMPURE. They run only from initial and clocked processes, so the warning
+// is waived here.
+// verilator lint_off IMPURE
 module tb_energy;
 
   import bt_pkg::*;
@@ -369,10 +373,12 @@ module tb_energy;
 
   // HELPERS
   task automatic tick(input int cycles = 1);
+    /*verilator no_inline_task*/
     repeat (cycles) @(posedge clk);
   endtask
 
   task automatic apply_reset(input int cycles = 8);
+    /*verilator no_inline_task*/
     rst_n <= 0;
     tick(cycles);
     for (int c = 0; c < NUM_CORES; c++) cmd_q[c].delete();
@@ -382,6 +388,7 @@ module tb_energy;
   endtask
 
   task automatic wait_ready();
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (!l2_ready) begin
@@ -392,6 +399,7 @@ module tb_energy;
   endtask
 
   task automatic wait_idle(input int timeout = 200_000);
+    /*verilator no_inline_task*/
     int waited;
     waited = 0;
     while (!all_idle()) begin
@@ -412,12 +420,14 @@ module tb_energy;
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     bit error;
     u_apb.read(addr, data, error);
     bt_tb_pkg::check(!error, $sformatf("APB read of %h answered with pslverr", addr));
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     bit error;
     u_apb.write(addr, data, 4'hF, error);
     bt_tb_pkg::check(!error, $sformatf("APB write of %h answered with pslverr", addr));
@@ -434,6 +444,7 @@ module tb_energy;
 
   // Every line that is not a comment must parse, else the test fails.
   task automatic load_trace(input string path);
+    /*verilator no_inline_task*/
     int fd;
     int number;
     string text;
@@ -468,6 +479,7 @@ module tb_energy;
   endtask
 
   function automatic cmd_t command_of(input access_t access);
+    /*verilator no_inline_task*/
     cmd_t cmd;
     cmd = empty_cmd();
     cmd.kind = access.store ? CMD_STORE : CMD_LOAD;
@@ -479,6 +491,7 @@ module tb_energy;
   endfunction
 
   task automatic play();
+    /*verilator no_inline_task*/
     int next [NUM_CORES];
     bit busy;
     foreach (next[c]) next[c] = 0;
@@ -501,6 +514,7 @@ module tb_energy;
   // PREDICTOR ENTRIES
   // A sample of the entries the model trained, and a few it never touched, read through PRED_DATA.
   task automatic check_pred_data(input string mode);
+    /*verilator no_inline_task*/
     int trained[$];
     int untouched[$];
     int picks[$];
@@ -560,6 +574,7 @@ module tb_energy;
   } run_t;
 
   task automatic read_counters(output longint unsigned counters[EVENT_COUNTERS]);
+    /*verilator no_inline_task*/
     logic [31:0] low, high;
     for (int n = 0; n < EVENT_COUNTERS; n++) begin
       apb_read(REG_EVENT + 12'(8 * n), low);
@@ -571,6 +586,7 @@ module tb_energy;
   // Counter 15 must rise by exactly the weighted array and memory accesses, and counters 6, 9
   // and 14 by the accesses they count.
   task automatic check_counts(input string mode, input run_t result);
+    /*verilator no_inline_task*/
     longint weighted;
     weighted = array_energy(result.accesses, ARRAY_DEFAULT_WEIGHT);
     $display("%s %s: array counts%s", test_name, mode, array_text(result.accesses));
@@ -611,6 +627,7 @@ module tb_energy;
   endtask
 
   task automatic run_mode(input bit learned, input int seed, output run_t result);
+    /*verilator no_inline_task*/
     string mode;
     longint start;
     logic [31:0] place_stalls;
