@@ -1563,6 +1563,7 @@ module tb_top;
   `include "tb_top_cover.svh"
   `include "tb_top_gaps.svh"
   `include "tb_top_ecc.svh"
+  `include "tb_top_gate_wake.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1619,6 +1620,7 @@ module tb_top;
       "drain_bound":         test_drain_bound();
       "stream_misses_dirty": test_stream_misses_dirty();
       "cover_regions":       test_cover_regions();
+      "gate_wake":           test_gate_wake();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1,0 +1,170 @@
+// GATE WAKE
+// With clock gating on and traffic to bank 0 only, the other banks have no wake source. Their
+// clocks must stop GATE_IDLE cycles after gating is enabled and stay stopped, apart from the
+// wakes of their own scrub interval once scrub_en is set.
+localparam int GATE_WAKE_IDLE = 6;
+localparam int GATE_WAKE_SLACK = 8;  // cycles for the CTRL write to reach the banks
+localparam int GATE_WAKE_SETTLE = 500;  // bound for a woken bank to stop after its response
+localparam int GATE_WAKE_INTERVAL = 600;
+
+// Clock activity of every bank over one watch
+longint gate_ran[NUM_BANKS];  // cycles with a bank clock edge
+int gate_episodes[NUM_BANKS];  // runs of consecutive cycles with an edge
+longint gate_last_edge[NUM_BANKS];  // -1 while the clock has not run
+bit gate_watching = 0;
+
+task automatic gate_watch_loop();
+  /*verilator no_inline_task*/
+  longint previous[NUM_BANKS];
+  bit running[NUM_BANKS];
+  foreach (previous[b]) begin
+    previous[b] = bank_clock_edges[b];
+    running[b]  = 0;
+  end
+  while (gate_watching) begin
+    tick();
+    foreach (previous[b]) begin
+      bit seen;
+      seen = bank_clock_edges[b] != previous[b];
+      previous[b] = bank_clock_edges[b];
+      if (seen) begin
+        gate_ran[b]++;
+        gate_last_edge[b] = cycle;
+        if (!running[b]) gate_episodes[b]++;
+      end
+      running[b] = seen;
+    end
+  end
+endtask
+
+task automatic gate_watch_start();
+  /*verilator no_inline_task*/
+  foreach (gate_ran[b]) begin
+    gate_ran[b] = 0;
+    gate_episodes[b] = 0;
+    gate_last_edge[b] = -1;
+  end
+  gate_watching = 1;
+  fork
+    gate_watch_loop();
+  join_none
+endtask
+
+// The loop takes its last sample at the next clock edge, so wait for it to end.
+task automatic gate_watch_stop();
+  /*verilator no_inline_task*/
+  gate_watching = 0;
+  tick(2);
+endtask
+
+task automatic test_gate_wake();
+  /*verilator no_inline_task*/
+  line_t   x;
+  result_t r;
+  longint gated_at, responded, window_start, window;
+  int ops;
+  bit error;
+  if (!$value$plusargs("OPS=%d", ops)) ops = 300;
+
+  pool.delete();
+  for (int set = 0; set < 4; set++) begin
+    for (int tag = 1; tag <= 6; tag++) pool.push_back(make_line(0, set, 64'h9000 + 64'(tag)));
+  end
+  apb_write(STRESS_GATE_IDLE_ADDR, 32'(GATE_WAKE_IDLE), error);
+  apb_write(SCRUB_INTERVAL_ADDR, 32'(GATE_WAKE_INTERVAL), error);
+  wait_quiet();
+
+  // every idle bank stops once gating is enabled
+  gate_watch_start();
+  apb_write(CTRL_ADDR, STRESS_CTRL_GATING, error);
+  gated_at = cycle;
+  tick(300);
+  gate_watch_stop();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    $display("GATE_WAKE enable: bank %0d clock last ran at cycle %0d, gating enabled at %0d", b,
+             gate_last_edge[b], gated_at);
+    soft_check(gate_last_edge[b] <= gated_at + GATE_WAKE_IDLE + GATE_WAKE_SLACK, $sformatf(
+               "idle bank %0d clock ran at cycle %0d, more than GATE_IDLE %0d cycles after gating was enabled at %0d",
+               b,
+               gate_last_edge[b],
+               GATE_WAKE_IDLE,
+               gated_at
+               ));
+  end
+
+  // traffic to bank 0 only, without scrub
+  gate_watch_start();
+  random_traffic(ops);
+  end_check();
+  gate_watch_stop();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    $display("GATE_WAKE bank 0 traffic: bank %0d clock ran %0d cycles in %0d runs", b, gate_ran[b],
+             gate_episodes[b]);
+  end
+  soft_check(gate_ran[0] > 0, "bank 0 clock never ran under its own traffic");
+  for (int b = 1; b < NUM_BANKS; b++) begin
+    soft_check(gate_ran[b] == 0, $sformatf(
+               "bank %0d clock ran %0d cycles in %0d runs while only bank 0 had traffic",
+               b,
+               gate_ran[b],
+               gate_episodes[b]
+               ));
+  end
+
+  // one request wakes its own bank and no other
+  x = make_line(2, 1, 64'h9100);
+  gate_watch_start();
+  load(1, x, r);
+  expect_result(r, RSP_DATA, GRANT_E, "load to a gated bank");
+  responded = cycle;
+  tick(2 * GATE_WAKE_SETTLE);
+  gate_watch_stop();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    $display("GATE_WAKE bank 2 load: bank %0d clock ran %0d cycles, last at cycle %0d", b,
+             gate_ran[b], gate_last_edge[b]);
+  end
+  soft_check(gate_ran[2] > 0, "bank 2 clock did not run for a request to bank 2");
+  soft_check(gate_last_edge[2] <= responded + GATE_WAKE_SETTLE, $sformatf(
+             "bank 2 clock still ran at cycle %0d, %0d cycles after its response",
+             gate_last_edge[2],
+             gate_last_edge[2] - responded
+             ));
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    if (b == 2) continue;
+    soft_check(gate_ran[b] == 0, $sformatf(
+               "bank %0d clock ran %0d cycles for a request to bank 2", b, gate_ran[b]));
+  end
+  evict(1, x, r);
+  wait_quiet();
+
+  // traffic to bank 0 with scrub on: one wake per interval expiry at most
+  apb_write(CTRL_ADDR, STRESS_CTRL_GATING | STRESS_CTRL_SCRUB, error);
+  window_start = cycle;
+  gate_watch_start();
+  random_traffic(ops);
+  while (cycle - window_start < 8 * GATE_WAKE_INTERVAL) tick();
+  gate_watch_stop();
+  window = cycle - window_start;
+  for (int b = 1; b < NUM_BANKS; b++) begin
+    longint highest;
+    highest = window / GATE_WAKE_INTERVAL + 2;
+    $display("GATE_WAKE scrub: bank %0d clock ran %0d of %0d cycles in %0d runs (at most %0d)", b,
+             gate_ran[b], window, gate_episodes[b], highest);
+    soft_check(gate_episodes[b] <= highest, $sformatf(
+               "bank %0d clock started %0d times in %0d cycles at SCRUB_INTERVAL %0d, at most %0d scrub wakes",
+               b,
+               gate_episodes[b],
+               window,
+               GATE_WAKE_INTERVAL,
+               highest
+               ));
+    soft_check(
+        gate_ran[b] * 2 <= window, $sformatf(
+        "bank %0d clock ran %0d of %0d cycles with only scrub reads to do", b, gate_ran[b], window
+        ));
+  end
+
+  apb_write(CTRL_ADDR, 32'h0, error);
+  wait_quiet();
+  end_check();
+endtask
