@@ -7,6 +7,7 @@ module tb_bank #(
   import bt_pkg::*;
   import tb_bank_pkg::*;
 
+  /* verilator lint_off IMPURE */
 
   localparam int SET_W = $clog2(SETS);
   localparam int MAX_IDS = 1 << REQ_ID_W;
@@ -236,6 +237,7 @@ module tb_bank #(
 
   // GOLDEN LINE VALUES
   function automatic data_t golden_line(input line_t line);
+    /*verilator no_inline_task*/
     if (golden.exists(line)) return golden[line];
     return initial_line(line);
   endfunction
@@ -254,6 +256,7 @@ module tb_bank #(
   endfunction
 
   function automatic string line_diff(input data_t expected, input data_t seen);
+    /*verilator no_inline_task*/
     for (int word = 0; word < WORDS_PER_LINE; word++)
       if (expected[word*64+:64] != seen[word*64+:64])
         return $sformatf("word %0d expected %h seen %h", word, expected[word*64+:64],
@@ -263,6 +266,7 @@ module tb_bank #(
 
   function automatic void check_data(input int core, input line_t line, input data_t seen,
                                      input string what);
+    /*verilator no_inline_task*/
     data_t expected = golden_line(line);
     if (poison_expected.exists(line)) return;
     if (seen !== expected)
@@ -274,6 +278,7 @@ module tb_bank #(
   // the snoop and store paths, so checking at each change covers every cycle.
   function automatic void install(input int core, input line_t line, input l1_state_e state,
                                   input data_t data);
+    /*verilator no_inline_task*/
     key_t k = key(core, line);
     for (int other = 0; other < NUM_CORES; other++) begin
       l1_state_e held;
@@ -292,6 +297,7 @@ module tb_bank #(
   endfunction
 
   function automatic void drop(input int core, input line_t line);
+    /*verilator no_inline_task*/
     key_t k = key(core, line);
     if (l1_state.exists(k)) begin
       l1_state.delete(k);
@@ -301,6 +307,7 @@ module tb_bank #(
   endfunction
 
   function automatic void store_word(input int core, input op_t op);
+    /*verilator no_inline_task*/
     key_t k = key(core, op.line);
     if (!(l1_state.exists(k) && (l1_state[k] == ST_E || l1_state[k] == ST_M)))
       fail($sformatf("core %0d stores line %h without E or M", core, op.line));
@@ -315,6 +322,7 @@ module tb_bank #(
   function automatic logic [63:0] atomic_result(input amo_op_e amo, input logic size64,
                                                 input logic [63:0] old, input logic [63:0] operand,
                                                 input logic [63:0] swap);
+    /*verilator no_inline_task*/
     logic [63:0] result;
     if (size64) begin
       case (amo)
@@ -358,6 +366,7 @@ module tb_bank #(
 
   // OPERATION START
   function automatic int unsigned allocate_id(input int core);
+    /*verilator no_inline_task*/
     for (int tries = 0; tries < MAX_IDS; tries++) begin
       int unsigned id = next_id[core];
       next_id[core] = (next_id[core] + 1) % MAX_IDS;
@@ -369,12 +378,14 @@ module tb_bank #(
   endfunction
 
   function automatic bit other_core_busy(input int core, input line_t line);
+    /*verilator no_inline_task*/
     for (int other = 0; other < NUM_CORES; other++)
       if (other != core && pending.exists(key(other, line))) return 1;
     return 0;
   endfunction
 
   function automatic void issue(input int core, input op_t op, input req_op_e opcode);
+    /*verilator no_inline_task*/
     bank_req_t req;
     request_t record;
     int unsigned id = allocate_id(core);
@@ -410,6 +421,7 @@ module tb_bank #(
   endfunction
 
   function automatic void try_start(input int core);
+    /*verilator no_inline_task*/
     op_t op;
     key_t k;
     l1_state_e state;
@@ -460,6 +472,7 @@ module tb_bank #(
 
   // RESPONSES
   function automatic void handle_response(input int core, input core_msg_t msg);
+    /*verilator no_inline_task*/
     int index = core * MAX_IDS + int'(msg.id);
     request_t record;
     op_t op;
@@ -564,6 +577,7 @@ module tb_bank #(
 
   // SNOOPS
   function automatic void handle_snoop(input int core, input core_msg_t msg);
+    /*verilator no_inline_task*/
     line_t line = msg.line_addr;
     key_t k = key(core, line);
     snoop_answer_t answer;
@@ -767,6 +781,7 @@ module tb_bank #(
 
   // TEST HELPERS
   task automatic tick(input int count = 1);
+    /*verilator no_inline_task*/
     repeat (count) begin
       @(posedge clk);
       #1;
@@ -774,6 +789,7 @@ module tb_bank #(
   endtask
 
   function automatic op_t new_op(input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     op_t op;
     op.kind = kind;
     op.line = line;
@@ -790,11 +806,13 @@ module tb_bank #(
   endfunction
 
   task automatic push(input int core, input op_t op);
+    /*verilator no_inline_task*/
     op_queue[core].push_back(op);
     ops_pushed[core]++;
   endtask
 
   task automatic push_kind(input int core, input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     push(core, new_op(kind, line));
   endtask
 
@@ -805,6 +823,7 @@ module tb_bank #(
   endfunction
 
   task automatic wait_core(input int core);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (!core_idle(core)) begin
       if (cycle - start > 64'(request_timeout))
@@ -814,16 +833,19 @@ module tb_bank #(
   endtask
 
   task automatic wait_all();
+    /*verilator no_inline_task*/
     for (int core = 0; core < NUM_CORES; core++) wait_core(core);
     while (outstanding.size() != 0) tick();
   endtask
 
   task automatic do_op(input int core, input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     push_kind(core, kind, line);
     wait_core(core);
   endtask
 
   task automatic evict_all();
+    /*verilator no_inline_task*/
     for (int core = 0; core < NUM_CORES; core++) begin
       line_t held[$];
       foreach (l1_state[k]) if (int'(k[CORE_W+LINE_ADDR_W-1-:CORE_W]) == core) held.push_back(k[LINE_ADDR_W-1:0]);
@@ -833,6 +855,7 @@ module tb_bank #(
   endtask
 
   function automatic void clear_models();
+    /*verilator no_inline_task*/
     l1_state.delete();
     l1_data.delete();
     wb_buffer.delete();
@@ -855,6 +878,7 @@ module tb_bank #(
   endfunction
 
   task automatic start_bank();
+    /*verilator no_inline_task*/
     rst_n = 0;
     clear_models();
     tick(5);
@@ -865,6 +889,7 @@ module tb_bank #(
 
   // Every line read back by one core after the traffic, so stale L2 or memory data shows.
   task automatic read_back(input line_t lines[$]);
+    /*verilator no_inline_task*/
     foreach (lines[i]) push_kind(i % NUM_CORES, OP_LOAD, lines[i]);
     wait_all();
   endtask
@@ -875,6 +900,7 @@ module tb_bank #(
   int unsigned clean_percent = 4;
 
   function automatic op_t random_op(input int core, input line_t footprint[$]);
+    /*verilator no_inline_task*/
     op_t op;
     line_t line = footprint[below(footprint.size())];
     int unsigned roll = below(100);
@@ -902,6 +928,7 @@ module tb_bank #(
 
   task automatic random_traffic(input int unsigned operations, input line_t footprint[$],
                                 input int unsigned rate);
+    /*verilator no_inline_task*/
     int unsigned issued = 0;
     while (issued < operations) begin
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -916,6 +943,7 @@ module tb_bank #(
 
   function automatic void footprint_of(input int unsigned sets[$], input int unsigned tags,
                                        output line_t lines[$]);
+    /*verilator no_inline_task*/
     lines.delete();
     foreach (sets[i]) for (int unsigned tag = 1; tag <= tags; tag++)
       lines.push_back(make_line(sets[i], tag * 7 + 3));
@@ -938,6 +966,7 @@ module tb_bank #(
   localparam int EV_BYPASS = 11;
 
   function automatic void print_summary(input string name);
+    /*verilator no_inline_task*/
     $display("%s: %0d requests, %0d responses, %0d snoops (%0d answered from a write-back buffer)",
              name, requests_sent, responses, snoops, buffer_answers);
     $display("%s: memory reads %0d, memory writes %0d, read hits SRAM %0d MRAM %0d, misses %0d, back-invalidations %0d, migrations %0d, bypasses %0d",

@@ -3,6 +3,7 @@
 // response, and the lines are read back at the end.
 
   task automatic restore_memory();
+    /*verilator no_inline_task*/
     fill_latency_min = 20;
     fill_latency_max = 60;
     done_latency_min = 4;
@@ -13,6 +14,7 @@
 
   // Sixteen loads of new lines in different sets against fills of 300 cycles.
   task automatic cover_mshr_full(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned reads_before = total_reads;
     fill_latency_min = 300;
     fill_latency_max = 400;
@@ -31,6 +33,7 @@
   // Core 0 stores four new lines, and the other cores store the same lines while the fills are
   // out, so twelve requests wait in replay behind the MSHRs.
   task automatic cover_replay_full(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned responses_before = responses;
     line_t lines[4];
     fill_latency_min = 300;
@@ -53,6 +56,7 @@
   // memory takes no write, and once it does, every write response is held back for 800 cycles.
   // A request leaves one eviction entry spare, so cleans by set/way of set 15 take the last one.
   task automatic cover_evictions(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned writes_before;
     int unsigned last_set = SETS < 16 ? SETS - 1 : 15;
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = 12'b0000_0000_0011;
@@ -101,6 +105,7 @@
   // Eight lines of one filter set are each held by a core, and four new lines of the set are
   // read while no core answers a snoop, so four back-invalidations wait at once.
   task automatic cover_backinv_full(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned snoops_before;
     int unsigned filter_sets = SETS / SF_SETS_DIVISOR;
     evict_all();
@@ -131,6 +136,7 @@
   // the fill is out. A prefetch of a new line and of a resident line follow. With every MRAM way
   // masked, reads fill SRAM.
   task automatic cover_merges(ref line_t every[$]);
+    /*verilator no_inline_task*/
     for (int sram = 0; sram < 2; sram++) begin
       line_t line = make_line(7, 1500 + sram);
       line_t fresh = make_line(11, 1510 + sram);
@@ -168,11 +174,13 @@
   // while cores still hold it. SRAM is masked for the atomic and the WriteBack, so both fill
   // MRAM, and MRAM is masked for the CleanUnique, so it fills SRAM.
   task automatic one_way(input bit mram);
+    /*verilator no_inline_task*/
     foreach (cfg.sram_way_mask[core]) cfg.sram_way_mask[core] = mram ? 4'b0000 : 4'b0001;
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = mram ? 12'b0000_0000_0001 : '0;
   endtask
 
   task automatic cover_one_way(ref line_t every[$]);
+    /*verilator no_inline_task*/
     line_t x, y, z;
     op_t op;
     int unsigned responses_before;
@@ -217,6 +225,7 @@
   endtask
 
   task automatic test_cover();
+    /*verilator no_inline_task*/
     line_t every[$];
     send_percent = 100;
     cover_mshr_full(every);

@@ -56,6 +56,7 @@
   end
 
   task automatic wait_migrate_idle();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     tick();
     while (!dut.u_pipe.u_migrate.mig_if.idle) begin
@@ -68,6 +69,7 @@
 
   // Queued MRAM writes finish some time after the write-back that queued them is answered.
   task automatic wait_failures_used(input int unsigned set, input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (bt_mram_inject_pkg::fail_writes[mram_macro(set)] != 0) begin
       if (cycle - start > 5000) fail($sformatf("%s: the injected verify failures were not used", what));
@@ -76,6 +78,7 @@
   endtask
 
   task automatic wait_migrate_busy(input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (dut.u_pipe.u_migrate.mig_if.idle) begin
       if (cycle - start > 2000) fail($sformatf("%s: no migration started", what));
@@ -85,6 +88,7 @@
 
   // One write hit: the core reads the line, writes a word and writes it back.
   task automatic write_round(input int core, input line_t line);
+    /*verilator no_inline_task*/
     do_op(core, OP_LOAD, line);
     do_op(core, OP_STORE, line);
     do_op(core, OP_EVICT, line);
@@ -93,6 +97,7 @@
   // Lines written by a core and written back, so they sit dirty and reused in SRAM.
   task automatic fill_sram(input int core, input int unsigned set, input int unsigned first,
                            output line_t lines[$]);
+    /*verilator no_inline_task*/
     lines.delete();
     for (int i = 0; i < SRAM_WAYS; i++) begin
       lines.push_back(make_line(set, first + i));
@@ -116,6 +121,7 @@
   // SRAM partner. Afterwards the hot line is read from SRAM and exactly one of the partners from
   // MRAM, and more writes of the line in SRAM migrate nothing.
   task automatic test_migrate_swap();
+    /*verilator no_inline_task*/
     send_percent = 100;
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 3 + 4 * round;
@@ -168,6 +174,7 @@
   // cycles and the demotion is given up: a dirty line goes to memory, a clean one is dropped.
   task automatic demote_and_check(input int unsigned set, input line_t live[$], input bit give_up,
                                   input bit dirty, input string what);
+    /*verilator no_inline_task*/
     line_t newcomer = make_line(set, 2400 + set);
     int unsigned writes_before = writes_to(live);
     int unsigned line_writes[line_t];
@@ -216,6 +223,7 @@
   endtask
 
   task automatic test_migrate_demote();
+    /*verilator no_inline_task*/
     line_t live[$];
     send_percent = 100;
     fill_sram(1, 5, 2300, live);
@@ -243,6 +251,7 @@
   // commit must write its state from the snoop filter (M, one exclusive holder), which the bank
   // checker asserts. A read of every line by a third core then snoops the holder.
   task automatic test_migrate_demote_read();
+    /*verilator no_inline_task*/
     int unsigned set = 11;
     line_t live[$];
     line_t newcomer = make_line(set, 2460);
@@ -280,6 +289,7 @@
   // filter pressure on the set, meet a swap in flight. The requests wait, the filter skips the
   // lines in migration, and every core sees the latest data.
   task automatic test_migrate_snoop();
+    /*verilator no_inline_task*/
     int unsigned set = 4;
     line_t hot;
     line_t cold[$];
@@ -347,6 +357,7 @@
   // forwarded from the queue, once for a line not in migration and once for the write that
   // starts its swap, whose read step then forwards the retried write.
   task automatic test_migrate_verify();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 2 + 4 * round;
       line_t x = make_line(set, 2700 + round);
@@ -387,6 +398,7 @@
   // while the core rewrites the line. The way retires, and clean-invalidates of the line and
   // its partners then find the newest data in memory.
   task automatic test_migrate_retire();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t hot = make_line(set, 2800);
     line_t cold[$];
@@ -428,6 +440,7 @@
   // None is accepted before the migration ends, and afterwards memory holds the latest data
   // of every dirty line of the set.
   task automatic test_migrate_setway();
+    /*verilator no_inline_task*/
     int unsigned set = 10;
     line_t hot = make_line(set, 2900);
     line_t lines[$];
@@ -462,6 +475,7 @@
   // PAIR DRAIN AGAINST A SWAP
   // A swap whose partner is in pair 0 keeps the pair busy, so the drain steps of the set wait.
   task automatic pair_drain_during_swap();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t hot = make_line(set, 1820);
     line_t cold[$];
@@ -507,6 +521,7 @@
   // of another core in the set while the swap is in flight must fill elsewhere, and the swap
   // must commit.
   task automatic test_migrate_fill_busy();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 7 + 4 * round;
       line_t hot = make_line(set, 3000 + round);
@@ -567,6 +582,7 @@
   // only one that victim choice could take. An eighth load miss of the filter set must then
   // wait, and must not back-invalidate C while the swap is in flight.
   task automatic test_migrate_backinv();
+    /*verilator no_inline_task*/
     int unsigned set = 1;
     line_t hot = make_line(set, 3100);
     line_t partner = make_line(set, 3101);

@@ -53,6 +53,7 @@ package tb_bank_pkg;
 
   // MEMORY CONTENTS
   function automatic data_t initial_line(input line_t line);
+    /*verilator no_inline_task*/
     data_t value;
     for (int word = 0; word < WORDS_PER_LINE; word++) begin
       logic [63:0] mixed;

@@ -7,6 +7,7 @@
   // ready with valid.
   task automatic run_step(input maint_op_e op, input int unsigned set, input int unsigned way,
                           output longint unsigned accepted);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     pwr_if.step_op = op;
     pwr_if.step_set = SET_W'(set);
@@ -23,11 +24,13 @@
   endtask
 
   task automatic steps_on_set(input maint_op_e op, input int unsigned set);
+    /*verilator no_inline_task*/
     longint unsigned accepted;
     for (int way = 0; way < NUM_WAYS; way++) run_step(op, set, way, accepted);
   endtask
 
   task automatic wait_steps_idle();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     tick();
     while (!pwr_if.steps_idle) begin
@@ -45,6 +48,7 @@
   } tag_row_t;
 
   task automatic read_tag_row(input int unsigned set, output tag_row_t row);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     pwr_if.tag_rd_set = SET_W'(set);
     pwr_if.tag_rd_valid = 1'b1;
@@ -68,6 +72,7 @@
   endtask
 
   task automatic write_tag_row(input int unsigned set, input tag_row_t row);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     pwr_if.tag_wr_set = SET_W'(set);
     pwr_if.tag_wr_tag = row.tag;
@@ -92,6 +97,7 @@
   // IDLE
   // bank_idle stays low while a response waits at the port or an MRAM write is queued.
   task automatic test_pwr_idle();
+    /*verilator no_inline_task*/
     line_t x = make_line(3, 1701);
     longint unsigned start;
     send_percent = 100;
@@ -167,6 +173,7 @@
   end
 
   task automatic test_pwr_pairs();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     line_t x = make_line(6, 1801);
     send_percent = 85;
@@ -203,6 +210,7 @@
   // gone, the woken request must still get into P0 between the step's attempts, or the step and
   // the request wait on each other for ever (seen as a pair drain that never ended).
   task automatic test_pwr_step_replay();
+    /*verilator no_inline_task*/
     line_t x = make_line(5, 1901);
     longint unsigned accepted;
     longint unsigned released_at;
@@ -249,6 +257,7 @@
   end
 
   task automatic test_pwr_quiesce();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     longint unsigned start;
     int unsigned queued;
@@ -291,6 +300,7 @@
 
   // SNOOP FILTER EMPTY
   task automatic test_pwr_sf_empty();
+    /*verilator no_inline_task*/
     line_t x = make_line(2, 1901);
     line_t y = make_line(7, 1902);
     send_percent = 100;
@@ -323,11 +333,13 @@
 
   // SET/WAY STEPS AND THE MAINTENANCE PORT
   task automatic dirty_in_l2(input int core, input line_t line);
+    /*verilator no_inline_task*/
     do_op(core, OP_STORE, line);
     do_op(core, OP_EVICT, line);
   endtask
 
   task automatic test_pwr_steps();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t x = make_line(set, 2001);
     line_t y = make_line(set, 2002);
@@ -393,6 +405,7 @@
   endtask
 
   task automatic test_maint_ops();
+    /*verilator no_inline_task*/
     int unsigned set = 9;
     line_t x = make_line(set, 2101);
     longint unsigned start;
@@ -428,6 +441,7 @@
   // Operations offered back to back, as a flush walks a set: one op_done per accepted
   // operation, each after its own write-back.
   task automatic test_maint_flush();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t lines[$];
     int unsigned accepted = 0;
@@ -478,6 +492,7 @@
   task automatic run_maint(input maint_op_e op, input int unsigned set, input int unsigned way,
                            input line_t line, output longint unsigned accepted,
                            output longint unsigned done);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     maint_if.op = op;
     maint_if.set = SET_W'(set);
@@ -500,6 +515,7 @@
   endtask
 
   task automatic test_maint_addr();
+    /*verilator no_inline_task*/
     int unsigned set = 11;
     line_t x = make_line(set, 2301);
     line_t y = make_line(set, 2302);
@@ -631,6 +647,7 @@
   // A set's MRAM tag row is read, the bank is reset with restore_busy high, and the row is
   // written back before ready: the lines then hit in MRAM with their data.
   task automatic test_pwr_tags();
+    /*verilator no_inline_task*/
     int unsigned set = 10;
     line_t lines[$];
     tag_row_t row;
@@ -710,6 +727,7 @@
   end
 
   task automatic drain_traffic(input int core, input line_t line);
+    /*verilator no_inline_task*/
     while (drain_traffic_on) begin
       do_op(core, OP_STORE, line);
       if (drain_rounds[core] % 4 == 3) do_op(core, OP_EVICT, line);
@@ -718,6 +736,7 @@
   endtask
 
   task automatic test_pwr_drain_busy();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t x = make_line(set, 1950);
     line_t others[$];

@@ -6,6 +6,7 @@
   always @(posedge clk) if (rst_n && err_report.valid) report_log.push_back(err_report);
 
   function automatic bit reported(input err_type_e kind, input err_store_e store, input line_t line);
+    /*verilator no_inline_task*/
     foreach (report_log[i])
       if (report_log[i].kind == kind && report_log[i].store == store && report_log[i].line == line)
         return 1;
@@ -14,6 +15,7 @@
 
   task automatic wait_report(input err_type_e kind, input err_store_e store, input line_t line,
                              input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (!reported(kind, store, line)) begin
       if (cycle - start > 40000) fail($sformatf("scrub: no %s report for line %h (%s)", kind.name(),
@@ -23,12 +25,14 @@
   endtask
 
   function automatic bit scrub_holds(input line_t line);
+    /*verilator no_inline_task*/
     for (int m = 0; m < MSHRS; m++)
       if (dut.mshr[m].valid && dut.mshr[m].scrub && dut.mshr[m].line == line) return 1;
     return 0;
   endfunction
 
   task automatic wait_scrub_free(input line_t line);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (scrub_holds(line)) begin
       if (cycle - start > 5000) fail($sformatf("scrub: MSHR of line %h never freed", line));
@@ -50,6 +54,7 @@
 
   // A clean line placed in MRAM by a read, and a dirty one written back over it.
   task automatic mram_line(input line_t line, input int unsigned set, input bit dirty);
+    /*verilator no_inline_task*/
     longint writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
     do_op(0, OP_LOAD, line);
     wait_mram_write(set, writes_before, $sformatf("the fill of %h", line));
@@ -64,11 +69,13 @@
   endtask
 
   task automatic scrub_on();
+    /*verilator no_inline_task*/
     cfg.scrub_interval = 32'd20;
     cfg.scrub_en = 1'b1;
   endtask
 
   task automatic scrub_off();
+    /*verilator no_inline_task*/
     cfg.scrub_en = 1'b0;
     tick(100);
   endtask
@@ -77,6 +84,7 @@
   // it clean.
   task automatic scrub_corrects(input int unsigned set, input int unsigned tag,
                                 input int unsigned flips);
+    /*verilator no_inline_task*/
     line_t x = make_line(set, tag);
     longint writes_before;
     int unsigned reads_before;
@@ -100,6 +108,7 @@
   endtask
 
   task automatic test_scrub();
+    /*verilator no_inline_task*/
     line_t dirty_line = make_line(14, 1503);
     line_t clean_line = make_line(15, 1504);
     line_t written = make_line(12, 1505);
@@ -234,6 +243,7 @@
   // behind them. Such pulses run an idle bank's clock, as a wrong early wake of the ingress does.
   task automatic patrol_times(input int unsigned percent, input int unsigned window,
                              output longint unsigned times[$], output longint unsigned clocked);
+    /*verilator no_inline_task*/
     longint unsigned start;
     longint unsigned clock_start;
     patrol_cycles.delete();
@@ -254,6 +264,7 @@
   endtask
 
   task automatic test_scrub_gated();
+    /*verilator no_inline_task*/
     localparam int unsigned Window = 6000;
     int unsigned intervals[2] = '{150, 400};
     line_t lines[$];

@@ -1,11 +1,13 @@
 // Directed and random tests of tb_bank, included inside the module.
 
   task automatic expect_that(input bit condition, input string message);
+    /*verilator no_inline_task*/
     if (!condition) fail(message);
   endtask
 
   // SMOKE
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     line_t x = make_line(2, 11);
     line_t y = make_line(2, 12);
     send_percent = 100;
@@ -50,6 +52,7 @@
 
   // O1: WRITE RESPONSE AGAINST A READ OF THE SAME LINE
   task automatic test_o1_write();
+    /*verilator no_inline_task*/
     int unsigned set = 3;
     bit covered[int];
     send_percent = 100;
@@ -98,6 +101,7 @@
 
   // O1: SNOOP RESPONSE AGAINST A READ OF THE SAME LINE
   task automatic test_o1_snoop();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     bit covered[int];
     send_percent = 100;
@@ -145,6 +149,7 @@
   // after the WriteBack that queued the write, with the fill's own write either still queued or
   // already done.
   task automatic test_o1_mram();
+    /*verilator no_inline_task*/
     send_percent = 100;
     for (int gap = 0; gap <= 80; gap += 80) begin
       for (int delay = 0; delay <= 60; delay++) begin
@@ -170,6 +175,7 @@
 
   // O2: ONE SET UNDER FILLS AND WRITEBACKS
   task automatic test_o2();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t owned[NUM_CORES][$];
     line_t every[$];
@@ -217,6 +223,7 @@
 
   // O2: SWAPS FORCED IN ONE SET WHILE OTHER LINES OF IT ARE FILLED AND WRITTEN BACK
   task automatic test_o2_migrate();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t every[$];
     line_t hot;
@@ -252,6 +259,7 @@
 
   // O4: SAME-LINE READSHARED FROM SEVERAL CORES, THEN STORES
   task automatic test_o4();
+    /*verilator no_inline_task*/
     send_percent = 100;
     fill_latency_min = 60;
     fill_latency_max = 60;
@@ -285,6 +293,7 @@
 
   // O5: WRITEBACK CROSSING SNPSHARED
   task automatic test_o5();
+    /*verilator no_inline_task*/
     int unsigned crossings = 0;
     send_percent = 100;
     for (int offset = -2; offset <= 4; offset++) begin
@@ -318,6 +327,7 @@
 
   // RANDOM TRAFFIC
   task automatic random_footprint(output line_t footprint[$]);
+    /*verilator no_inline_task*/
     int unsigned tags;
     if (SETS <= 16) begin
       tags = 14;
@@ -329,6 +339,7 @@
   endtask
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     int unsigned operations = 4000;
     void'($value$plusargs("ops=%d", operations));
@@ -356,6 +367,7 @@
 
   // RESET IN MID-TRAFFIC
   task automatic test_reset();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     line_t first;
     int unsigned operations = 1500;
@@ -391,6 +403,7 @@
 
   // IDLE LATENCY
   task automatic test_latency();
+    /*verilator no_inline_task*/
     longint unsigned worst_sram = 0;
     longint unsigned worst_mram = 0;
     msg_ready_percent = 100;
@@ -435,6 +448,7 @@
 
   // WAY MASKS
   task automatic test_masks();
+    /*verilator no_inline_task*/
     line_t x = make_line(4, 31);
     line_t y = make_line(4, 32);
     line_t z = make_line(4, 33);
@@ -492,6 +506,7 @@
 
   // ILLEGAL REQUESTS AND POISON
   task automatic test_errors();
+    /*verilator no_inline_task*/
     line_t x = make_line(9, 41);
     line_t y = make_line(9, 42);
     op_t op;
@@ -544,6 +559,7 @@
   endfunction
 
   function automatic logic [MRAM_ROW_W-1:0] random_flips(input int unsigned count);
+    /*verilator no_inline_task*/
     logic [MRAM_ROW_W-1:0] mask = '0;
     while ($countones(mask) < count) mask[below(MRAM_ROW_W)] = 1'b1;
     return mask;
@@ -552,6 +568,7 @@
   // The way of a line is not visible at the ports, so every MRAM row of its set gets the same
   // flips. The model takes one stored flip per clock edge.
   task automatic flip_set_rows(input int unsigned set, input logic [MRAM_ROW_W-1:0] mask);
+    /*verilator no_inline_task*/
     for (int way = 0; way < MRAM_WAYS; way++) begin
       bt_mram_inject_pkg::flip_stored(mram_macro(set), (set / 4) * MRAM_WAYS + way, mask);
       tick();
@@ -560,6 +577,7 @@
   endtask
 
   task automatic wait_mram_write(input int unsigned set, input longint previous, input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (bt_mram_inject_pkg::writes_done[mram_macro(set)] == previous) begin
       if (cycle - start > 5000) fail($sformatf("refetch: no MRAM write of set %0d after %s", set, what));
@@ -575,6 +593,7 @@
   // A clean MRAM line with the given number of flipped bits, read by a core that did not hold it.
   task automatic clean_line_flips(input int unsigned set, input int unsigned tag,
                                   input int unsigned flips);
+    /*verilator no_inline_task*/
     line_t x = make_line(set, tag);
     longint writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
     logic [MRAM_ROW_W-1:0] mask = random_flips(flips);
@@ -615,6 +634,7 @@
   endtask
 
   task automatic test_refetch();
+    /*verilator no_inline_task*/
     int unsigned set = 12;
     line_t z = make_line(set, 1300);
     longint writes_before;
@@ -658,6 +678,7 @@
   // Two clean lines with uncorrectable errors read back to back: the second reply waits for the
   // one refetch entry and is answered with data read again.
   task automatic test_refetch_busy();
+    /*verilator no_inline_task*/
     line_t lines[4];
     int unsigned sets[4] = '{13, 14, 13, 15};
     int unsigned reads_before[4];
@@ -709,6 +730,7 @@
   // PREFETCHES
   // A prefetch takes an input-queue slot and its credit like any request, and gets no message.
   task automatic send_prefetch(input int core, input line_t line);
+    /*verilator no_inline_task*/
     bank_req_t req = '0;
     req.core = CORE_W'(core);
     req.opcode = REQ_READ_SHARED;
@@ -720,6 +742,7 @@
   endtask
 
   task automatic wait_credits();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     for (int core = 0; core < NUM_CORES; core++) begin
       while (send_queue[core].size() != 0 || credits[core] != INPUT_QUEUE_DEPTH) begin
@@ -732,6 +755,7 @@
   // The line's memory reads, and every message to any core, across one quiet prefetch.
   task automatic prefetch_alone(input int core, input line_t line, input int unsigned reads,
                                 input string what);
+    /*verilator no_inline_task*/
     int unsigned messages_before[NUM_CORES] = messages_to;
     int unsigned reads_before = memory_reads(line);
     send_prefetch(core, line);
@@ -750,6 +774,7 @@
 
   // Reuse class of the latest access event, which the demand read just sent.
   function automatic reuse_e last_access_reuse();
+    /*verilator no_inline_task*/
     for (int i = place_log.size() - 1; i >= 0; i--)
       if (!place_log[i].eviction) return place_log[i].reuse;
     fail("prefetch: no access event reached the predictor");
@@ -764,6 +789,7 @@
       prefetch_merges++;
 
   task automatic test_prefetch();
+    /*verilator no_inline_task*/
     line_t in_l2 = make_line(3, 1401);
     line_t in_filter = make_line(4, 1402);
     line_t missed = make_line(5, 1403);
@@ -869,6 +895,7 @@
   localparam int EV_WRITE_HIT_MRAM = 3;
 
   task automatic test_write_hits();
+    /*verilator no_inline_task*/
     line_t x = make_line(6, 1601);
     line_t y = make_line(7, 1602);
     int unsigned crossings = 0;
@@ -924,6 +951,7 @@
   // PREDICTOR EVENT FIFO STALL
   // With the predictor refusing events the FIFO fills, P0 stops and counts each held cycle.
   task automatic test_stalls();
+    /*verilator no_inline_task*/
     int unsigned passes_before;
     int unsigned stalls_before;
     send_percent = 100;
@@ -946,6 +974,7 @@
   endtask
 
   task automatic run_test(input string name);
+    /*verilator no_inline_task*/
     start_bank();
     case (name)
       "smoke": test_smoke();
