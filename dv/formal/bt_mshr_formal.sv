@@ -3,7 +3,8 @@ module bt_mshr_formal
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter bit EVICTIONS = 1'b0  // prove the eviction entries, else the MSHRs
+    parameter bit EVICTIONS = 1'b0,  // prove the eviction entries, else the MSHRs
+    parameter bit HAZARD = 1'b0  // both halves run, only the read hazard is proved
 ) (
     input logic clk,
 
@@ -25,6 +26,8 @@ module bt_mshr_formal
 );
 
   localparam int COUNT_W = 6;
+  localparam bit MSHR_PART = !EVICTIONS && !HAZARD;
+  localparam bit EVICT_PART = EVICTIONS && !HAZARD;
 
   // RESET
   logic started = 1'b0;
@@ -40,6 +43,7 @@ module bt_mshr_formal
   logic [EVICT_ENTRIES-1:0] evict_valid;
   logic [EVICT_ENTRIES-1:0][LINE_ADDR_W-1:0] evict_line;
   logic [AWR_ENTRIES-1:0] await_valid;
+  logic [AWR_ENTRIES-1:0][LINE_ADDR_W-1:0] await_line;
   logic [EVICT_W:0] evict_free_count;
   logic [EVICT_W-1:0] evict_next_index;
   logic [MSHRS-1:0] mshr_freed;
@@ -81,7 +85,7 @@ module bt_mshr_formal
       .evict_line      (evict_line),
       .evict_seq       (),
       .await_valid     (await_valid),
-      .await_line      (),
+      .await_line      (await_line),
       .await_seq       (),
       .evict_free_count(evict_free_count),
       .evict_next_index(evict_next_index),
@@ -119,11 +123,11 @@ module bt_mshr_formal
   // reaches an entry that waits for its memory read or fill, because the completion and snoop
   // passes that free or move an entry come in the other phases. A fill or an MRAM line comes
   // only for an entry that waits for it.
-  // Each proof holds the other half of the unit idle.
+  // The entry and eviction proofs each hold the other half of the unit idle.
   a_part :
-  assume property (@(posedge clk) EVICTIONS ? (cmd.cmd == MSHR_CMD_NONE && !refetch_read
-                   && !fill_valid && !mram_mshr_valid)
-                   : (!evict_alloc.valid && !mram_valid && !wr_done));
+  assume property (@(posedge clk) HAZARD || (EVICTIONS ? (cmd.cmd == MSHR_CMD_NONE
+                   && !refetch_read && !fill_valid && !mram_mshr_valid)
+                   : (!evict_alloc.valid && !mram_valid && !wr_done)));
 
   a_alloc_free :
   assume property (@(posedge clk) !rst_n || cmd.cmd != MSHR_CMD_ALLOC
@@ -143,15 +147,15 @@ module bt_mshr_formal
 
   // MSHR PROPERTIES
   p_mshr_valid :
-  assert property (@(posedge clk) EVICTIONS || !rst_n || (entry[0].valid == allocated_q[0]
+  assert property (@(posedge clk) !MSHR_PART || !rst_n || (entry[0].valid == allocated_q[0]
                    && entry[1].valid == allocated_q[1] && entry[2].valid == allocated_q[2]
                    && entry[3].valid == allocated_q[3] && entry[4].valid == allocated_q[4]
                    && entry[5].valid == allocated_q[5] && entry[6].valid == allocated_q[6]
                    && entry[7].valid == allocated_q[7]));
   p_mshr_freed :
-  assert property (@(posedge clk) EVICTIONS || !rst_n || (mshr_freed & ~allocated_q) == '0);
+  assert property (@(posedge clk) !MSHR_PART || !rst_n || (mshr_freed & ~allocated_q) == '0);
   p_read_once :
-  assert property (@(posedge clk) EVICTIONS || !rst_n || !read_take
+  assert property (@(posedge clk) !MSHR_PART || !rst_n || !read_take
                    || (allocated_q[mem_if.rd_entry[MSHR_W-1:0]]
                        && !fetching_q[mem_if.rd_entry[MSHR_W-1:0]]
                        && entry[mem_if.rd_entry[MSHR_W-1:0]].phase == MSHR_READ));
@@ -234,37 +238,37 @@ module bt_mshr_formal
   // Only the watched allocation carries line 1 and every other one line 0, which is enough to
   // tell it from any other entry.
   a_lines :
-  assume property (@(posedge clk) !evict_alloc.valid
+  assume property (@(posedge clk) HAZARD || !evict_alloc.valid
                    || evict_alloc.line == LINE_ADDR_W'(watch_start));
 
   // EVICTION PROPERTIES
   // Allocations, writes and responses are counted, and the watched allocation must be the
   // write and the response of its own number, once each.
   p_evict_count :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n
+  assert property (@(posedge clk) !EVICT_PART || !rst_n
                    || COUNT_W'(EVICT_ENTRIES) - COUNT_W'(evict_free_count) == allocs_q - writes_q);
   p_evict_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || $countones(
       evict_valid
   ) == int'(COUNT_W'(allocs_q - writes_q)));
   p_await_valid :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || $countones(
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || $countones(
       await_valid
   ) == int'(COUNT_W'(writes_q - dones_q)));
   p_evict_freed :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_freed == write_take);
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || evict_freed == write_take);
   p_watch_write :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_written_q
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || !watch_armed_q || watch_written_q
                    || !write_take || writes_q != watch_number_q
                    || (!watch_mram_q && mem_if.wr_line == watch_line_q));
   p_watch_unique :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || !write_take
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || !watch_armed_q || !write_take
                    || (!watch_written_q && writes_q == watch_number_q) || mem_if.wr_line == '0);
   p_watch_done :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_done_q
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || !watch_armed_q || watch_done_q
                    || !wr_done || dones_q != watch_number_q || watch_written_q);
   p_watch_pending :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n || !watch_armed_q || watch_written_q
+  assert property (@(posedge clk) !EVICT_PART || !rst_n || !watch_armed_q || watch_written_q
                    || (evict_valid[watch_slot_q] && evict_line[watch_slot_q] == watch_line_q));
 
 
@@ -274,13 +278,13 @@ module bt_mshr_formal
   localparam int AWR_W = $clog2(AWR_ENTRIES);
 
   p_evict_pointers :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n
+  assert property (@(posedge clk) !EVICT_PART || !rst_n
                    || (u_mshr.evict_write_ptr == allocs_q[EVICT_W-1:0]
                        && u_mshr.evict_read_ptr == writes_q[EVICT_W-1:0]
                        && COUNT_W'(u_mshr.evict_count) == allocs_q - writes_q
                        && int'(u_mshr.evict_count) <= EVICT_ENTRIES));
   p_await_pointers :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n
+  assert property (@(posedge clk) !EVICT_PART || !rst_n
                    || (u_mshr.await_write_ptr == writes_q[AWR_W-1:0]
                        && u_mshr.await_read_ptr == dones_q[AWR_W-1:0]
                        && COUNT_W'(u_mshr.await_count) == writes_q - dones_q
@@ -288,31 +292,31 @@ module bt_mshr_formal
 
   for (genvar e = 0; e < EVICT_ENTRIES; e++) begin : g_evict_entry
     p_entry_valid :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n
+    assert property (@(posedge clk) !EVICT_PART || !rst_n
                      || evict_valid[e] == (EVICT_W'(e) - u_mshr.evict_read_ptr
                                            < EVICT_W'(u_mshr.evict_count)
                                            || u_mshr.evict_count == (EVICT_W + 1)'(EVICT_ENTRIES)));
     p_entry_ready :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
+    assert property (@(posedge clk) !EVICT_PART || !rst_n || !evict_valid[e]
                      || u_mshr.evict_ready[e] == !mram_wait_q[e]);
     p_entry_idle :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_valid[e] || !mram_wait_q[e]);
+    assert property (@(posedge clk) !EVICT_PART || !rst_n || evict_valid[e] || !mram_wait_q[e]);
     p_entry_line :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
+    assert property (@(posedge clk) !EVICT_PART || !rst_n || !evict_valid[e]
                      || evict_line[e] == LINE_ADDR_W'(watch_armed_q && !watch_written_q
                                                      && watch_slot_q == EVICT_W'(e)));
   end
 
   for (genvar a = 0; a < AWR_ENTRIES; a++) begin : g_await_entry
     p_await_entry :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n
+    assert property (@(posedge clk) !EVICT_PART || !rst_n
                      || await_valid[a] == (AWR_W'(a) - u_mshr.await_read_ptr
                                            < AWR_W'(u_mshr.await_count)
                                            || u_mshr.await_count == (AWR_W + 1)'(AWR_ENTRIES)));
   end
 
   p_watch_state :
-  assert property (@(posedge clk) !EVICTIONS || !rst_n
+  assert property (@(posedge clk) !EVICT_PART || !rst_n
                    || (!watch_armed_q && !watch_written_q && !watch_done_q) || (watch_armed_q
                    && watch_slot_q == watch_number_q[EVICT_W-1:0] && watch_line_q == 1
                        && (watch_written_q || (watch_number_q - writes_q < allocs_q - writes_q
@@ -320,4 +324,42 @@ module bt_mshr_formal
                        && (!watch_written_q || watch_done_q
                            || watch_number_q - dones_q < writes_q - dones_q)
                        && (!watch_done_q || watch_written_q)));
+
+  // READ HAZARD
+  // The MSHR read candidate is the lowest entry waiting for its read. A read is chosen only
+  // when no eviction entry and no write awaiting its response holds the candidate's line.
+  logic [MSHR_W-1:0] candidate;
+  logic [LINE_ADDR_W-1:0] candidate_line;
+  logic hazard_expected;
+  logic [MSHR_W-1:0] candidate_q;
+  logic candidate_clear_q;
+  logic read_valid_q;
+
+  always_comb begin
+    candidate = '0;
+    for (int m = MSHRS - 1; m >= 0; m--) begin
+      if (entry[m].valid && entry[m].phase == MSHR_READ) candidate = MSHR_W'(m);
+    end
+    candidate_line  = entry[candidate].line;
+    hazard_expected = 1'b0;
+    for (int e = 0; e < EVICT_ENTRIES; e++) begin
+      if (evict_valid[e] && evict_line[e] == candidate_line) hazard_expected = 1'b1;
+    end
+    for (int a = 0; a < AWR_ENTRIES; a++) begin
+      if (await_valid[a] && await_line[a] == candidate_line) hazard_expected = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    candidate_q <= candidate;
+    candidate_clear_q <= !hazard_expected;
+    read_valid_q <= rst_n && mem_if.rd_valid;
+  end
+
+  p_read_hazard :
+  assert property (@(posedge clk) !HAZARD || !rst_n || u_mshr.read_hazard == hazard_expected);
+  p_read_clear :
+  assert property (@(posedge clk) !HAZARD || !rst_n || !mem_if.rd_valid || read_valid_q
+                   || mem_if.rd_entry == RD_ENTRY_W'(REFETCH_ENTRY)
+                   || (mem_if.rd_entry == RD_ENTRY_W'(candidate_q) && candidate_clear_q));
 endmodule

@@ -106,13 +106,16 @@ def plant(row, build):
     work = os.path.join(build, "faults", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
+    # A \n in the table stands for a line break, for a fault that needs two lines to be unique.
+    original = row["original"].replace("\\n", "\n")
+    replacement = row["replacement"].replace("\\n", "\n")
     with open(row["file"]) as handle:
         text = handle.read()
-    if text.count(row["original"]) != 1:
+    if text.count(original) != 1:
         return row, "line not found once", 0.0
     copy = os.path.join(work, os.path.basename(row["file"]))
     with open(copy, "w") as handle:
-        handle.write(text.replace(row["original"], row["replacement"]))
+        handle.write(text.replace(original, replacement))
     with open(config) as handle:
         lines = handle.read().splitlines()
     if row["file"] not in lines:

@@ -35,6 +35,10 @@ rtl/bank/bt_bank_activity.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_bind.sv
+rtl/bank/bt_bank_replay_checker.sv
+rtl/bank/bt_bank_replay_bind.sv
+rtl/bank/bt_mshr_checker.sv
+rtl/bank/bt_mshr_bind.sv
 rtl/bank/bt_bank_cover.sv
 rtl/bank/bt_bank_decision_cover.sv
 rtl/bank/bt_bank_cover_bind.sv

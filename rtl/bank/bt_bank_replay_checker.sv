@@ -1,0 +1,74 @@
+// Age order and pick properties of the replay buffer.
+`ifndef SYNTHESIS
+module bt_bank_replay_checker
+  import bt_pkg::*;
+  import bt_bank_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [REPLAY_ENTRIES-1:0]                     entry_valid,
+    input logic [REPLAY_ENTRIES-1:0]                     entry_awake,
+    input logic [REPLAY_ENTRIES-1:0]                     inflight,
+    input logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older,
+    input logic                                          pick_valid,
+    input logic [      REPLAY_W-1:0]                     pick_index,
+    input logic                                          pick_take
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic [REPLAY_ENTRIES-1:0] ready;
+  logic [REPLAY_ENTRIES-1:0] pick_elders;  // entries older than the offered one
+
+  assign ready = entry_valid & entry_awake & ~inflight;
+
+  always_comb begin
+    for (int j = 0; j < REPLAY_ENTRIES; j++) pick_elders[j] = older[j][pick_index];
+  end
+
+  // AGE ORDER
+  for (genvar i = 0; i < REPLAY_ENTRIES; i++) begin : g_row
+    a_older_irreflexive :
+    assert property (!older[i][i])
+    else $error("replay: entry %0d is older than itself", i);
+
+    a_older_live :
+    assert property ((older[i] & ~entry_valid) == '0)
+    else $error("replay: entry %0d is younger than a free entry", i);
+
+    for (genvar j = 0; j < REPLAY_ENTRIES; j++) begin : g_column
+      if (i != j) begin : g_pair
+        a_older_total :
+        assert property (entry_valid[i] && entry_valid[j] |-> older[i][j] != older[j][i])
+        else $error("replay: entries %0d and %0d are not ordered", i, j);
+
+        // An entry is older than i only if it was live when i was inserted.
+        a_no_new_elder :
+        assert property (older[j][i] && !$past(older[j][i]) |-> !$past(entry_valid[i]))
+        else $error("replay: entry %0d became older than live entry %0d", j, i);
+      end
+    end
+  end
+
+  // PICK
+  a_pick_ready :
+  assert property (pick_valid |-> ready[pick_index])
+  else $error("replay: offered entry %0d is not awake and waiting", pick_index);
+
+  a_pick_oldest :
+  assert property (pick_valid |-> (ready & pick_elders) == '0)
+  else $error("replay: offered entry %0d has an older awake entry", pick_index);
+
+  a_offered :
+  assert property (ready != '0 |-> pick_valid)
+  else $error("replay: awake entries but no replay offered");
+
+  a_take_offered :
+  assert property (pick_take |-> pick_valid)
+  else $error("replay: replay taken while none was offered");
+
+endmodule
+`endif
