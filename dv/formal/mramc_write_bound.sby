@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 170
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang bt_pkg.sv bt_mramc_pkg.sv bt_mram_macro_formal.sv bt_mramc_fifo.sv bt_mramc_subarray.sv bt_mramc_subarray_formal.sv -D WRITE_BOUND_ONLY --top bt_mramc_subarray_formal
