@@ -74,7 +74,13 @@ bind bt_mramc_subarray bt_mramc_subarray_checker u_checker (
     .write_issue    (write_issue),
     .write_waiting  (state_q == ENGINE_WRITE_WAIT),
     .write_urgent   (write_urgent),
-    .reads_waiting_i(reads_waiting_i)
+    .reads_waiting_i(reads_waiting_i),
+    .start_o        (start_o),
+    .finish_o       (finish_o),
+    .finish_kind_o  (finish_kind_o),
+    .skip_o         (skip_o),
+    .restart_i      (restart_i),
+    .verify_fail_o  (verify_fail_o)
 );
 
 bind bt_mramc_fifo bt_mramc_fifo_checker u_checker (
@@ -84,21 +90,6 @@ bind bt_mramc_fifo bt_mramc_fifo_checker u_checker (
     .pop_i  (pop_i),
     .empty_o(empty_o),
     .full_o (count_q == ($clog2(DEPTH) + 1)'(unsigned'(DEPTH)))
-);
-
-// SUB-ARRAY WRITE PROPERTIES
-bind bt_mramc_subarray bt_mramc_subarray_write_checker #(
-    .ENTRY_W(ENTRY_W)
-) u_write_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .start_o      (start_o),
-    .finish_o     (finish_o),
-    .finish_kind_o(finish_kind_o),
-    .write_issue  (write_issue),
-    .skip_o       (skip_o),
-    .restart_i    (restart_i),
-    .verify_fail_o(verify_fail_o)
 );
 
 `endif

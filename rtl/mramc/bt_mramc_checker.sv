@@ -304,45 +304,40 @@ module bt_mramc_checker
   // forwarded from the queue or read from the array, and a retirement hands over the newest
   // line accepted before it. Rows with no accepted write, rows retired since, and
   // uncorrectable returns are not compared. A reset drops the queue, so it forgets every row.
-  logic [LINE_W-1:0] newest        [int unsigned];
-  logic [LINE_W-1:0] read_expect   [int unsigned];
-  logic              rsp_known;
-  logic [LINE_W-1:0] rsp_expect;
-  logic              retire_known;
-  logic [LINE_W-1:0] retire_expect;
+  localparam int ROW_KEYS = 1 << (SET_W + MRAM_WAY_W);
+  localparam int TAGS = 1 << TAG_W;
+
+  logic [LINE_W-1:0] newest_q      [ROW_KEYS];
+  logic              newest_known_q[ROW_KEYS];
+  logic [LINE_W-1:0] read_expect_q [    TAGS];
+  logic [  TAGS-1:0] read_known_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      newest.delete();
-      read_expect.delete();
+      for (int k = 0; k < ROW_KEYS; k++) newest_known_q[k] <= 1'b0;
+      read_known_q <= '0;
     end else begin
-      if (rsp_valid) read_expect.delete(int'(rsp_tag));
+      if (rsp_valid) read_known_q[rsp_tag] <= 1'b0;
       if (rd_valid) begin
-        if (newest.exists(int'({rd_set, rd_way}))) begin
-          read_expect[int'(rd_tag)] = newest[int'({rd_set, rd_way})];
-        end else begin
-          read_expect.delete(int'(rd_tag));
-        end
+        read_known_q[rd_tag]  <= newest_known_q[{rd_set, rd_way}];
+        read_expect_q[rd_tag] <= newest_q[{rd_set, rd_way}];
       end
-      if (wr_valid) newest[int'({wr_set, wr_way})] = wr_data;
-      if (retire_valid && retire_ready) newest.delete(int'({retire_set, retire_way}));
+      if (retire_valid && retire_ready) newest_known_q[{retire_set, retire_way}] <= 1'b0;
+      if (wr_valid) begin
+        newest_known_q[{wr_set, wr_way}] <= 1'b1;
+        newest_q[{wr_set, wr_way}] <= wr_data;
+      end
     end
   end
 
-  always_comb begin
-    rsp_known = read_expect.exists(int'(rsp_tag));
-    rsp_expect = rsp_known ? read_expect[int'(rsp_tag)] : '0;
-    retire_known = newest.exists(int'({retire_set, retire_way}));
-    retire_expect = retire_known ? newest[int'({retire_set, retire_way})] : '0;
-  end
-
   a_read_data :
-  assert property (rsp_valid && rsp_known && rsp_status != ECC_UNCORRECTABLE |->
-                   rsp_data == rsp_expect)
+  assert property (rsp_valid && read_known_q[rsp_tag] && rsp_status != ECC_UNCORRECTABLE |->
+                   rsp_data == read_expect_q[rsp_tag])
   else $error("mramc: read tag %0d did not return the newest line of its row", rsp_tag);
 
   a_retire_data :
-  assert property (retire_valid && retire_ready |-> retire_known && retire_data == retire_expect)
+  assert property (retire_valid && retire_ready |-> newest_known_q[{retire_set, retire_way}] &&
+                   retire_data == newest_q[{retire_set, retire_way}])
   else
     $error(
         "mramc: retirement of set %0d way %0d handed over a line other than the newest",

@@ -1,6 +1,14 @@
 // Macro command and read-tracking properties of one MRAM sub-array.
 `ifndef SYNTHESIS
-module bt_mramc_subarray_checker (
+module bt_mramc_subarray_checker
+  import bt_pkg::*;
+  import bt_mramc_pkg::*;
+#(
+    // The proof gives 154 cycles under reads of this sub-array alone. The read issue is shared
+    // by the four sub-arrays, so each of the reads let ahead of an aged command can wait two
+    // more cycles for the other three, in the compare and in the write phase.
+    parameter int WRITE_BOUND = 154 + 4 * MRAM_RQ_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
     input logic cmd_valid,
@@ -13,7 +21,13 @@ module bt_mramc_subarray_checker (
     input logic write_issue,
     input logic write_waiting,
     input logic write_urgent,
-    input logic reads_waiting_i
+    input logic reads_waiting_i,
+    input logic start_o,
+    input logic finish_o,
+    input finish_e finish_kind_o,
+    input logic skip_o,
+    input logic restart_i,
+    input logic verify_fail_o
 );
 
   default clocking @(posedge clk);
@@ -42,38 +56,6 @@ module bt_mramc_subarray_checker (
   a_no_read_after_urgent :
   assert property (write_urgent && !reads_waiting_i |-> !read_issue_i)
   else $error("mramc: a read newer than an aged write command went ahead of it");
-
-endmodule
-
-`endif
-
-// Write-once and write-bound properties of one sub-array engine.
-`ifndef SYNTHESIS
-module bt_mramc_subarray_write_checker
-  import bt_pkg::*;
-  import bt_mramc_pkg::*;
-#(
-    parameter int ENTRY_W = 4,
-    // The proof gives 154 cycles under reads of this sub-array alone. The read issue is shared
-    // by the four sub-arrays, so each of the reads let ahead of an aged command can wait two
-    // more cycles for the other three, in the compare and in the write phase.
-    parameter int WRITE_BOUND = 154 + 4 * MRAM_RQ_ENTRIES
-) (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    start_o,
-    input logic    finish_o,
-    input finish_e finish_kind_o,
-    input logic    write_issue,
-    input logic    skip_o,
-    input logic    restart_i,
-    input logic    verify_fail_o
-);
-
-  default clocking @(posedge clk);
-  endclocking
-
-  default disable iff (!rst_n);
 
   // ATTEMPT TRACKING
   logic        active_q;
@@ -125,4 +107,6 @@ module bt_mramc_subarray_write_checker
   else $error("mramc: write still in its sub-array after %0d cycles", age_q);
 
 endmodule
+
 `endif
+
