@@ -950,6 +950,7 @@ module tb_bank #(
   `include "tb_bank_power.svh"
   `include "tb_bank_migrate.svh"
   `include "tb_bank_scrub.svh"
+  `include "tb_bank_races.svh"
   `include "tb_bank_cover.svh"
 
   // MAIN

@@ -989,6 +989,7 @@
       "scrub": test_scrub();
       "cover": test_cover();
       "scrub_gated": test_scrub_gated();
+      "race_scrub_backinv": test_race_scrub_backinv();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
