@@ -26,6 +26,8 @@ module bt_bank_complete
     input logic                                      exclusive,
     input logic                                      backinv_last,
     input logic                                      backinv_clean,
+    input logic                                      scrub_held,     // a scrub MSHR holds the line
+    input logic       [   MSHR_W-1:0]                scrub_index,
 
     // resources
     input logic                                      evict_spare,
@@ -166,6 +168,11 @@ module bt_bank_complete
         end
       end else begin
         backinv_done = 1'b1;
+        // A scrub that read the line before this answer must not write its copy over it.
+        if (dirty_data && scrub_held) begin
+          mshr_cmd.cmd   = MSHR_CMD_SUPERSEDE;
+          mshr_cmd.index = scrub_index;
+        end
         if (backinv_clean) begin
           // A CleanShared snoop of a clean by address leaves the holder in S.
           if (sf_hit) begin
@@ -195,7 +202,7 @@ module bt_bank_complete
       mshr_cmd.cmd = MSHR_CMD_FREE;
       mshr_cmd.index = pass.index[MSHR_W-1:0];
       access_way = current.way;
-      if (l2_hit && hit_way == current.way) begin
+      if (l2_hit && hit_way == current.way && !current.superseded) begin
         if (current.poison) begin
           if (state[hit_way].dirty) begin
             new_state[hit_way].poison = 1'b1;

@@ -263,6 +263,8 @@ module bt_bank_decide
       .exclusive       (exclusive),
       .backinv_last    (backinv[pass.index[BACKINV_W-1:0]].pending == core_bit),
       .backinv_clean   (backinv[pass.index[BACKINV_W-1:0]].clean),
+      .scrub_held      (mshr_match != '0 && match_entry.scrub),
+      .scrub_index     (match_index),
       .evict_spare     (evict_spare),
       .evict_next_index(evict_next_index),
       .next_write_seq  (next_write_seq),

@@ -188,6 +188,7 @@ package bt_bank_pkg;
     logic poison;
     logic corrected;  // the L2 copy read into the buffer had a corrected error
     logic scrub;  // scrub read, rewritten, poisoned or dropped by its completion
+    logic superseded;  // scrub whose line took newer data, so its completion writes nothing
     logic write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
   } mshr_t;
@@ -198,7 +199,8 @@ package bt_bank_pkg;
     MSHR_CMD_FREE       = 3'd2,
     MSHR_CMD_MERGE      = 3'd3,
     MSHR_CMD_SNOOP_DONE = 3'd4,
-    MSHR_CMD_PHASE      = 3'd5
+    MSHR_CMD_PHASE      = 3'd5,
+    MSHR_CMD_SUPERSEDE  = 3'd6
   } mshr_cmd_e;
 
   typedef struct packed {

@@ -140,6 +140,7 @@ module bt_mshr
             entry[cmd.index].corrected <= sram_corrected;
           end
         end
+        MSHR_CMD_SUPERSEDE: entry[cmd.index].superseded <= 1'b1;
         MSHR_CMD_NONE: ;
         default: ;
       endcase
