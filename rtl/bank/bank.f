@@ -34,6 +34,7 @@ rtl/bank/bt_bank_power.sv
 rtl/bank/bt_bank_activity.sv
 rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
+rtl/bank/bt_bank_copy_checker.sv
 rtl/bank/bt_bank_bind.sv
 rtl/bank/bt_bank_cover.sv
 rtl/bank/bt_bank_decision_cover.sv

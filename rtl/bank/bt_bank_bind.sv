@@ -1,4 +1,4 @@
-// Binds the bank checker into every bank.
+// Binds the bank checkers into every bank.
 `ifndef SYNTHESIS
 bind bt_bank bt_bank_checker #(
     .SETS(SETS)
@@ -62,5 +62,30 @@ bind bt_bank bt_bank_checker #(
     .cold_valid         (migrate_cold_valid),
     .cold_key           (migrate_cold_key),
     .way_busy           (u_pipe.way_busy)
+);
+`endif
+
+`ifndef SYNTHESIS
+bind bt_bank bt_bank_copy_checker #(
+    .SETS(SETS)
+) u_copy_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .p3_valid      (p3.pass.valid),
+    .p3_line       (p3.pass.line),
+    .sram_write    (sram_write),
+    .sram_way      (u_pipe.d_sram_way),
+    .p4_pass       (p4.pass),
+    .mshr_cmd      (q_mshr_cmd),
+    .mshr          (mshr),
+    .mram_read_tag (mram_if.rd_tag),
+    .mram_rsp_tag  (mram_if.rsp_tag),
+    .fill_entry    (mem_if.fill_entry),
+    .p4_commit     (q_commit),
+    .mram_write    (q_mram_write),
+    .mram_way      (q_mram_way),
+    .mram_read     (mram_if.rd_valid),
+    .mram_rsp_valid(mram_if.rsp_valid),
+    .fill_valid    (mem_if.fill_valid)
 );
 `endif
