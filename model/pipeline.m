@@ -82,6 +82,7 @@ type
     bypass: boolean;
     grant: boolean;              -- E for a ReadShared
     data: Value;
+    superseded: boolean;         -- scrub whose line took newer data meanwhile
   end;
 
   Eviction: record
@@ -140,7 +141,9 @@ type
   BackInvalidation: record
     valid: boolean;
     line: Line;
+    owned: boolean;              -- a core held the line exclusively
     answered: boolean;
+    dirty: boolean;              -- the answer carries the core's data
   end;
 
 -- STATE
@@ -235,6 +238,13 @@ function Held(l: Line): boolean;
 begin
   return MshrHolds(l) | EvictionHolds(l) | BackInvalidationHolds(l)
        | MigrationHolds(l) | ReadHolds(l);
+end;
+
+-- Filter victim choice skips lines held by a request MSHR, but not by a scrub.
+function FilterHeld(l: Line): boolean;
+begin
+  return (MshrHolds(l) & mshr.kind != ScrubMshr) | EvictionHolds(l)
+       | BackInvalidationHolds(l) | MigrationHolds(l) | ReadHolds(l);
 end;
 
 function OwnedByOther(l: Line; r: Requester): boolean;
@@ -491,7 +501,7 @@ end;
 function FilterAllowed(l: Line): boolean;
 begin
   return !filterValid | filterLine = l
-       | (!backInvalidation.valid & !Held(filterLine));
+       | (!backInvalidation.valid & !FilterHeld(filterLine));
 end;
 
 -- A back-invalidated line is no longer listed, so it has no exclusive holder.
@@ -503,6 +513,7 @@ begin
   if filterValid & filterLine != l then
     backInvalidation.valid := true;
     backInvalidation.line := filterLine;
+    backInvalidation.owned := exclusive[filterLine].valid;
     backInvalidation.answered := false;
     undefine exclusive[filterLine];
     exclusive[filterLine].valid := false;
@@ -814,6 +825,10 @@ begin
 
   if mshr.kind = ScrubMshr then
     assert HasLine(l) & WayOf(l) = mshr.way "scrubbed line moved";
+    if mshr.superseded then
+      FreeMshr();
+      return;
+    endif;
     if outcome = 1 then
       if mshr.way = 1 & !QueueHasRoom(l) then
         return;
@@ -995,6 +1010,7 @@ begin
   mshr.kind := ScrubMshr;
   mshr.line := ways[w].line;
   mshr.way := w;
+  mshr.superseded := false;
   if w = 0 then
     mshr.data := sramData;
     mshr.state := DataReady;
@@ -1011,6 +1027,32 @@ var
   r: Requester;
 begin
   if backInvalidation.valid & backInvalidation.answered then
+    l := backInvalidation.line;
+    if backInvalidation.dirty & HasLine(l) then
+      if WayOf(l) = 1 & !QueueHasRoom(l) then
+        return;
+      endif;
+      Supersede(l);
+      ways[WayOf(l)].dirty := true;
+      if WayOf(l) = 0 then
+        sramData := true;
+      else
+        QueueWrite(l, true);
+      endif;
+      if mshr.state != MshrFree & mshr.kind = ScrubMshr & mshr.line = l then
+        mshr.superseded := true;
+      endif;
+    elsif backInvalidation.dirty then
+      -- a scrub dropped the clean line meanwhile, so the data goes to memory
+      if eviction.valid then
+        return;
+      endif;
+      Supersede(l);
+      eviction.valid := true;
+      eviction.line := l;
+      eviction.hasData := true;
+      eviction.data := true;
+    endif;
     if HasLine(backInvalidation.line) then
       ways[WayOf(backInvalidation.line)].exclusive := false;
     endif;
@@ -1352,11 +1394,17 @@ end;
 
 -- SNOOP RESPONSES
 
-rule "back-invalidation answered"
-  backInvalidation.valid & !backInvalidation.answered
-==>
-begin
-  backInvalidation.answered := true;
+-- Only a core that held the line exclusively can answer with dirty data. The
+-- model leaves out a dirty answer for a line with no L2 copy when it arrives.
+ruleset dirty: boolean do
+  rule "back-invalidation answered"
+    backInvalidation.valid & !backInvalidation.answered
+    & (dirty -> backInvalidation.owned & HasLine(backInvalidation.line))
+  ==>
+  begin
+    backInvalidation.answered := true;
+    backInvalidation.dirty := dirty;
+  end;
 end;
 
 rule "snoop answered"
@@ -1458,7 +1506,7 @@ invariant "the L2 copy is the latest write"
 invariant "written-back data is the latest write"
   (eviction.valid & eviction.hasData -> eviction.data)
   & (awaiting.valid -> awaiting.data)
-  & (mshr.state = DataReady -> mshr.data);
+  & (mshr.state = DataReady & !(mshr.kind = ScrubMshr & mshr.superseded) -> mshr.data);
 
 invariant "a migration buffer holds the latest write"
   MigrationBusy()

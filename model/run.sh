@@ -111,6 +111,11 @@ variant pipeline_back_invalidation pipeline \
 variant pipeline_migration_back_invalidation pipeline \
   '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
   '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
+variant pipeline_scrub_back_invalidation pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  MIGRATION: true; ' '  MIGRATION: false;' \
+  '  SCRUB: false; ' '  SCRUB: true;  ' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
 
 # REVIEW FINDINGS WITHOUT THEIR FIXES
 mutant o1_lost_wakeup pipeline \
@@ -151,6 +156,13 @@ mutant mram_hit_without_hazard pipeline \
 mutant demotion_state_from_buffer pipeline \
   '  ways[1].exclusive := exclusive[v].valid;' \
   '  ways[1].exclusive := false;'
+mutant scrub_over_back_invalidation pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  MIGRATION: true; ' '  MIGRATION: false;' \
+  '  SCRUB: false; ' '  SCRUB: true;  ' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  ' \
+  '        mshr.superseded := true;' \
+  '        mshr.superseded := false;'
 
 # DELIBERATE MIGRATION FAULTS
 mutant victim_in_busy_way pipeline \
