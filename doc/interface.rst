@@ -523,8 +523,11 @@ Errors
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
 
-Every ECC error found is counted once, a corrected one in counter 12 and an uncorrectable or
-fatal one in counter 13. A dropped snoop-filter entry leaves the cores that held the line
+Every error report of a bank (see below) is counted once, a corrected one in counter 12 and an
+uncorrectable or fatal one in counter 13, whether the report reaches the log or is dropped. The
+row read by a pass, the SRAM line it reads and an MRAM line read each give at most one report, of
+the most severe kind found in them, and all three can arrive in one cycle, so a bank can add up
+to three errors to these counters in a cycle. A dropped snoop-filter entry leaves the cores that held the line
 unlisted, and the line's L2 way keeps its state. The cores are not snooped for the line again,
 and a WriteBack from a core that held it in M is dropped as from any writer that is not listed,
 so its dirty data is lost.
@@ -583,7 +586,9 @@ following cycles in the order tag, way state and filter, SRAM data, MRAM data, s
 the first and ``ERR_COUNT`` counts every other one. Up to four reports wait in a bank. A report
 that finds them full is dropped, but not silently: it is counted in ``ERR_COUNT`` like any report
 after the first, and it sets ``ERR_COUNT.lost`` (bit 30), so software knows that an error it
-cannot see in ERR_ADDR and ERR_INFO happened. The ECC counters 12 and 13 count it as well.
+cannot see in ERR_ADDR and ERR_INFO happened. The ECC counters 12 and 13 count it as well. After
+a clear of the log, once the banks are quiet, the rise of counters 12 and 13 therefore equals
+ERR_COUNT plus one for the logged report, as long as ERR_COUNT has not stopped at 0xFFFF.
 
 Latency and bandwidth
 ---------------------

@@ -607,7 +607,7 @@ module tb_bank #(
                          events.write_hit_mram, events.demand_miss, events.write_back,
                          events.mem_write, events.snoop_sent != '0, events.back_invalidation,
                          events.mram_writes != '0, events.migration, events.bypass,
-                         events.ecc_corrected, events.ecc_uncorrectable, events.tag_read,
+                         events.ecc_corrected != '0, events.ecc_uncorrectable != '0, events.tag_read,
                          events.tag_write};
 
   // MONITOR

@@ -310,8 +310,8 @@ module tb_regs;
             count_t'(e.mem_write) * model_weight[7];
         history_perf[history_pointer][0] += 32'(e.array_stall);
         history_perf[history_pointer][1] += 32'(e.place_stall);
-        set_bits[0] |= e.ecc_corrected;
-        set_bits[1] |= e.ecc_uncorrectable;
+        set_bits[0] |= e.ecc_corrected != '0;
+        set_bits[1] |= e.ecc_uncorrectable != '0;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (err_report[bank].valid) begin
@@ -539,8 +539,8 @@ module tb_regs;
         e.mram_writes = stress_counter9 ? 3'd4 : chance() ? 3'($urandom_range(4, 1)) : 3'd0;
         e.migration = chance();
         e.bypass = chance();
-        e.ecc_corrected = chance();
-        e.ecc_uncorrectable = chance();
+        e.ecc_corrected = chance() ? 2'($urandom_range(3, 1)) : 2'd0;
+        e.ecc_uncorrectable = chance() ? 2'($urandom_range(3, 1)) : 2'd0;
         e.tag_read = chance();
         e.tag_write = chance();
         e.sram_read = chance();

@@ -453,8 +453,8 @@ module bt_bank_outcome
     events.mem_write = evict_alloc.valid;
     // MRAM writes are counted when the controller finishes them, in bt_bank
     events.tag_write = |tag_write;
-    events.ecc_corrected = pass.valid && |tag_corrected;
-    events.ecc_uncorrectable = pass.valid && |tag_uncorrectable;
+    events.ecc_corrected = 2'(pass.valid && |tag_corrected);
+    events.ecc_uncorrectable = 2'(pass.valid && |tag_uncorrectable);
   end
 
 endmodule

@@ -71,6 +71,10 @@ module bt_bank_reports
   // EVENTS
   logic p4_row_corrected;
   logic p4_row_uncorrectable;
+  logic row_corrected;
+  logic row_uncorrectable;
+  logic sram_line_corrected;
+  logic sram_line_uncorrectable;
 
   always_ff @(posedge clk) begin
     p4_row_corrected <= p3_valid && (row_state_corrected || sf_corrected);
@@ -88,11 +92,16 @@ module bt_bank_reports
     events.demand_miss = demand_read;
     events.array_stall = array_stall;
     events.place_stall = place_stall;
-    // The SRAM decoder keeps flagging the last line read, so only a pass that read it counts.
-    events.ecc_corrected = events.ecc_corrected || (sram_error.valid && sram_corrected)
-        || p4_row_corrected || mram_event_corrected;
-    events.ecc_uncorrectable = events.ecc_uncorrectable || (sram_error.valid && sram_uncorrectable)
-        || p4_row_uncorrectable || mram_event_uncorrectable;
+    // The row, the SRAM line and the MRAM line each count once, with the kind of their error
+    // report, so counters 12 and 13 rise with every report. The SRAM decoder keeps flagging the
+    // last line read, so only a pass that read it counts.
+    row_uncorrectable = events.ecc_uncorrectable != '0 || p4_row_uncorrectable;
+    row_corrected = (events.ecc_corrected != '0 || p4_row_corrected) && !row_uncorrectable;
+    sram_line_uncorrectable = sram_error.valid && sram_uncorrectable;
+    sram_line_corrected = sram_error.valid && sram_corrected && !sram_uncorrectable;
+    events.ecc_corrected = 2'(row_corrected) + 2'(sram_line_corrected) + 2'(mram_event_corrected);
+    events.ecc_uncorrectable = 2'(row_uncorrectable) + 2'(sram_line_uncorrectable)
+        + 2'(mram_event_uncorrectable);
   end
 
   // PATROL SCRUB

@@ -217,8 +217,8 @@ package bt_pkg;
     logic [2:0] mram_writes;  // MRAM line writes finished this cycle, at most one per sub-array
     logic migration;
     logic bypass;
-    logic ecc_corrected;
-    logic ecc_uncorrectable;
+    logic [1:0] ecc_corrected;      // errors found this cycle: row, SRAM data, MRAM data
+    logic [1:0] ecc_uncorrectable;  // uncorrectable and fatal, counted as above
     logic tag_read;
     logic tag_write;
     logic sram_read;         // SRAM data-array line read

@@ -367,8 +367,8 @@ module bt_regs
     any_uncorrectable = 1'b0;
     any_fatal = 1'b0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      any_corrected = any_corrected || bank_events[bank].ecc_corrected;
-      any_uncorrectable = any_uncorrectable || bank_events[bank].ecc_uncorrectable;
+      any_corrected = any_corrected || bank_events[bank].ecc_corrected != '0;
+      any_uncorrectable = any_uncorrectable || bank_events[bank].ecc_uncorrectable != '0;
       if (err_report[bank].valid) begin
         any_corrected = any_corrected || err_report[bank].kind == ERR_CORRECTED;
         any_uncorrectable = any_uncorrectable || err_report[bank].kind == ERR_UNCORRECTABLE;
