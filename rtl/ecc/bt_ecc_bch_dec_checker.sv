@@ -70,9 +70,16 @@ module bt_ecc_bch_dec_checker
   end
 
   // INPUT HANDSHAKE
+  // A refused word must be offered again, but not necessarily in the next cycle. The decoder
+  // keeps nothing of a refused word, and the MRAM read slots offer the lowest parked row, so a
+  // row parked in the cycle of a refusal can go ahead of the refused one.
   a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> in_valid_i);
+
+  a_refused_word_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stalled_q |-> in_valid_i && {in_tag_i, in_data_i, in_check_i} == word_q);
+                   stalled_q && in_tag_i == word_q[HELD_W-1-:TAG_W]
+                   |-> {in_tag_i, in_data_i, in_check_i} == word_q);
 
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready_o);
