@@ -25,7 +25,7 @@ module bt_bank_power
     output logic quiesced,
 
     // way pairs
-    // Records arrive whole, and only the way fields are read.
+    // Records arrive whole, and only the way and allocation fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mshr_t     [     MSHRS-1:0] mshr,
     input  mshr_cmd_t                  p4_mshr_cmd,
@@ -63,16 +63,19 @@ module bt_bank_power
 
   // WAY PAIRS
   // A pair is in use while an MSHR, or the one P4 is allocating, or a swap names one of its
-  // ways.
+  // ways for a new line. An MSHR that holds a line already in the pair does not count, because
+  // the drain step of that line waits for it anyway, and counting it would let traffic on the
+  // line hold off the whole drain.
   always_comb begin
     pair_busy = '0;
     for (int m = 0; m < MSHRS; m++) begin
-      if (mshr[m].valid && mshr[m].hold_way && mshr[m].way < WAY_W'(SRAM_WAYS)) begin
+      if (mshr[m].valid && mshr[m].hold_way && mshr[m].allocate
+          && mshr[m].way < WAY_W'(SRAM_WAYS)) begin
         pair_busy[mshr[m].way[1]] = 1'b1;
       end
     end
     if (p4_mshr_cmd.cmd == MSHR_CMD_ALLOC && p4_mshr_cmd.entry.hold_way
-        && p4_mshr_cmd.entry.way < WAY_W'(SRAM_WAYS)) begin
+        && p4_mshr_cmd.entry.allocate && p4_mshr_cmd.entry.way < WAY_W'(SRAM_WAYS)) begin
       pair_busy[p4_mshr_cmd.entry.way[1]] = 1'b1;
     end
     for (int w = 0; w < SRAM_WAYS; w++) if (pair_migrating[w]) pair_busy[w/2] = 1'b1;
