@@ -1229,6 +1229,13 @@ A by-address operation on a line that is being filled, evicted, written to memor
 back-invalidated or waited for by a request starts only when that has finished, and the same
 holds for a set/way operation on the line in its way.
 
+A set/way operation that finds its line held in this way is refused and tried again, and it is
+refused at most eight times. From its eighth refusal on, a new request for the line waits in the
+bank behind the operation, as behind any other blocker, while requests that already hold or
+wait for the line finish first. Continuous traffic on the line therefore delays a set/way
+operation by a bounded time and never stops it. A by-address operation has no such bound and
+waits until no request holds its line.
+
 * A set/way operation goes to the bank in MAINT_ADDR_HI[9:8]. Set bits above the bank's set
   count are ignored.
 * A by-address operation goes to the bank of its line, by the bank hash.

@@ -979,6 +979,7 @@
       "pwr_pairs": test_pwr_pairs();
       "pwr_step_replay": test_pwr_step_replay();
       "pwr_drain_busy": test_pwr_drain_busy();
+      "bound_maint": test_bound_maint();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();

@@ -17,7 +17,7 @@ module bt_bank_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       over_threshold,
     input logic      [    WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
-    input step_first_t                step_first,      // way of a power step refused eight times
+    input step_first_t                step_first,      // ways of set/way steps refused eight times
     input logic      [SRAM_PAIRS-1:0] pair_off,        // pairs out of allocation
 
     // L2 row

@@ -1,4 +1,4 @@
-// Refusals of the power sequencer's set/way step, and the way whose new requests wait behind it.
+// Refusals of one source of set/way steps, and the way whose new requests wait behind its step.
 module bt_bank_drain
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -9,9 +9,9 @@ module bt_bank_drain
     input logic clk,
     input logic rst_n,
 
-    input logic step_offered,  // the power sequencer presents a step
+    input logic step_offered,  // the source presents a step
 
-    // P4 pass of a power step
+    // P4 pass of a step of this source
     // The pass arrives whole, and only its set and way are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t pass,
@@ -19,7 +19,7 @@ module bt_bank_drain
     input logic  step_pass,
     input logic  step_commit,
 
-    output step_first_t first,
+    output step_bound_t first,
     output logic        done    // requests waiting behind the step may go
 );
 
@@ -27,7 +27,7 @@ module bt_bank_drain
   localparam int COUNT_W = $clog2(REFUSALS + 1);
 
   // REFUSAL COUNT
-  // The sequencer presents one step until it is taken, so every refusal counted here is of the
+  // The source presents one step until it is taken, so every refusal counted here is of the
   // same step. A withdrawn step lets its waiting requests go as a committed one does.
   logic [COUNT_W-1:0] refusals;
   logic [SET_W-1:0] first_set;

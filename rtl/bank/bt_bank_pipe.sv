@@ -156,7 +156,15 @@ module bt_bank_pipe
   step_first_t step_first;
   logic step_done;
 
-  // POWER STEP REFUSALS
+  // STEP REFUSALS
+  // The maintenance sequencer offers each set/way step until the bank takes it, so its
+  // refusal count is only cleared by a commit.
+  logic maint_set_way;
+  logic maint_step_done;
+
+  assign maint_set_way = p4.pass.step_op == MAINT_CLEAN_SET_WAY
+      || p4.pass.step_op == MAINT_CLEAN_INV_SET_WAY || p4.pass.step_op == MAINT_INVALIDATE_SET_WAY;
+
   bt_bank_drain #(
       .SETS(SETS)
   ) u_drain (
@@ -166,8 +174,22 @@ module bt_bank_pipe
       .pass        (p4.pass),
       .step_pass   (p4.pass.valid && p4.pass.source == SOURCE_STEP && !p4.pass.step_maint),
       .step_commit (q_commit && !q_backinv_alloc),
-      .first       (step_first),
+      .first       (step_first.power),
       .done        (step_done)
+  );
+
+  bt_bank_drain #(
+      .SETS(SETS)
+  ) u_drain_maint (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step_offered(1'b1),
+      .pass        (p4.pass),
+      .step_pass   (p4.pass.valid && p4.pass.source == SOURCE_STEP && p4.pass.step_maint
+                    && maint_set_way),
+      .step_commit (q_commit && !q_backinv_alloc),
+      .first       (step_first.maint),
+      .done        (maint_step_done)
   );
 
   always_comb begin
@@ -177,7 +199,7 @@ module bt_bank_pipe
     if (replay_free_event) releases.replay[replay_free_index] = 1'b1;
     releases.evict   = evict_freed;
     releases.migrate = migrate_released;
-    releases.step    = step_done;
+    releases.step    = {maint_step_done, step_done};
   end
 
   logic p0_go;

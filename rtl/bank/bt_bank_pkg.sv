@@ -105,7 +105,7 @@ package bt_bank_pkg;
     BLOCK_ANY_EVICT   = 4'd6,
     BLOCK_ANY_BACKINV = 4'd7,
     BLOCK_MIGRATE     = 4'd8,  // a busy migration buffer
-    BLOCK_STEP        = 4'd9   // a power step refused too often on the line's way
+    BLOCK_STEP        = 4'd9   // a set/way step refused too often on the line's way, id 1 for maintenance
   } block_e;
 
   typedef struct packed {
@@ -119,14 +119,19 @@ package bt_bank_pkg;
     logic [REPLAY_ENTRIES-1:0]  replay;
     logic                       evict;
     logic [MIGRATE_BUFFERS-1:0] migrate;  // buffer became free
-    logic                       step;     // the power step that requests wait behind ended
+    logic [1:0]                 step;     // a step that requests wait behind ended: power, maintenance
   } release_t;
 
-  // A power step refused eight times: new requests that hit its way wait behind it.
+  // A set/way step refused eight times: new requests that hit its way wait behind it.
   typedef struct packed {
     logic                   valid;
     logic [LINE_ADDR_W-1:0] line;  // set bits only
     logic [WAY_W-1:0]       way;
+  } step_bound_t;
+
+  typedef struct packed {
+    step_bound_t power;  // step of the power sequencer
+    step_bound_t maint;  // set/way maintenance step
   } step_first_t;
 
   // A write with sequence number seq has its response once done_count has moved past it.
@@ -147,7 +152,7 @@ package bt_bank_pkg;
       BLOCK_ANY_EVICT: return events.evict;
       BLOCK_ANY_BACKINV: return |events.backinv;
       BLOCK_MIGRATE: return events.migrate[blocker.id[0]];
-      BLOCK_STEP: return events.step;
+      BLOCK_STEP: return events.step[blocker.id[0]];
       BLOCK_WRITE: return 1'b0;  // compared with the write-response count instead
       default: return 1'b0;
     endcase

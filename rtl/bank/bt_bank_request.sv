@@ -66,7 +66,7 @@ module bt_bank_request
     input logic                       replay_blocked,
     // Only the set bits of the step's line are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input step_first_t                step_first,       // way of a refused power step
+    input step_first_t                step_first,       // ways of refused set/way steps
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [       REPLAY_W-1:0] replay_block,
     input logic                       migrate_line,     // the line is in a migration buffer
@@ -120,13 +120,19 @@ module bt_bank_request
     output logic               demote        // the victim goes to a migration buffer
 );
 
-  // A new core request that hits the way of a power step refused eight times waits behind the
-  // step, so continuous traffic cannot keep the step out. Replayed requests were in the bank
-  // before, and go first.
+  // A new core request that hits the way of a set/way step refused eight times waits behind
+  // the step, so continuous traffic cannot keep the step out. Replayed requests were in the
+  // bank before, and go first.
   logic behind_step;
+  logic behind_power_step;
+  logic behind_maint_step;
 
-  assign behind_step = step_first.valid && pass.source == SOURCE_CORE && !pass.prefetch && l2_hit
-      && hit_way == step_first.way && pass.line[2+:SET_W] == step_first.line[2+:SET_W];
+  assign behind_power_step = step_first.power.valid && hit_way == step_first.power.way
+      && pass.line[2+:SET_W] == step_first.power.line[2+:SET_W];
+  assign behind_maint_step = step_first.maint.valid && hit_way == step_first.maint.way
+      && pass.line[2+:SET_W] == step_first.maint.line[2+:SET_W];
+  assign behind_step = pass.source == SOURCE_CORE && !pass.prefetch && l2_hit
+      && (behind_power_step || behind_maint_step);
 
   always_comb begin
     mshr_t alloc;
@@ -213,7 +219,7 @@ module bt_bank_request
       reply[pass.core].msg   = response(RSP_ACK, pass.id, GRANT_I, 1'b1);
     end else if (behind_step) begin
       ok = 1'b0;
-      blocker = '{kind: BLOCK_STEP, id: '0};
+      blocker = '{kind: BLOCK_STEP, id: WRITE_SEQ_W'(!behind_power_step)};
     end else if (replay_blocked) begin
       ok = 1'b0;
       blocker = '{kind: BLOCK_REPLAY, id: WRITE_SEQ_W'(replay_block)};
