@@ -1144,6 +1144,31 @@ points at which the block is quiet, counter 15 therefore rises by exactly the su
 times the number of such accesses the arrays and the AXI port performed, which the testbench
 counts at the array models and the AXI memory.
 
+Counter 15 takes every access from its bank's report of it, and a bank reports each access
+exactly once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - reported in the cycle
+   * - tag read or write
+     - its pass is in P4
+   * - SRAM or MRAM data-array read or write
+     - its array is enabled for it (an MRAM write when it finishes)
+   * - memory read
+     - the bank hands it to the AXI master
+   * - memory write
+     - the dirty line takes its eviction entry, in P4
+
+A write to EVENT_LO[15] or EVENT_HI[15] follows the write rule above for these reports, which
+reach the counter six cycles after they are made, so the written value gains exactly the
+accesses reported from the sixth cycle before the write's edge on. The report cycle decides only
+on which side of a counter write an access falls, because the arrays and the AXI port carry out
+the access up to a few cycles before its report (a tag access four cycles) or after it (memory
+accesses, which wait in the AXI master). Between two quiet points without a counter write, the
+counter rises by the weighted accesses themselves.
+
 A weight write applies to events the banks report from the cycle after the write's access
 phase.
 

@@ -52,9 +52,28 @@ endfunction
 // from the bank events: every access found since the last falling edge, at the weights then in
 // force, from l2_ready on. The one-cycle lag does not matter at the quiet points where counters
 // are compared.
+//
+// A write to counter 15 splits the accesses by their bank reports, which can come a few cycles
+// before or after the array access. At the write the model keeps the energy the banks reported
+// from six cycles before its edge on, less what the arrays have not yet shown of it, so its value
+// is again exact at the next quiet point.
 access_counts_t energy_seen;
 bit energy_seen_valid = 0;
 longint energy_pending = 0;
+longint energy_array_total = 0;  // array energy added to the model since l2_ready
+longint energy_report_total = 0;  // energy the banks reported since l2_ready
+longint energy_report_history[8];  // energy_report_total after each edge
+
+function automatic longint reported_energy(input bank_events_t e);
+  return longint'(e.sram_read) * energy_weight[W_SRAM_RD]
+      + longint'(e.sram_write) * energy_weight[W_SRAM_WR]
+      + longint'(e.mram_reads) * energy_weight[W_MRAM_RD]
+      + longint'(e.mram_writes) * energy_weight[W_MRAM_WR]
+      + longint'(e.tag_read) * energy_weight[W_TAG_RD]
+      + longint'(e.tag_write) * energy_weight[W_TAG_WR]
+      + longint'(e.mem_read) * energy_weight[W_MEM_RD]
+      + longint'(e.mem_write) * energy_weight[W_MEM_WR];
+endfunction
 
 always @(negedge clk) begin
   if (array_found) begin
@@ -90,7 +109,12 @@ function automatic void model_counter_write(input logic [11:0] addr, input logic
   for (int i = 0; i < 4; i++) if (strobe[i]) word[8*i+:8] = data[8*i+:8];
   if (addr[2]) event_model[n][63:32] = word;
   else event_model[n][31:0] = word;
-  for (int d = 1; d <= reach_of(n); d++) event_model[n] += recent[n][(cycle-d)%MAX_REACH];
+  if (n == EVENT_COUNTERS - 1) begin
+    event_model[n] += 64'(energy_array_total
+                          - energy_report_history[(cycle-reach_of(n)-1)%MAX_REACH]);
+  end else begin
+    for (int d = 1; d <= reach_of(n); d++) event_model[n] += recent[n][(cycle-d)%MAX_REACH];
+  end
 endfunction
 
 always @(posedge clk) begin
@@ -99,6 +123,9 @@ always @(posedge clk) begin
     foreach (recent[n, d]) recent[n][d] = '0;
     energy_weight  = '{180, 180, 80, 690, 10, 10, 2000, 2000};
     energy_pending = 0;
+    energy_array_total = 0;
+    energy_report_total = 0;
+    foreach (energy_report_history[d]) energy_report_history[d] = 0;
   end else if (l2_ready) begin
     if (psel && penable && pready && pwrite && !pslverr && paddr >= 12'h100 &&
           paddr < 12'h180 && paddr[1:0] == 0) begin
@@ -112,7 +139,10 @@ always @(posedge clk) begin
       end
     end
     recent[15][cycle%MAX_REACH] += 64'(energy_pending);
+    energy_array_total += energy_pending;
     energy_pending = 0;
+    for (int b = 0; b < NUM_BANKS; b++) energy_report_total += reported_energy(bank_events[b]);
+    energy_report_history[cycle%MAX_REACH] = energy_report_total;
     foreach (event_model[n]) event_model[n] += recent[n][cycle%MAX_REACH];
 
     // a new weight applies from the cycle after its write
