@@ -376,7 +376,12 @@ access is weighted with the weight in force and added to the model of counter 15
 on, so accesses of the initialization walk and of a restore do not count. A new weight applies
 from the cycle after its write. A counter write takes the written word at the edge that ends its
 access phase and keeps every event that the banks reported from two cycles before that edge on
-(six for counter 15), which is when those events reach the counter. A 64-bit read is EVENT_LO
+(six for counter 15), which is when those events reach the counter. For counter 15 the split is
+by report (see the counter table in ``doc/interface.rst``), so at such a write the model adds the
+energy the banks reported in those cycles, weighted from their ``events`` outputs, and the
+difference between the energy it has counted at the arrays and the AXI memory so far and the
+energy reported so far. From the next quiet point on, the array and memory counts alone decide
+the value again. A 64-bit read is EVENT_LO
 followed by EVENT_HI of the same counter. Under traffic, each such pair must be at least the
 previous pair (or the written value) and at most two tag accesses per bank and cycle above it, so
 a high word read one low after the low word wrapped shows as a step back of 2^32.
