@@ -523,8 +523,11 @@ Errors
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
 
-Every ECC error found is counted once, a corrected one in counter 12 and an uncorrectable or
-fatal one in counter 13. A dropped snoop-filter entry leaves the cores that held the line
+Every error report of a bank (see below) is counted once, a corrected one in counter 12 and an
+uncorrectable or fatal one in counter 13, whether the report reaches the log or is dropped. The
+row read by a pass, the SRAM line it reads and an MRAM line read each give at most one report, of
+the most severe kind found in them, and all three can arrive in one cycle, so a bank can add up
+to three errors to these counters in a cycle. A dropped snoop-filter entry leaves the cores that held the line
 unlisted, and the line's L2 way keeps its state. The cores are not snooped for the line again,
 and a WriteBack from a core that held it in M is dropped as from any writer that is not listed,
 so its dirty data is lost.
@@ -583,7 +586,9 @@ following cycles in the order tag, way state and filter, SRAM data, MRAM data, s
 the first and ``ERR_COUNT`` counts every other one. Up to four reports wait in a bank. A report
 that finds them full is dropped, but not silently: it is counted in ``ERR_COUNT`` like any report
 after the first, and it sets ``ERR_COUNT.lost`` (bit 30), so software knows that an error it
-cannot see in ERR_ADDR and ERR_INFO happened. The ECC counters 12 and 13 count it as well.
+cannot see in ERR_ADDR and ERR_INFO happened. The ECC counters 12 and 13 count it as well. After
+a clear of the log, once the banks are quiet, the rise of counters 12 and 13 therefore equals
+ERR_COUNT plus one for the logged report, as long as ERR_COUNT has not stopped at 0xFFFF.
 
 Latency and bandwidth
 ---------------------
@@ -1139,6 +1144,31 @@ points at which the block is quiet, counter 15 therefore rises by exactly the su
 times the number of such accesses the arrays and the AXI port performed, which the testbench
 counts at the array models and the AXI memory.
 
+Counter 15 takes every access from its bank's report of it, and a bank reports each access
+exactly once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - reported in the cycle
+   * - tag read or write
+     - its pass is in P4
+   * - SRAM or MRAM data-array read or write
+     - its array is enabled for it (an MRAM write when it finishes)
+   * - memory read
+     - the bank hands it to the AXI master
+   * - memory write
+     - the dirty line takes its eviction entry, in P4
+
+A write to EVENT_LO[15] or EVENT_HI[15] follows the write rule above for these reports, which
+reach the counter six cycles after they are made, so the written value gains exactly the
+accesses reported from the sixth cycle before the write's edge on. The report cycle decides only
+on which side of a counter write an access falls, because the arrays and the AXI port carry out
+the access up to a few cycles before its report (a tag access four cycles) or after it (memory
+accesses, which wait in the AXI master). Between two quiet points without a counter write, the
+counter rises by the weighted accesses themselves.
+
 A weight write applies to events the banks report from the cycle after the write's access
 phase.
 
@@ -1223,6 +1253,13 @@ the cores as CleanShared or CleanInvalid does. Set/way operations do not snoop t
 A by-address operation on a line that is being filled, evicted, written to memory,
 back-invalidated or waited for by a request starts only when that has finished, and the same
 holds for a set/way operation on the line in its way.
+
+A set/way operation that finds its line held in this way is refused and tried again, and it is
+refused at most eight times. From its eighth refusal on, a new request for the line waits in the
+bank behind the operation, as behind any other blocker, while requests that already hold or
+wait for the line finish first. Continuous traffic on the line therefore delays a set/way
+operation by a bounded time and never stops it. A by-address operation has no such bound and
+waits until no request holds its line.
 
 * A set/way operation goes to the bank in MAINT_ADDR_HI[9:8]. Set bits above the bank's set
   count are ignored.
