@@ -232,6 +232,7 @@ module tb_bank #(
   int unsigned     place_stalls = 0;
   int unsigned     p0_passes = 0;
   place_event_t    place_log[$];
+  logic            [SIG_INDEX_W-1:0] first_sig[line_t];  // signature of a line's first request
   int unsigned     messages_to[NUM_CORES];
 
   // GOLDEN LINE VALUES
@@ -385,6 +386,7 @@ module tb_bank #(
     req.id = REQ_ID_W'(id);
     req.addr = {op.line, 6'b0};
     req.pc = PC_W'(rng());
+    if (!first_sig.exists(op.line)) first_sig[op.line] = {req.core, req.pc[7:0] ^ {4'b0, req.pc[11:8]}};
     if (opcode == REQ_WRITE_BACK) req.data = wb_buffer[k];
     if (opcode == REQ_ATOMIC) begin
       req.addr[5:0] = 6'(op.offset);

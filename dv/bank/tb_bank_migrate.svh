@@ -246,12 +246,16 @@
     int unsigned set = 11;
     line_t live[$];
     line_t newcomer = make_line(set, 2460);
+    int reads_from;
+    int read_events = 0;
+    int expected_sigs[int];
     send_percent = 100;
     fill_sram(1, set, 2440, live);
     give_up_armed = 1;
     do_op(2, OP_STORE, newcomer);
     wait_migrate_busy("migrate_demote_read");
     mark_events();
+    reads_from = place_log.size();
     foreach (live[i]) do_op(3, OP_LOAD, live[i]);
     $display("migrate_demote_read: %0d SRAM hits, %0d MRAM hits, %0d misses while the line is in its buffer",
              events_since(EV_READ_HIT_SRAM), events_since(EV_READ_HIT_MRAM),
@@ -265,6 +269,35 @@
     foreach (live[i])
       expect_that(state_of(3, live[i]) == ST_E,
                   $sformatf("migrate_demote_read: core 3 did not get %h in E", live[i]));
+
+    // each read trains the signature of the line's fill as a read hit in SRAM, the demoted one too
+    tick(50);
+    foreach (live[i]) expected_sigs[int'(first_sig[live[i]])]++;
+    for (int i = reads_from; i < place_log.size(); i++) begin
+      int signature;
+      if (place_log[i].eviction || place_log[i].is_write) continue;
+      signature = int'(place_log[i].sig_index);
+      read_events++;
+      expect_that(place_log[i].reuse == REUSE_SHORT, $sformatf(
+                  "migrate_demote_read: read event of signature %0d trains with reuse %0d, not as an SRAM hit",
+                  signature,
+                  place_log[i].reuse
+                  ));
+      if (expected_sigs.exists(signature) && expected_sigs[signature] > 0)
+        expected_sigs[signature]--;
+      else
+        expect_that(0, $sformatf(
+                    "migrate_demote_read: read event for signature %0d, which no live line holds",
+                    signature
+                    ));
+    end
+    $display("migrate_demote_read: %0d read training events for %0d reads", read_events,
+             live.size());
+    expect_that(read_events == live.size(), $sformatf(
+                "migrate_demote_read: %0d read training events for %0d reads, the buffer read trains nothing",
+                read_events,
+                live.size()
+                ));
     give_up_armed = 0;
     cfg.wq_threshold = 5'd12;
     wait_migrate_idle();

@@ -61,6 +61,7 @@ module bt_bank_decide
     input logic [MIGRATE_BUFFERS-1:0]                     migrate_line,
     input logic [MIGRATE_BUFFERS-1:0]                     migrate_set,
     input logic                                           migrate_data,
+    input logic [    SIG_INDEX_W-1:0]                     migrate_sig,
     input logic                                           migrate_room,     // a buffer is free
 
     // tables and resources
@@ -343,6 +344,7 @@ module bt_bank_decide
       .migrate_line         (migrate_line != '0),
       .migrate_buffer       (!migrate_line[0]),
       .migrate_data         (migrate_data),
+      .migrate_sig          (migrate_sig),
       .demote_ok            (demote_ok),
       .mshr_free_found      (mshr_free_found),
       .mshr_index           (mshr_index),

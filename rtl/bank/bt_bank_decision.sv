@@ -211,6 +211,7 @@ module bt_bank_decision
       .migrate_line         (match.migrate_line),
       .migrate_set          (match.migrate_set),
       .migrate_data         (match.migrate_data),
+      .migrate_sig          (match.migrate_sig),
       .migrate_room         (migrate_room),
       .mshr                 (mshr),
       .mshr_free            (mshr_free),

@@ -38,6 +38,7 @@ module bt_bank_match
     input logic [MIGRATE_BUFFERS-1:0] migrate_line,
     input logic [MIGRATE_BUFFERS-1:0] migrate_set,
     input logic                       migrate_data,
+    input logic [    SIG_INDEX_W-1:0] migrate_sig,
     input logic [       NUM_WAYS-1:0] migrate_ways,
 
     output match_t p1_match,
@@ -85,6 +86,7 @@ module bt_bank_match
     p1_match.migrate_line = migrate_line;
     p1_match.migrate_set  = migrate_set;
     p1_match.migrate_data = migrate_data;
+    p1_match.migrate_sig  = migrate_sig;
   end
 
   // P2 COMPARES

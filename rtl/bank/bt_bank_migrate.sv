@@ -38,6 +38,7 @@ module bt_bank_migrate
     output logic [MIGRATE_BUFFERS-1:0] lookup_set,
     output logic                       lookup_data_valid,
     output logic [         LINE_W-1:0] lookup_data,
+    output logic [    SIG_INDEX_W-1:0] lookup_sig,
 
     // P2 ways named by a swap of the set, and every line in a buffer
     output logic [       NUM_WAYS-1:0]            busy_ways,
@@ -120,6 +121,7 @@ module bt_bank_migrate
   assign lookup_set = mig_if.lookup_set;
   assign lookup_data_valid = mig_if.lookup_data_valid;
   assign lookup_data = mig_if.lookup_data;
+  assign lookup_sig = mig_if.lookup_sig;
   assign mig_if.busy_set = p2_line[2+:SET_W];
   assign busy_ways = mig_if.busy_ways;
   assign room = 2'(mig_if.free_count) > 2'(p4_pass.valid && p4_request.valid);

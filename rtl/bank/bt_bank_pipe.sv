@@ -199,6 +199,7 @@ module bt_bank_pipe
   logic [MIGRATE_BUFFERS-1:0] lookup_set;
   logic lookup_data_valid;
   logic [LINE_W-1:0] lookup_data;
+  logic [SIG_INDEX_W-1:0] lookup_sig;
   logic [NUM_WAYS-1:0] busy_ways;
   logic [2*MIGRATE_BUFFERS-1:0] migrate_key_valid;
   logic [2*MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_key;
@@ -231,6 +232,7 @@ module bt_bank_pipe
       .lookup_set        (lookup_set),
       .lookup_data_valid (lookup_data_valid),
       .lookup_data       (lookup_data),
+      .lookup_sig        (lookup_sig),
       .busy_ways         (busy_ways),
       .key_valid         (migrate_key_valid),
       .key               (migrate_key),
@@ -291,6 +293,7 @@ module bt_bank_pipe
       .migrate_line  (lookup_line),
       .migrate_set   (lookup_set),
       .migrate_data  (lookup_data_valid),
+      .migrate_sig   (lookup_sig),
       .migrate_ways  (busy_ways),
       .p1_match      (p1_match),
       .way_match     (way_match),

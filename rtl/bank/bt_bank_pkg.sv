@@ -92,6 +92,7 @@ package bt_bank_pkg;
     logic [MIGRATE_BUFFERS-1:0] migrate_line;  // a migration buffer holds the line
     logic [MIGRATE_BUFFERS-1:0] migrate_set;   // a migration buffer holds the set
     logic                       migrate_data;  // the line's data came from its buffer
+    logic [SIG_INDEX_W-1:0]     migrate_sig;   // signature of a demoted line in its buffer
   } match_t;
 
   // WAITS

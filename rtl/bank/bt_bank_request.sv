@@ -72,6 +72,7 @@ module bt_bank_request
     input logic                       migrate_line,     // the line is in a migration buffer
     input logic                       migrate_buffer,
     input logic                       migrate_data,     // and its data is in the pass
+    input logic [    SIG_INDEX_W-1:0] migrate_sig,      // signature of a demoted line
     input logic                       demote_ok,        // a reused SRAM victim may be demoted
 
     // resources
@@ -269,11 +270,13 @@ module bt_bank_request
             end
           end else begin
             alloc.with_data = pass.opcode == REQ_CLEAN_UNIQUE;
-            // access training, none for a demoted line answered from its buffer
-            event_push[0] = l2_hit || !from_buffer;
-            event_data[0].sig_index = l2_hit ? sig[hit_way] : request_sig;
+            // A demoted line answered from its buffer trains its own signature as an SRAM hit.
+            event_push[0] = 1'b1;
+            event_data[0].sig_index = l2_hit ? sig[hit_way] : from_buffer ? migrate_sig
+                : request_sig;
             event_data[0].is_write = pass.opcode != REQ_READ_SHARED;
-            event_data[0].reuse = (!l2_hit || hit_state.prefetch) ? REUSE_LONG
+            event_data[0].reuse = (from_buffer && !l2_hit) ? REUSE_SHORT
+                : (!l2_hit || hit_state.prefetch) ? REUSE_LONG
                 : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
             if (pass.opcode == REQ_READ_SHARED && exclusive && others != '0) begin
               need_mshr = 1'b1;

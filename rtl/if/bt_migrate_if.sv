@@ -61,6 +61,7 @@ interface bt_migrate_if #(
   logic [MIGRATE_BUFFERS-1:0] lookup_set;  // the buffer holds the line's set
   logic lookup_data_valid;
   logic [LINE_W-1:0] lookup_data;
+  logic [SIG_INDEX_W-1:0] lookup_sig;  // signature of a demoted line
 
   // P3 BUSY WAYS
   logic [SET_W-1:0] busy_set;
@@ -124,6 +125,7 @@ interface bt_migrate_if #(
       input lookup_set,
       input lookup_data_valid,
       input lookup_data,
+      input lookup_sig,
       output busy_set,
       input busy_ways,
       input buffer_valid,
@@ -182,6 +184,7 @@ interface bt_migrate_if #(
       output lookup_set,
       output lookup_data_valid,
       output lookup_data,
+      output lookup_sig,
       input busy_set,
       output busy_ways,
       output buffer_valid,

@@ -314,6 +314,7 @@ module bt_migrate
   always_comb begin
     mig_if.lookup_data_valid = 1'b0;
     mig_if.lookup_data       = '0;
+    mig_if.lookup_sig        = '0;
     mig_if.busy_ways         = '0;
     mig_if.sram_named        = '0;
     for (int b = 0; b < BUFFERS; b++) begin
@@ -335,6 +336,7 @@ module bt_migrate
         mig_if.lookup_data_valid = 1'b1;
         mig_if.lookup_data = cold_data_q[b];
       end
+      if (cold_match[b] && demote_q[b]) mig_if.lookup_sig = cold_sig_q[b];
 
       if (mig_if.hot_valid[b] && set_q[b] == mig_if.busy_set) begin
         mig_if.busy_ways[mram_way_q[b]] = 1'b1;
