@@ -483,6 +483,16 @@ CleanInvalid
 After a snoop the core's state is: SnpShared, S if it held the line; SnpInvalid, I; SnpClean, S
 if it held the line. A snoop-response with data never allocates an L2 line.
 
+A snoop response changes the line's snoop-filter entry for the answering core only, and the grant
+of a request is written in a pass of its own after the last response. An entry therefore never
+goes in one pass from several holders to one exclusive holder, from an exclusive holder to
+several holders, or from one exclusive holder to another. ReadUnique, CleanUnique and Atomic
+remove every other holder with SnpInvalid before the grant, and the SnpShared response to a
+ReadShared that finds an exclusive holder makes that core a sharer, or removes it when it answers
+miss, before the grant adds the requester. An entry with several holders can lose all of them
+in one pass, because a clean-invalidate by address drops the entry as it sends SnpInvalid to the
+holders (see Maintenance).
+
 Ordering
 ~~~~~~~~
 

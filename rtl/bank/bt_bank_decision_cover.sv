@@ -186,8 +186,9 @@ module bt_bank_decision_cover
   // FILTER TRANSITIONS
   // An entry is none (invalid or no holder), one sharer, several sharers or owned. A way keeps
   // its line unless a new tag is written over a valid entry, which is a filter eviction.
-  // Snoop responses change an entry one holder at a time, so owned to many, owned to owned,
-  // many to owned and many to none pass through one or none and have no point of their own.
+  // Snoop responses change an entry one holder at a time, so owned to many, owned to owned and
+  // many to owned pass through one or none and have no point of their own. Many to none is the
+  // clean-invalidate by address of a shared line, which drops the entry as it snoops the holders.
   typedef enum logic [1:0] {
     FILTER_NONE  = 2'd0,
     FILTER_ONE   = 2'd1,
@@ -239,6 +240,7 @@ module bt_bank_decision_cover
   logic one_to_none;
   logic many_to_many;
   logic many_to_one;
+  logic many_to_none;
   logic owned_to_one;
   logic owned_to_none;
 
@@ -250,6 +252,7 @@ module bt_bank_decision_cover
     one_to_none = step(class_before, class_after, same_line, FILTER_ONE, FILTER_NONE, '1);
     many_to_many = step(class_before, class_after, same_line, FILTER_MANY, FILTER_MANY, moved);
     many_to_one = step(class_before, class_after, same_line, FILTER_MANY, FILTER_ONE, moved);
+    many_to_none = step(class_before, class_after, same_line, FILTER_MANY, FILTER_NONE, '1);
     owned_to_one = step(class_before, class_after, same_line, FILTER_OWNED, FILTER_ONE, '1);
     owned_to_none = step(class_before, class_after, same_line, FILTER_OWNED, FILTER_NONE, '1);
   end
@@ -268,6 +271,8 @@ module bt_bank_decision_cover
   cover property (@(posedge clk) disable iff (!rst_n) written && many_to_many);
   c_filter_many_to_one :
   cover property (@(posedge clk) disable iff (!rst_n) written && many_to_one);
+  c_filter_many_to_none :
+  cover property (@(posedge clk) disable iff (!rst_n) written && many_to_none);
   c_filter_owned_to_one :
   cover property (@(posedge clk) disable iff (!rst_n) written && owned_to_one);
   c_filter_owned_to_none :
