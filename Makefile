@@ -131,7 +131,7 @@ mutants:
 	@python3 scripts/mutants.py check
 	@mkdir -p $(BUILD)/mutants
 	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) \
-	  --cache $(CACHE) $(COVERAGE_FLAG) $(ROWS)
+	  --cache $(CACHE) --reference $(abspath $(BUILD)/test) $(COVERAGE_FLAG) $(ROWS)
 
 # EQUIVALENCE PROOFS
 # eqy proves surviving mutants equivalent to the design, one row at a time. ROWS picks rows, and

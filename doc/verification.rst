@@ -1156,55 +1156,297 @@ validity record write fails its verify twice, and no test injects a fault there.
 alone leave four migration points (``c_cancel_swap``, ``c_cancel_demotion``, ``c_retry``,
 ``c_swap_backoff_end``) and ``c_read_queue_full`` to the unit testbenches.
 
+Coverage
+--------
+
+``make coverage`` merges the coverage files of the tests of ``dv/tests.txt`` with
+``verilator_coverage`` and reports, by unit, the line and branch points of the shipped RTL (every
+file of ``rtl/bt_l2.f`` except the bound checkers, cover modules and bind files) and every cover
+point. Only the shipped RTL is built with line and branch points, and the cover properties keep
+their points in every file. The requirement is at least 90% of lines and 90% of branches, and
+every cover point hit.
+
+In ``make ci`` the tests run once, on builds with coverage (``ci`` sets ``COVERAGE=1`` for its
+targets), and ``coverage`` then only merges the files they wrote. Run alone, ``make coverage``
+runs the tests with coverage first. ``TESTS`` measures a subset, which the summary line names
+as a subset, so its figures are never taken for those of the whole list.
+
+An exclusion is a line of ``dv/coverage_waivers.txt``:
+
+.. code-block:: text
+
+   <file> <first line>[-<last line>] <reason>
+
+Exclusions are only for code that cannot be reached. Both ends of a range must hold a point, so
+a stale exclusion fails, and so does an exclusion of a point that a test reaches. The file is
+empty.
+
+No run of the whole list with this flow has been made yet, so there is no figure for it. One
+test alone (``make coverage COVERAGE=1 TESTS=bank_random16_seed11``) gave 86.8% of the 529 line
+points and 82.8% of the 946 branch points of the files its testbench builds, and hit 71 of 96
+cover points.
+
+The target fails when the list has not run with coverage, when a test that is not a known
+failure failed or wrote no file, when a shipped file with an always or initial block is built by
+no test, when the data holds no cover point, and on any figure or cover point that misses the
+requirement and is not listed as a known miss. A known failing test may end before it writes its
+file. Coverage only grows with more tests, so the figures without that file are a lower bound,
+which the summary line says.
+
+Known misses
+~~~~~~~~~~~~
+
+A known miss is listed in ``dv/known_issues.txt`` with the known failing tests, one line each,
+and ``make test`` passes over these lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - meaning
+   * - ``coverage:lines <floor>% <reason>``
+     - the line figure may be below 90%, but not below the floor
+   * - ``coverage:branches <floor>% <reason>``
+     - the same for branches
+   * - ``cover:<module>.<point> <reason>``
+     - a cover point that no test of the list hits (``cover:bt_pwr_shadow_cover.c_failed``)
+
+A listed miss is reported as ``KNOWN-MISS`` with its figure and reason and does not fail the
+target. A figure below its floor fails, so a listed miss cannot hide a further loss, and any
+miss that is not listed fails. A listed miss that is met is reported with the request to remove
+its line.
+
+Overhead
+~~~~~~~~
+
+Coverage makes the builds larger and slower. We built the same testbenches with and without it
+through ``make test`` (``JOBS`` of 1 or 2 on a shared machine, so the CPU seconds are the figure
+to compare):
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - build without coverage
+     - build with coverage
+     - test run without and with coverage
+   * - ``tb_maint``
+     - 51 CPU s
+     - 76 CPU s (+49%)
+     - ``maint_random_s5``, 0.4 s both
+   * - ``tb_migrate``
+     - 100 CPU s
+     - 123 CPU s (+23%)
+     - ``migrate_mixed``, 0.6 s both
+   * - ``tb_bank``
+     - about 1,140 CPU s in the last CI run, not measured here
+     - 1,690 CPU s
+     - ``bank_random16_seed11``, 7 CPU s with coverage
+
+The ``tb_bank`` figure with coverage is of the testbench before its tests moved out of line,
+and most of it is the one C++ file of the testbench's initial block.
+
 Mutants
 -------
 
 ``dv/mutants.tsv`` lists deliberate one-line test bugs. They are never switched on in the
-product: ``make mutants`` applies each row to a copy of the tree under ``build/mutants`` and
-runs the row's test, which must fail. The lines were drawn with ``shuf`` by
-``scripts/mutants.py draw``, half on control logic and half on data, and each fault comes from
-the script's fixed operator list. A unit's rows were drawn when its own tests first passed, and
-later draws only add rows. A row leaves the table only if it does not build or its line is
-gone.
+product: ``make mutants``, which is part of ``make ci``, applies each row to a copy of the tree
+under ``build/mutants`` and checks that the row's test or proof catches it. The lines were drawn
+with ``shuf`` by ``scripts/mutants.py draw``, half on control logic and half on data, and each
+fault comes from the script's fixed operator list. A unit's rows were drawn when its own tests
+first passed, and later draws only add rows. A row leaves the table only if it does not build or
+its line is gone, and at most two rows may be waived, each with its reason in the table.
 
-The 31 rows are shared out as follows: bank 9, MRAM controller 3, ECC 3, ingress 3, AXI master
-2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
-(M01 to M33, without M17). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
-table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
-the engine's own testbench. Two bank rows were drawn for the migration wiring when its bank tests
-first passed. M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed
-by ``bank_random16_seed11``, which its row now names. M32 (the busy ways of a migration dropped
-from the P3 victim choice) survived ``bank_o2`` and every bank test of migration at first,
-because a fill that takes a busy way only makes the swap's commit cancel.
-``bank_migrate_fill_busy`` drives a store miss into a set whose only empty way of the core's SRAM
-mask is the partner of a swap in flight and checks that the swap commits. Its row names that
-test, which killed the row in a run on a mutated copy (the swap did not commit). The bank checker
-also asserts that no pass but the swap's own commit writes the tag of a way a swap holds
-(``a_busy_way_kept``) and that no miss reserves such a way for its fill
-(``a_busy_way_not_reserved``). The second assertion was added after that mutant run, and the
-row was not run against it. Two rows are
-waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
-value, and a fault on the early bank wake. When a row survived its first test, a directed test
-that reaches its line was written and named in the row (``bank_refetch`` and
-``top_ecc_errors``), or an existing test that reaches it was named (``place_ties`` for the
-read-only ratio test, which ``place_random_s1`` did not reach).
+The test column of a row says how it is caught:
 
-A survivor can also be proved equivalent to the design with eqy (``make equiv``, which runs
-``scripts/equiv.py``). The script applies the row to a copy of ``rtl/`` under ``build/equiv``
-with the same text replacement as ``make mutants``, and eqy compares the copy with the tree
-through the unit's flat-port wrapper in ``syn/eqy``. Only the wrapper ports are matched, so the
-whole state of both copies sits in one partition. The wrapper resets the unit in the first cycle
-and holds the outputs at zero in that cycle, and every input is free after it, ``rst_n``
-included. The abc ``pdr`` engine then proves that the outputs agree in every later cycle, with
-no depth bound. As usual in eqy, an output bit that is unknown in the tree's copy (a data flop
-without reset before its first write) is not compared. A failed, undecided or timed-out run
-fails the target. A row whose waiver begins with ``equivalent:`` has been proved this way, and
-``make mutants`` reports it as equivalent rather than waived, so it does not count toward the
-two waivers.
+.. list-table::
+   :header-rows: 1
 
-M31, the reset value of the flush flag in the maintenance sequencer, is proved equivalent by
-``make equiv`` in about two minutes. As a check that the set-up can fail, ``make equiv ROWS=M30`` (a row that
-``maint_random_s5`` kills) ends in a counterexample. The two waived rows are not proved.
+   * - test column
+     - run
+     - caught by
+   * - a test of ``dv/tests.txt``
+     - the testbench of that test is rebuilt in the copy and the test runs
+     - a failing test, including the testbench's cycle watchdog
+   * - ``formal:<proof>``
+     - the proof of ``dv/formal/proofs.tsv`` runs unchanged on the copy, within its limit
+     - a counterexample only
+   * - any, with a waiver that begins with ``equivalent:``
+     - the eqy proof of ``make equiv`` runs on the row instead of the test
+     - a passing proof (counted as proved equivalent)
+
+A build error, a missing line, the runner's wall-clock limit (900 s), a proof error, a proof
+time-out and an undecided equivalence proof are never a kill, and each fails the target. At the
+end ``make mutants`` prints how many rows were killed, proved equivalent, waived, survived and
+not built, and the rows whose line is gone, that timed out or that a proof did not decide.
+``make lint`` checks that every row still finds its text on its line, that its test is on the
+list or its proof exists and reads the row's file, and that an ``equivalent:`` row has an eqy
+configuration.
+
+Mutant builds
+~~~~~~~~~~~~~
+
+A row rebuilds only the testbench of its test, with the flags of ``make test`` (with coverage
+in ``make ci``), so every generated C++ file that the fault leaves unchanged comes from the
+compiler cache that the test build filled. The generated files are compared with those of the
+test build in ``build/test``, and the files that differ are compiled at -O0 instead of -O1.
+These are the only files a row compiles, and a row's test runs for seconds.
+
+Whether a file is unchanged depends on how Verilator splits its output. By default it inlines
+the modules of the design into the class that instantiates them and splits each class into
+files of about 20,000 statements. A fault edits only the expressions that read the mutated
+signal, and no numbering moves, so the other files stay byte for byte the same. We compared the
+generated C++ of the tree with that of a mutated copy (Verilator only, no C++ compile):
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench, row
+     - Verilator options
+     - files
+     - files changed
+     - MB changed of all
+   * - ``tb_maint``, M30
+     - as ``make test``
+     - 10
+     - 3
+     - 0.82 of 0.83
+   * - ``tb_top`` small, M15
+     - as ``make test COVERAGE=1``
+     - 141
+     - 1
+     - 4.4 of 147.6
+   * - ``tb_bank``, M09
+     - as ``make test``
+     - 63
+     - 1
+     - 1.7 of 51.2
+   * - ``tb_bank``, M09
+     - ``--output-split 3000 --output-split-cfuncs 1000``
+     - 160
+     - 1
+     - 0.17 of 50.7
+   * - ``tb_bank``, M09
+     - ``-fno-inline``
+     - 308
+     - 1
+     - 0.25 of 47.2
+
+In ``tb_maint`` the whole design is inlined into the root class, so a fault there recompiles
+all of it, which is small. In ``tb_bank`` the fault in ``bt_mshr`` changes one file. Finer
+splitting or no inlining would cut that file to a tenth, but adds hundreds of files that each
+read the 0.37 MB header of the testbench class in every test build, so ``make test`` keeps the
+default.
+
+Each row names the test it runs, which killed it in a run on a mutated copy. Five of the seven
+rows at the top run ``top_random_small_s21`` on the small configuration, and M20 and M21 run
+``top_regs`` and ``top_ecc_errors`` on the full one. We have not run every row against every
+shorter test, so a shorter test that also kills a row may exist.
+
+We measured one row of each kind with ``make mutants ROWS=<id> COVERAGE=1 JOBS=2`` (``JOBS=1``
+for M30) after ``make test COVERAGE=1`` had built the same testbench, on a machine shared with
+several other builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - testbench
+     - mutant build
+     - C++ files from the cache
+     - outcome
+   * - M09 (bank)
+     - ``tb_bank``
+     - 152 CPU s, of which Verilator 140 CPU s (the test build took 1,690 CPU s)
+     - 79 of 80, the changed file is 1.7 of 54.0 MB
+     - killed by ``bank_random16_seed11`` in 1 s
+   * - M30 (unit)
+     - ``tb_maint``
+     - 16 CPU s in its first run, 3 CPU s once its three changed files were in the cache (the
+       test build took 76 CPU s)
+     - 20 of 20, because a trial run of the row had put its three changed files there
+     - killed by ``maint_random_s5`` in 0.2 s
+   * - M15 (top)
+     - ``tb_top``, small
+     - Verilator only, 83 CPU s (the C++ compile was not run)
+     - 140 of 141 unchanged, the changed file is 4.4 of 147.6 MB
+     - not run
+   * - M31
+     - eqy
+     - 146 s of process time
+     - none
+     - proved equivalent
+
+A row's build is now mostly the Verilator run itself, which the cache cannot save. The
+``formal:<proof>`` path was tried with a table of two trial faults on ``bt_rr_arbiter`` against
+``formal:rr_arbiter`` (not rows of the table), and both ended in a counterexample within 3 s.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+We went through ``git log -p dv/mutants.tsv`` and compared every row of today's table with its
+first version. Every row faults the same statement with the same operator as when it was
+drawn, so no row has been redrawn. The changes were these:
+
+* Line numbers followed edits of their files, and rows followed their statement when a file
+  was split: M05 and M06 (``bt_mramc.sv`` to ``bt_mramc_read.sv``), M12 (``bt_bank_atomic.sv``
+  to ``rtl/maint/bt_maint_atomic.sv``), M23 (``bt_pwr_shadow.sv`` to
+  ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
+  some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
+  back.
+* The test of a row was rewritten when its first test did not kill it: M08 and M36
+  (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
+  (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
+  ``bank_random16_seed11``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
+* Waivers were added to M14 (the out-of-range loop iteration), M16 (the early bank wake, whose
+  reason was rewritten when bank clock gating was built and again when the scrub interval moved
+  to the ungated clock) and M31 (proved equivalent).
+* Later draws added M22 to M42.
+
+Two rows left the table:
+
+* M32 (``way_held | way_busy`` to ``way_held``, the busy ways of a migration dropped from the P3
+  victim choice) survived ``bank_o2`` and every bank test of migration, because a fill that
+  takes a busy way only makes the swap's commit cancel. It was taken out of the table and listed
+  as a known issue, which the table's rule does not allow. It came back, on the same statement,
+  with ``bank_migrate_fill_busy``, which drives a store miss into a set whose only empty way of
+  the core's SRAM mask is the partner of a swap in flight and checks that the swap commits. The
+  bank checker also asserts that no pass but the swap's own commit writes the tag of a way a
+  swap holds (``a_busy_way_kept``) and that no miss reserves such a way for its fill
+  (``a_busy_way_not_reserved``). The second assertion was added after the mutant run
+  that killed the row, and the row has not been run against it.
+* M17 (``bank < NUM_BANKS`` to ``bank <= NUM_BANKS`` on the header of the ``g_msg_bank`` loop
+  of ``rtl/ingress/bt_ingress.sv``) left the table in the commit that added the bank refetch
+  test, with no reason in the table or the commit. We applied the same fault to the same loop
+  header of today's file (line 370) in a copy. Verilator lint of ``bt_l2`` and the Verilator
+  run of the top-level testbench build (``dv/top/tb_small.f``) both stop with
+  ``Can't find definition of 'port_if[4]'``, because the extra iteration selects a fifth bank
+  port that does not exist. The row does not build, which is its reason to stay out.
+
+M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed by
+``bank_random16_seed11``, which its row names.
+
+Equivalent and waived rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/equiv.py`` applies a row to a copy of ``rtl/`` with the same text replacement as
+``make mutants``, and eqy compares the copy with the tree through the unit's flat-port wrapper
+in ``syn/eqy``. Only the wrapper ports are matched, so the whole state of both copies sits in
+one partition. The wrapper resets the unit in the first cycle and holds the outputs at zero in
+that cycle, and every input is free after it, ``rst_n`` included. The abc ``pdr`` engine then
+proves that the outputs agree in every later cycle, with no depth bound. As usual in eqy, an
+output bit that is unknown in the tree's copy (a data flop without reset before its first
+write) is not compared. ``make mutants`` runs this proof for every row whose waiver begins with
+``equivalent:``, and ``make equiv ROWS=<id>`` runs it for any row. As a check that the set-up can
+fail, ``make equiv ROWS=M30`` (a row that ``maint_random_s5`` kills) ends in a counterexample.
+
+M31, the reset value of the flush flag in the maintenance sequencer, is proved equivalent.
+Run as ``make mutants`` runs it (``scripts/mutants.py run`` on the row), the proof passed in
+502 s of wall-clock time and 146 s of process time, on a machine shared with several other
+builds.
+
+Two rows are waived and not proved: M14, an out-of-range loop iteration, and M16, a fault on the
+early bank wake.
 
 M14 reads ``evict_valid[8]`` and ``evict_line[8]``, past the end of their arrays. eqy makes an
 unknown value in the mutated copy a free input in every cycle. With the full configuration

@@ -140,8 +140,10 @@ def read_points(merged):
                 fail(f"{merged}:{number}: unknown point type {kind!r}")
             name = fields.get("bin", fields.get("o", ""))
             if kind == "user":
-                # Named as the known issues name it, <module>.<point>.
-                name = fields.get("page", "").split("/", 1)[-1] + "." + fields.get("o", "")
+                # Named as the known issues name it, <module>.<point>. The module is taken from
+                # the file name, because Verilator adds a suffix to each parameter set.
+                module = os.path.splitext(os.path.basename(fields.get("f", "")))[0]
+                name = module + "." + fields.get("o", "")
             elif kind == "covergroup":
                 name = fields.get("h", name)
             key = (fields.get("f", ""), int(fields.get("l", 0)), int(fields.get("n", 0)), kind,
