@@ -1290,7 +1290,7 @@ A row rebuilds only the testbench of its test, with the flags of ``make test`` (
 in ``make ci``), so every generated C++ file that the fault leaves unchanged comes from the
 compiler cache that the test build filled. The generated files are compared with those of the
 test build in ``build/test``, and the files that differ are compiled at -O0 instead of -O1.
-These are the only files a row compiles, and a row's test runs for seconds.
+These are the only files a row compiles.
 
 Whether a file is unchanged depends on how Verilator splits its output. By default it inlines
 the modules of the design into the class that instantiates them and splits each class into
@@ -1362,9 +1362,9 @@ several other builds:
      - killed by ``bank_random16_seed11`` in 1 s
    * - M30 (unit)
      - ``tb_maint``
-     - 16 CPU s in its first run, 3 CPU s once its three changed files were in the cache (the
-       test build took 76 CPU s)
-     - 20 of 20, because a trial run of the row had put its three changed files there
+     - 3 CPU s, and 16 CPU s in an earlier trial of the row that compiled its three changed
+       files (the test build took 76 CPU s)
+     - 20 of 20, because the trial had put the three changed files there
      - killed by ``maint_random_s5`` in 0.2 s
    * - M15 (top)
      - ``tb_top``, small
@@ -1394,7 +1394,7 @@ drawn, so no row has been redrawn. The changes were these:
   ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
   some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
   back.
-* The test of a row was rewritten when its first test did not kill it: M08 and M36
+* The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
   ``bank_random16_seed11``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
