@@ -5,8 +5,26 @@ module tb_bank #(
     parameter bit GATED = 0  // the bank clock runs through a clock gate
 );
   import bt_pkg::*;
-  import tb_bank_pkg::*;
 
+  // A wildcard import gives way silently to a declaration of the same name in an included test
+  // file, so the package's helpers are imported by name and the memory model's controls and
+  // counters always carry the package prefix.
+  import tb_bank_pkg::line_t;
+  import tb_bank_pkg::data_t;
+  import tb_bank_pkg::cycle;
+  import tb_bank_pkg::fail;
+  import tb_bank_pkg::trace;
+  import tb_bank_pkg::rng_seed;
+  import tb_bank_pkg::rng;
+  import tb_bank_pkg::below;
+  import tb_bank_pkg::chance;
+  import tb_bank_pkg::initial_line;
+  import tb_bank_pkg::memory_line;
+
+  // An out-of-line task that uses module variables is reported as IMPURE, because Verilator does
+  // not order other logic around the task's writes. The tests drive the bank's inputs from the
+  // initial block between clock edges, and the functions called by the clocked monitor and
+  // driver change testbench state only, so the warning is waived here and in the included files.
   /* verilator lint_off IMPURE */
 
   localparam int SET_W = $clog2(SETS);
@@ -970,11 +988,14 @@ module tb_bank #(
     $display("%s: %0d requests, %0d responses, %0d snoops (%0d answered from a write-back buffer)",
              name, requests_sent, responses, snoops, buffer_answers);
     $display("%s: memory reads %0d, memory writes %0d, read hits SRAM %0d MRAM %0d, misses %0d, back-invalidations %0d, migrations %0d, bypasses %0d",
-             name, total_reads, total_writes, event_count[15], event_count[14], event_count[11],
-             event_count[7], event_count[5], event_count[4]);
+             name, tb_bank_pkg::total_reads, tb_bank_pkg::total_writes, event_count[15],
+             event_count[14], event_count[11], event_count[7], event_count[5], event_count[4]);
   endfunction
 
   // DIRECTED TESTS
+  // A test file adds its include here and one line to the case in run_test. Each test, and each
+  // task or larger function it calls, carries /*verilator no_inline_task*/, because Verilator
+  // otherwise inlines a task at every call and builds every test into one coroutine.
   `include "tb_bank_tests.svh"
   `include "tb_bank_power.svh"
   `include "tb_bank_migrate.svh"
@@ -996,10 +1017,10 @@ module tb_bank #(
     rng_seed(seed);
     void'($value$plusargs("msg_ready=%d", msg_ready_percent));
     void'($value$plusargs("capacity=%d", capacity));
-    if ($value$plusargs("trace_line=%h", trace_line)) trace_on = 1;
+    if ($value$plusargs("trace_line=%h", tb_bank_pkg::trace_line)) tb_bank_pkg::trace_on = 1;
     if ($test$plusargs("trace_all")) begin
-      trace_on = 1;
-      trace_all = 1;
+      tb_bank_pkg::trace_on = 1;
+      tb_bank_pkg::trace_all = 1;
     end
     void'($value$plusargs("atomic_percent=%d", atomic_percent));
     gate_on = 1'b0;

@@ -4,20 +4,20 @@
 
   task automatic restore_memory();
     /*verilator no_inline_task*/
-    fill_latency_min = 20;
-    fill_latency_max = 60;
-    done_latency_min = 4;
-    done_latency_max = 40;
-    rd_ready_percent = 80;
-    wr_ready_percent = 80;
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
+    tb_bank_pkg::done_latency_min = 4;
+    tb_bank_pkg::done_latency_max = 40;
+    tb_bank_pkg::rd_ready_percent = 80;
+    tb_bank_pkg::wr_ready_percent = 80;
   endtask
 
   // Sixteen loads of new lines in different sets against fills of 300 cycles.
   task automatic cover_mshr_full(ref line_t every[$]);
     /*verilator no_inline_task*/
-    int unsigned reads_before = total_reads;
-    fill_latency_min = 300;
-    fill_latency_max = 400;
+    int unsigned reads_before = tb_bank_pkg::total_reads;
+    tb_bank_pkg::fill_latency_min = 300;
+    tb_bank_pkg::fill_latency_max = 400;
     for (int core = 0; core < NUM_CORES; core++)
       for (int i = 0; i < 4; i++) begin
         line_t line = make_line(4 * core + i, 1100 + i);
@@ -26,8 +26,9 @@
       end
     wait_all();
     restore_memory();
-    expect_that(total_reads - reads_before == 16, $sformatf(
-                "cover_mshr_full: %0d memory reads for 16 new lines", total_reads - reads_before));
+    expect_that(tb_bank_pkg::total_reads - reads_before == 16, $sformatf(
+                "cover_mshr_full: %0d memory reads for 16 new lines",
+                tb_bank_pkg::total_reads - reads_before));
   endtask
 
   // Core 0 stores four new lines, and the other cores store the same lines while the fills are
@@ -36,8 +37,8 @@
     /*verilator no_inline_task*/
     int unsigned responses_before = responses;
     line_t lines[4];
-    fill_latency_min = 300;
-    fill_latency_max = 400;
+    tb_bank_pkg::fill_latency_min = 300;
+    tb_bank_pkg::fill_latency_max = 400;
     foreach (lines[i]) begin
       lines[i] = make_line(2 + 4 * i, 1200);
       every.push_back(lines[i]);
@@ -71,10 +72,10 @@
       end
     wait_all();
 
-    writes_before = total_writes;
-    wr_ready_percent = 0;
-    done_latency_min = 800;
-    done_latency_max = 900;
+    writes_before = tb_bank_pkg::total_writes;
+    tb_bank_pkg::wr_ready_percent = 0;
+    tb_bank_pkg::done_latency_min = 800;
+    tb_bank_pkg::done_latency_max = 900;
     for (int unsigned set = 0; set < last_set; set++)
       for (int tag = 3; tag <= 4; tag++) begin
         line_t line = make_line(set, 1300 + tag);
@@ -91,15 +92,15 @@
       end
       begin
         tick(200);
-        wr_ready_percent = 100;
+        tb_bank_pkg::wr_ready_percent = 100;
       end
     join
     wait_all();
     restore_memory();
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
-    expect_that(total_writes - writes_before >= 2 * last_set, $sformatf(
+    expect_that(tb_bank_pkg::total_writes - writes_before >= 2 * last_set, $sformatf(
                 "cover_evictions: %0d memory writes for %0d dirty victims",
-                total_writes - writes_before, 2 * last_set));
+                tb_bank_pkg::total_writes - writes_before, 2 * last_set));
   endtask
 
   // Eight lines of one filter set are each held by a core, and four new lines of the set are
@@ -144,8 +145,8 @@
       if (sram) foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '0;
       every.push_back(line);
       every.push_back(fresh);
-      fill_latency_min = 300;
-      fill_latency_max = 400;
+      tb_bank_pkg::fill_latency_min = 300;
+      tb_bank_pkg::fill_latency_max = 400;
       reads_before = memory_reads(line);
       push_kind(0, OP_LOAD, line);
       tick(30);

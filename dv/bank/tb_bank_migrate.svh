@@ -107,12 +107,12 @@
   endtask
 
   function automatic int unsigned writes_one(input line_t line);
-    return writes_of.exists(line) ? writes_of[line] : 0;
+    return tb_bank_pkg::writes_of.exists(line) ? tb_bank_pkg::writes_of[line] : 0;
   endfunction
 
   function automatic int unsigned writes_to(input line_t lines[$]);
     int unsigned total = 0;
-    foreach (lines[i]) if (writes_of.exists(lines[i])) total += writes_of[lines[i]];
+    foreach (lines[i]) total += writes_one(lines[i]);
     return total;
   endfunction
 
@@ -618,8 +618,8 @@
     expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
                 "migrate_backinv: the swap ended before the misses");
 
-    fill_latency_min = 250;
-    fill_latency_max = 300;
+    tb_bank_pkg::fill_latency_min = 250;
+    tb_bank_pkg::fill_latency_max = 300;
     for (int i = 0; i < SF_WAYS - 1; i++) begin
       misses.push_back(make_line(set + 4 * (i % 4), 3110 + i));
       push_kind(i % NUM_CORES, OP_LOAD, misses[i]);
@@ -645,8 +645,8 @@
     wait_migrate_idle();
     expect_that(event_count[15-EV_MIGRATION] == 1, "migrate_backinv: the swap did not commit");
     expect_that(watch_snoops == 0, "migrate_backinv: the partner was snooped during the swap");
-    fill_latency_min = 20;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
     cfg.sram_way_mask[0] = '1;
     every = misses;
     every.push_back(hot);

@@ -566,37 +566,38 @@
                 "maint_addr: clean-invalidate left a shared copy");
 
     // a line in neither the L2 nor a core: nothing is written
-    writes_before = total_writes;
+    writes_before = tb_bank_pkg::total_writes;
     run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, z, accepted, done);
-    expect_that(total_writes == writes_before, "maint_addr: an absent line was written");
+    expect_that(tb_bank_pkg::total_writes == writes_before,
+                "maint_addr: an absent line was written");
 
     // op_done waits for the write response, and the next operation waits for the write
     dirty_in_l2(1, x);
-    hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
-    hold_line = x;
-    hold_armed = 1;
+    tb_bank_pkg::hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+    tb_bank_pkg::hold_line = x;
+    tb_bank_pkg::hold_armed = 1;
     fork
       run_maint(MAINT_CLEAN_ADDR, 0, 0, x, accepted, done);
       begin
-        while (!hold_active) tick();
+        while (!tb_bank_pkg::hold_active) tick();
         tick(300);
         released = cycle;
-        hold_release = cycle;
+        tb_bank_pkg::hold_release = cycle;
       end
     join
     expect_that(done > released, "maint_addr: op_done before the write response");
     // a line whose write-back waits for its response is held by the awaiting list
     dirty_in_l2(1, x);
-    hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
-    hold_armed = 1;
+    tb_bank_pkg::hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+    tb_bank_pkg::hold_armed = 1;
     steps_on_set(MAINT_CLEAN_SET_WAY, set);
-    while (!hold_active) tick();
+    while (!tb_bank_pkg::hold_active) tick();
     fork
       run_maint(MAINT_CLEAN_INV_ADDR, 0, 0, x, accepted, done);
       begin
         tick(300);
         released = cycle;
-        hold_release = cycle;
+        tb_bank_pkg::hold_release = cycle;
       end
     join
     expect_that(accepted > released,
@@ -762,7 +763,7 @@
       do_op(0, OP_EVICT, others[i]);
     end
 
-    request_time = 64'(fill_latency_max) + 64'(answer_delay_max) + 64'd40;
+    request_time = 64'(tb_bank_pkg::fill_latency_max) + 64'(answer_delay_max) + 64'd40;
     bound = (64'd8 + 64'(NUM_CORES)) * request_time + 64'(DrainHold);
     do_op(1, OP_STORE, x);
     answer_hold[1] = 1'b1;

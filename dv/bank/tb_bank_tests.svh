@@ -56,8 +56,8 @@
     int unsigned set = 3;
     bit covered[int];
     send_percent = 100;
-    done_latency_min = 2;
-    done_latency_max = 8;
+    tb_bank_pkg::done_latency_min = 2;
+    tb_bank_pkg::done_latency_max = 8;
     for (int offset = -6; offset <= 6; offset++) begin
       line_t x = make_line(set, 100 + offset + 6);
       longint unsigned release_at;
@@ -65,12 +65,12 @@
       int achieved;
 
       do_op(0, OP_STORE, x);
-      hold_line = x;
-      hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
-      hold_armed = 1;
+      tb_bank_pkg::hold_line = x;
+      tb_bank_pkg::hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+      tb_bank_pkg::hold_armed = 1;
       push_kind(0, OP_EVICT, x);
-      while (!hold_active && !core_idle(0)) tick();
-      while (!hold_active) begin
+      while (!tb_bank_pkg::hold_active && !core_idle(0)) tick();
+      while (!tb_bank_pkg::hold_active) begin
         line_t filler = make_line(set, 1000 + (offset + 6) * 64 + fills);
         do_op(1, OP_STORE, filler);
         do_op(1, OP_EVICT, filler);
@@ -80,12 +80,12 @@
       end
 
       release_at = cycle + 12;
-      hold_release = release_at;
+      tb_bank_pkg::hold_release = release_at;
       while (longint'(cycle) + 1 < longint'(release_at) + longint'(offset)) tick();
       push_kind(2, OP_LOAD, x);
       wait_core(2);
-      while (hold_active) tick();
-      achieved = int'(last_sent[2]) - int'(done_cycle_of[x]);
+      while (tb_bank_pkg::hold_active) tick();
+      achieved = int'(last_sent[2]) - int'(tb_bank_pkg::done_cycle_of[x]);
       covered[achieved] = 1;
       $display("o1_write: line %h, ReadShared sampled %0d cycles after its wr_done, latency %0d",
                x, achieved, last_latency[2]);
@@ -180,8 +180,8 @@
     line_t owned[NUM_CORES][$];
     line_t every[$];
     send_percent = 100;
-    fill_latency_min = 120;
-    fill_latency_max = 220;
+    tb_bank_pkg::fill_latency_min = 120;
+    tb_bank_pkg::fill_latency_max = 220;
 
     for (int core = 0; core < 2; core++)
       for (int i = 0; i < 4; i++) begin
@@ -207,8 +207,8 @@
     end
     wait_all();
 
-    fill_latency_min = 80;
-    fill_latency_max = 200;
+    tb_bank_pkg::fill_latency_min = 80;
+    tb_bank_pkg::fill_latency_max = 200;
     send_percent = 85;
     begin
       line_t footprint[$];
@@ -230,8 +230,8 @@
     int unsigned migrations_before = event_count[5];
     send_percent = 100;
     // an MRAM line written past the migrate threshold while the set is busy
-    fill_latency_min = 30;
-    fill_latency_max = 90;
+    tb_bank_pkg::fill_latency_min = 30;
+    tb_bank_pkg::fill_latency_max = 90;
     for (int round = 0; round < 3; round++) begin
       hot = make_line(set, 700 + round);
       every.push_back(hot);
@@ -261,8 +261,8 @@
   task automatic test_o4();
     /*verilator no_inline_task*/
     send_percent = 100;
-    fill_latency_min = 60;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 60;
+    tb_bank_pkg::fill_latency_max = 60;
     for (int round = 0; round < 8; round++) begin
       int cores = (round % 2 == 0) ? 2 : 4;
       line_t x = make_line(round, 900 + round);
@@ -277,9 +277,9 @@
         if (last_grant[core] == GRANT_E) grants_e++;
       end
       $display("o4: %0d cores read line %h together: %0d S, %0d E, %0d snoops, %0d memory reads",
-               cores, x, grants_s, grants_e, snooped, reads_of.exists(x) ? reads_of[x] : 0);
+               cores, x, grants_s, grants_e, snooped, memory_reads(x));
       // One memory read and no snoop means every target was answered by the same fill.
-      if (snooped == 0 && reads_of.exists(x) && reads_of[x] == 1)
+      if (snooped == 0 && tb_bank_pkg::reads_of.exists(x) && tb_bank_pkg::reads_of[x] == 1)
         expect_that(grants_e == 0, $sformatf("o4: merged fill of %h granted E", x));
       expect_that(grants_e <= 1, $sformatf("o4: %0d cores granted E on %h", grants_e, x));
 
@@ -343,12 +343,12 @@
     line_t footprint[$];
     int unsigned operations = 4000;
     void'($value$plusargs("ops=%d", operations));
-    fill_latency_min = 10;
-    fill_latency_max = 80;
-    done_latency_min = 4;
-    done_latency_max = 60;
-    rd_ready_percent = 75;
-    wr_ready_percent = 75;
+    tb_bank_pkg::fill_latency_min = 10;
+    tb_bank_pkg::fill_latency_max = 80;
+    tb_bank_pkg::done_latency_min = 4;
+    tb_bank_pkg::done_latency_max = 60;
+    tb_bank_pkg::rd_ready_percent = 75;
+    tb_bank_pkg::wr_ready_percent = 75;
     random_footprint(footprint);
     random_traffic(operations, footprint, 60);
     wait_all();
@@ -356,7 +356,7 @@
     read_back(footprint);
 
     // the footprint is sized so that these happen, so none of them means the run missed its aim
-    expect_that(total_writes != 0, "random: no dirty line left the bank");
+    expect_that(tb_bank_pkg::total_writes != 0, "random: no dirty line left the bank");
     expect_that(array_stalls != 0, "random: P0 never waited for a single-port array");
     $display("random: %0d passes, %0d cycles held for an array port (%0.1f%% of pass and held cycles), %0d held for the event FIFO",
              p0_passes, array_stalls, 100.0 * real'(array_stalls) / real'(p0_passes + array_stalls),
@@ -484,9 +484,9 @@
                 $sformatf("masks: core 2 has no ways, yet its fill of %h was not bypassed", z));
     do_op(2, OP_EVICT, z);
     tick(100);
-    reads_before = reads_of.exists(z) ? reads_of[z] : 0;
+    reads_before = tb_bank_pkg::reads_of.exists(z) ? tb_bank_pkg::reads_of[z] : 0;
     do_op(2, OP_LOAD, z);
-    expect_that(reads_of.exists(z) && reads_of[z] == reads_before + 1,
+    expect_that(tb_bank_pkg::reads_of.exists(z) && tb_bank_pkg::reads_of[z] == reads_before + 1,
                 $sformatf("masks: bypassed line %h was found in the L2", z));
     evict_all();
 
@@ -541,12 +541,12 @@
     do_op(1, OP_LOAD, x);
     evict_all();
 
-    fill_error_line = y;
-    fill_error_armed = 1;
+    tb_bank_pkg::fill_error_line = y;
+    tb_bank_pkg::fill_error_armed = 1;
     poison_expected[y] = 1;
     do_op(1, OP_LOAD, y);
     expect_that(last_poison[1], $sformatf("errors: fill of %h with fill_error was not poisoned", y));
-    fill_error_armed = 0;
+    tb_bank_pkg::fill_error_armed = 0;
     evict_all();
   endtask
 
@@ -587,7 +587,7 @@
   endtask
 
   function automatic int unsigned memory_reads(input line_t line);
-    return reads_of.exists(line) ? reads_of[line] : 0;
+    return tb_bank_pkg::reads_of.exists(line) ? tb_bank_pkg::reads_of[line] : 0;
   endfunction
 
   // A clean MRAM line with the given number of flipped bits, read by a core that did not hold it.
@@ -837,8 +837,8 @@
                 $sformatf("prefetch: second hit on %h still trained as long", missed));
 
     // merge into a demand ReadShared miss
-    fill_latency_min = 150;
-    fill_latency_max = 150;
+    tb_bank_pkg::fill_latency_min = 150;
+    tb_bank_pkg::fill_latency_max = 150;
     messages_before = messages_to;
     merges_before = prefetch_merges;
     push_kind(1, OP_LOAD, merged);
@@ -883,8 +883,8 @@
     expect_that(prefetch_merges == merges_before + 1,
                 "prefetch: a conflicting prefetch merged into an MSHR");
 
-    fill_latency_min = 20;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
     evict_all();
     read_back('{in_l2, in_filter, missed, merged, unique_line, own});
   endtask
