@@ -134,6 +134,23 @@ The outcome is a free choice: no error, a corrected rewrite of the data read, or
 uncorrectable line, which is invalidated when clean and poisoned (no change in the model) when
 dirty.
 
+With the back-invalidation on, the one-entry filter evicts its line when a ReadShared of the
+other line needs the entry. Filter victim choice skips a line held by a request MSHR, the
+eviction entry, the back-invalidation, the migration buffer or an MRAM hit, but not a line that
+the scrub holds, as in the RTL. When the line had an exclusive holder, the answer may carry
+dirty data (a free choice), which stands for stores the core made in its L1. That answer is a
+new write of the line: it is written into the L2 copy, makes every older copy stale and marks a
+scrub MSHR of the line superseded, and a superseded scrub writes nothing. A dirty answer that
+finds no L2 copy, because the scrub dropped the clean line meanwhile, goes to memory through the
+eviction entry. The model leaves out a dirty answer for a line that has no L2 copy when the
+answer arrives.
+
+The model's MRAM read forwards from the write queue at service time, while the RTL returns the
+row as it was when the read was accepted. A scrub read of the MRAM way that waits for the
+sub-array therefore sees the answer's queued write in the model and never returns the older row,
+so the model shows the scrub race only for the SRAM way. ``bank_race_scrub_backinv`` (``make
+test``) stands for the MRAM way.
+
 The properties are:
 
 * the L2 copy, the eviction entry, the awaiting-write-response entry, a filled MSHR and a busy
@@ -156,7 +173,7 @@ The properties are:
 Configurations
 ~~~~~~~~~~~~~~
 
-``model/pipeline.m`` is checked as written, and ``run.sh`` checks four more configurations of
+``model/pipeline.m`` is checked as written, and ``run.sh`` checks five more configurations of
 it, each a copy in ``build/model/variants`` with some constants changed. A run with two
 requesters and migration takes 150 to 190 s. With the back-invalidation added it did not finish
 in five minutes, and the scrub did not even without migration, so both are checked with
@@ -200,6 +217,12 @@ migration for one requester only (see Results).
      - 1
      - on
      - off
+     - on
+   * - ``pipeline_scrub_back_invalidation``
+     - 1
+     - 1
+     - off
+     - on
      - on
 
 The model leaves out the following.
@@ -260,6 +283,14 @@ the twelve planted faults, took 14 minutes.
      - 568,628
      - 21 s
      - no error, liveness holds
+   * - ``pipeline_scrub_back_invalidation``
+     - 1,139,898
+     - 273 s
+     - no error, liveness holds
+
+The last row is from a later run of that configuration alone (``bash model/run.sh
+pipeline_scrub_back_invalidation``) at a load of about 27 on the same machine, which is close to
+the five-minute limit. The whole ``make model`` run was not repeated with it.
 
 These runs were made once by hand with the same settings and are not part of ``run.sh``:
 
@@ -351,6 +382,10 @@ without their fixes, the second are deliberate faults in migration.
        (``swap_commit_from_start_copy``)
      - pipeline
      - the way state agrees with the snoop filter
+   * - a dirty back-invalidation answer does not mark the scrub superseded, run with scrub and
+       back-invalidation (``scrub_over_back_invalidation``)
+     - pipeline
+     - written-back data is the latest write
 
 A third deliberate fault, a swap started with a line in M (the M checks of the request and of
 the read step removed), is not found, and we do not expect the model to find it. A line can
@@ -386,6 +421,12 @@ E, so the filter lists core 0 as exclusive holder. The demotion commit then writ
 MRAM way with the state handed over (no exclusive holder), and the way state no longer agrees
 with the filter. The bank checker asserts that agreement at rest. The commit must take V's way
 state from the filter as its own pass reads it, as the swap commit does for both lines.
+
+A sixth was found in the RTL by the top-level stress tests, and the model now has it. The scrub
+reads X from the SRAM way, and a ReadShared of Y takes X's filter entry, since the filter skips
+request MSHRs but not the scrub. The core's dirty answer is written into the way, and the scrub
+then rewrites its older copy. The answer marks the scrub superseded. The model without the mark
+fails as the table says.
 
 Rules fixed by the models
 -------------------------
