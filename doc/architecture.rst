@@ -479,6 +479,178 @@ instance that holds a bank's tag, way-state, filter or data rows by parts of tha
 flip bits of a stored row, flip bits of the next read only, and copy a row out. The controls
 start cleared, and the models do nothing with them until one is set.
 
+Older copies of a line
+----------------------
+
+Several places keep a copy of a line's data or state across passes, and every pass that can
+change the line may run while such a copy exists. An older copy must never be written back over
+a newer one. We use four rules for this:
+
+* The set-conflict stall. Only one pass of a set is in P1 to P4, so a copy taken and used within
+  one pass cannot be overtaken.
+* A hold. The holder names the line, so requests for it wait in the replay buffer, victim and
+  partner choice skip its way, filter victim choice skips its entry, and scrub passes skip it.
+* A refusal. A step, a by-address operation, a retirement or a migration step that finds the
+  line held commits nothing and runs again later.
+* A superseded mark. The change goes ahead and marks the copy, and the holder then writes
+  nothing from it.
+
+The table pairs each copy with each kind of change. "No test" means that no test was found that
+makes the pair happen and checks the outcome, even where the rule follows from the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 38 20
+
+   * - copy
+     - change meanwhile
+     - rule
+     - shown by
+   * - scrub read (MSHR)
+     - store, WriteBack or atomic
+     - hold: the request waits for the scrub MSHR
+     - ``bank_scrub``
+   * - scrub read
+     - answer to a request's snoop
+     - hold: a scrub skips a line that an MSHR holds, and a request for the line waits, so no
+       request snoops it
+     - no test
+   * - scrub read
+     - back-invalidation answer with dirty data
+     - superseded mark: the answer is written into the way and the scrub writes nothing, neither
+       a rewrite nor poison
+     - ``bank_race_scrub_backinv``, ``pipeline_scrub_back_invalidation``
+   * - scrub read
+     - migration step
+     - hold: the way is held, so no swap or demotion takes it
+     - no test
+   * - scrub read
+     - set/way step, by-address operation, power step
+     - refusal: the step finds the line held
+     - no test
+   * - scrub read
+     - fill
+     - hold: only one MSHR holds a line, and victim choice skips the scrub's way
+     - no test
+   * - scrub read
+     - retirement of the way
+     - refusal: the retirement pass finds the way held
+     - no test
+   * - atomic ALU
+     - any
+     - set-conflict stall: the old value is read in P2 and the result written in P4 of the same
+       pass
+     - ``pipeline`` (one pass of the set in P1 to P4)
+   * - atomic read of the L2 copy (MSHR)
+     - store, WriteBack, atomic
+     - hold
+     - no test
+   * - atomic read of the L2 copy
+     - snoop or back-invalidation answer
+     - every holder is snooped before the L2 copy is read, and no request for the line can
+       make a new holder meanwhile
+     - no test
+   * - atomic read of the L2 copy
+     - migration step, maintenance, retirement
+     - hold for migration, refusal for the others
+     - no test
+   * - MSHR line buffer (fill, snoop data, WriteBack data)
+     - store, WriteBack, atomic
+     - hold
+     - ``pipeline``
+   * - MSHR line buffer
+     - answer to the MSHR's own snoop
+     - the answer loads the buffer, and the way if the L2 has the line, in the same pass
+     - no test
+   * - MSHR line buffer
+     - back-invalidation
+     - hold: the MSHR holds its filter entry, which filter victim choice skips
+     - no test
+   * - MSHR line buffer
+     - migration step, maintenance
+     - hold for migration, refusal for maintenance
+     - no test
+   * - refetch entry
+     - store or WriteBack that dirties the line
+     - the drop pass drops the line only while it is clean
+     - no test
+   * - refetch entry
+     - write of the line to memory
+     - hold: the memory read waits for the eviction and awaiting-write-response entries of the
+       line
+     - no test
+   * - migration buffers
+     - store, WriteBack, atomic
+     - hold: the request waits for the buffer, and a ReadShared that needs no snoop is answered
+       from it
+     - ``bank_migrate_snoop``, ``bank_migrate_demote_read``
+   * - migration buffers
+     - snoop or back-invalidation answer
+     - hold: filter victim choice skips the lines, and no request sends a snoop of them
+     - ``bank_migrate_snoop``, ``bank_migrate_backinv``
+   * - migration buffers
+     - set/way step, by-address operation
+     - refusal for every operation on the set
+     - ``bank_migrate_setway``
+   * - migration buffers
+     - retirement of the MRAM way
+     - the commit finds the hot line gone and cancels, and the buffer's copy is dropped
+     - ``bank_migrate_retire``, ``migrate_retire``
+   * - migration buffers
+     - fill
+     - hold: victim choice skips the busy ways
+     - ``bank_migrate_fill_busy``
+   * - eviction entry and awaiting-write-response list
+     - store, WriteBack, atomic, miss
+     - hold: the request waits, and a miss issues no memory read until the write response
+     - ``pipeline``
+   * - eviction entry
+     - snoop or back-invalidation answer with dirty data for a line not in the L2
+     - the answer takes a newer eviction entry, and the bank's writes complete in order
+     - no test
+   * - eviction entry
+     - set/way step, by-address operation
+     - refusal
+     - no test
+   * - eviction entry (MRAM victim)
+     - fill of the reserved way
+     - the MRAM read returns the row as it was when the read was accepted
+     - ``tb_mramc``
+   * - MRAM write queue
+     - store, snoop answer, fill, swap or demotion commit
+     - the later write merges into the entry, and an array write in progress restarts with
+       the new data
+     - ``tb_mramc``
+   * - MRAM write queue
+     - read of the row
+     - the read is forwarded from the entry
+     - ``tb_mramc``
+   * - MRAM write queue
+     - retirement
+     - the entry's current data is paired with the tag the bank holds at that moment
+     - ``migrate_retire``, ``bank_migrate_retire``
+   * - MRAM read slots
+     - any later write of the row
+     - the read returns the row as it was when it was accepted, and its holder (scrub,
+       atomic, eviction entry, migration buffer) follows its own rule above
+     - ``tb_mramc``
+
+The scrub against a back-invalidation answer was the only pair without a rule. Filter victim
+choice skips the entries held by a request MSHR and the lines in migration, but not a line that
+a scrub holds, so the back-invalidation could start. The core's dirty answer was written into
+the way, and the scrub, whose read had a corrected error, then rewrote the whole line from its
+older copy. The answer now marks the scrub MSHR of the line (``MSHR_CMD_SUPERSEDE``), and a
+superseded scrub frees its MSHR without writing.
+
+``bt_bank_copy_checker``, bound into every bank, checks the MSHR copies in every bank and top
+test. It keeps the stamp of the latest data write of each way (SRAM in P3, MRAM when the write
+enters the controller) and, for each MSHR, the stamp of the moment its buffer took the line
+(an MRAM read counts from its issue). A completion pass that writes a way from an MSHR whose
+copy is older than the way's latest write fails ``a_sram_copy_not_older`` or
+``a_mram_copy_not_older``, and one from an MSHR with no known copy fails ``a_copy_known``.
+The migration buffers, the eviction entries, the refetch entry and the write queue are not
+covered by it.
+
 Placement
 ---------
 
