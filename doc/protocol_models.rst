@@ -276,21 +276,26 @@ the twelve planted faults, took 14 minutes.
      - 46 s
      - no error, liveness holds
    * - ``pipeline_back_invalidation``
-     - 2,072,912
-     - 123 s
+     - 2,400,252
+     - 280 s
      - no error, liveness holds
    * - ``pipeline_migration_back_invalidation``
-     - 568,628
-     - 21 s
+     - 699,750
+     - 55 s
      - no error, liveness holds
    * - ``pipeline_scrub_back_invalidation``
      - 1,139,898
      - 273 s
      - no error, liveness holds
 
-The last row is from a later run of that configuration alone (``bash model/run.sh
-pipeline_scrub_back_invalidation``) at a load of about 27 on the same machine, which is close to
-the five-minute limit. The whole ``make model`` run was not repeated with it.
+The last three rows are from later runs of those configurations alone (``bash model/run.sh
+NAME``) on the model with dirty back-invalidation answers, at a load of about 25 on the same
+machine, which puts two of them close to the five-minute limit. The other runs and the whole
+``make model`` run were not repeated with that model. With dirty answers on,
+``pipeline_back_invalidation`` finished its search without error (about 2,690,000 states at
+194 s) but not its liveness check within five minutes, so it runs with ``DIRTY_ANSWERS`` off.
+Dirty answers are checked with one requester only, in ``pipeline_migration_back_invalidation``
+and ``pipeline_scrub_back_invalidation``.
 
 These runs were made once by hand with the same settings and are not part of ``run.sh``:
 

@@ -8,6 +8,7 @@ const
   READ_SLOTS: 1;                 -- MRAM reads waiting for the sub-array
   SCRUB: false;                  -- patrol scrub as a pass source
   BACK_INVALIDATION: false;      -- one-entry snoop filter with its back-invalidation
+  DIRTY_ANSWERS: true;           -- a back-invalidation may be answered with dirty data
   MIGRATION: true;               -- swaps and demotions
 
 -- TYPES
@@ -1399,7 +1400,7 @@ end;
 ruleset dirty: boolean do
   rule "back-invalidation answered"
     backInvalidation.valid & !backInvalidation.answered
-    & (dirty -> backInvalidation.owned & HasLine(backInvalidation.line))
+    & (dirty -> DIRTY_ANSWERS & backInvalidation.owned & HasLine(backInvalidation.line))
   ==>
   begin
     backInvalidation.answered := true;

@@ -107,7 +107,8 @@ variant pipeline_migration_scrub pipeline \
 variant pipeline_back_invalidation pipeline \
   '  QUEUE_SLOTS: 1; ' '  QUEUE_SLOTS: 2; ' \
   '  MIGRATION: true; ' '  MIGRATION: false;' \
-  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  ' \
+  '  DIRTY_ANSWERS: true; ' '  DIRTY_ANSWERS: false;'
 variant pipeline_migration_back_invalidation pipeline \
   '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
   '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
