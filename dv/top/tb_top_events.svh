@@ -75,11 +75,14 @@ function automatic longint reported_energy(input bank_events_t e);
       + longint'(e.mem_write) * energy_weight[W_MEM_WR];
 endfunction
 
+// An access counts only when l2_ready is high after the edge that made it, so that no write of
+// the initialization walk counts. At 1,024 sets the last tag write of the walk can be made at the
+// edge before the banks become ready.
 always @(negedge clk) begin
   if (array_found) begin
     access_counts_t now;
     array_counts(now);
-    if (energy_seen_valid) begin
+    if (energy_seen_valid && l2_ready) begin
       foreach (now[k]) energy_pending += (now[k] - energy_seen[k]) * longint'(energy_weight[k]);
     end
     energy_seen = now;
