@@ -527,10 +527,11 @@ Every error report of a bank (see below) is counted once, a corrected one in cou
 uncorrectable or fatal one in counter 13, whether the report reaches the log or is dropped. The
 row read by a pass, the SRAM line it reads and an MRAM line read each give at most one report, of
 the most severe kind found in them, and all three can arrive in one cycle, so a bank can add up
-to three errors to these counters in a cycle. A dropped snoop-filter entry leaves the cores that held the line
-unlisted, and the line's L2 way keeps its state. The cores are not snooped for the line again,
-and a WriteBack from a core that held it in M is dropped as from any writer that is not listed,
-so its dirty data is lost.
+to three errors to these counters in a cycle.
+
+A dropped snoop-filter entry leaves the cores that held the line unlisted, and the line's L2 way
+keeps its state. The cores are not snooped for the line again, and a WriteBack from a core that
+held it in M is dropped as from any writer that is not listed, so its dirty data is lost.
 
 Patrol scrub and error reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
