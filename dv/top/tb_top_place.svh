@@ -257,6 +257,8 @@ localparam int PROBE_COUNTERS = 16;
 int dead_probes = 0;
 int dead_allocations = 0;
 int probes_done = 0;
+int round_probes[NUM_BANKS];
+int round_dead_allocations[NUM_BANKS];
 
 task automatic read_counters_lo(output logic [31:0] values[PROBE_COUNTERS]);
   bit error;
@@ -338,10 +340,14 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
   else seen = REGION_UNKNOWN;
 
   probes_done++;
+  round_probes[bank_of_line(x)]++;
   if (expected == REGION_BYPASS) begin
     // one bypass decision in 16 of a bank allocates by the static rule
     dead_probes++;
-    if (seen != REGION_BYPASS) dead_allocations++;
+    if (seen != REGION_BYPASS) begin
+      dead_allocations++;
+      round_dead_allocations[bank_of_line(x)]++;
+    end
     soft_check(seen == REGION_BYPASS || seen == (static_mram ? REGION_MRAM : REGION_SRAM),
                $sformatf(
                "probe %0d core %0d pc %h (entry %0d, %s) kind %0d: fill seen as %s",
@@ -372,6 +378,23 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
   end
 endtask
 
+// A probe makes at most two bypass decisions in its bank, the fill and the other core's access,
+// and nothing else fills while the probes run. With p probes of a bank in one round its 4-bit
+// bypass counter therefore advances at most 2p times and passes 15 at most ceil(2p / 16) times,
+// wherever the traffic before the round left it, so no more dead fills may allocate.
+task automatic check_round_allocations();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    soft_check(round_dead_allocations[b] <= (2 * round_probes[b] + 15) / 16, $sformatf(
+               "bank %0d: %0d dead-signature fills allocated in a round of %0d probes",
+               b,
+               round_dead_allocations[b],
+               round_probes[b]
+               ));
+    round_probes[b] = 0;
+    round_dead_allocations[b] = 0;
+  end
+endtask
+
 task automatic probe_every_signature();
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < PC_KINDS; k++) begin
@@ -380,6 +403,60 @@ task automatic probe_every_signature();
       end
     end
   end
+  check_round_allocations();
+endtask
+
+// READ REUSE
+// Each core gets one more PC whose lines are filled by a load and then read by two other cores,
+// one line at a time with the block quiet, so every fill of the PC is followed by two L2 read
+// hits. At the reset weights a fill favours SRAM (its window ends with the long terms) and a read
+// hit favours MRAM, so with a window of one access the log weights move one increment towards
+// SRAM per fill and one towards MRAM per hit. With longer windows every window of this sequence
+// holds at least as many hits as fills and favours MRAM. Either way the PC must end trained
+// towards MRAM.
+localparam int REUSE_LINES = 4;
+
+logic [PC_W-1:0] reuse_pc[NUM_CORES];
+
+task automatic read_reuse();
+  bit used[int];
+  result_t r;
+  foreach (place_pc[c, k, i]) used[signature_of(c, place_pc[c][k][i])] = 1;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    do reuse_pc[c] = PC_W'($urandom); while (used.exists(signature_of(c, reuse_pc[c])));
+    used[signature_of(c, reuse_pc[c])] = 1;
+    for (int n = 0; n < REUSE_LINES; n++) begin
+      line_t x;
+      cmd_t cmd;
+      x = fresh_line();
+      cmd = new_cmd(CMD_LOAD, x);
+      cmd.pc = reuse_pc[c];
+      run(c, cmd, r);
+      evict(c, x, r);
+      for (int k = 1; k <= 2; k++) begin
+        load((c + k) % NUM_CORES, x, r);
+        evict((c + k) % NUM_CORES, x, r);
+      end
+    end
+  end
+  probe_settle();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    place_decision_t decision;
+    decision = place_model.decision(signature_of(c, reuse_pc[c]));
+    soft_check(decision.valid && decision.mram && !decision.dead, $sformatf(
+               "read reuse: core %0d pc %h (entry %0d) is %s, expected trained towards MRAM",
+               c,
+               reuse_pc[c],
+               signature_of(
+                   c, reuse_pc[c]
+               ),
+               decision_text(
+                   decision
+               )
+               ));
+    probe_fill(c, reuse_pc[c], 0);
+  end
+  check_round_allocations();
 endtask
 
 // LEARNED PLACEMENT
@@ -397,6 +474,10 @@ task automatic test_place();
   build_kind_pools(SETS_PER_BANK <= 64 ? 96 : 256);
 
   // an untrained predictor places by the static rule
+  foreach (round_probes[b]) begin
+    round_probes[b] = 0;
+    round_dead_allocations[b] = 0;
+  end
   probe_every_signature();
   for (int round = 0; round < rounds; round++) begin
     place_traffic(ops);
@@ -416,10 +497,13 @@ task automatic test_place();
   end
   $display("%s: decisions (valid,mram,dead) %p, %0d probes, %0d dead, %0d of them allocated",
            test_name, kinds_seen, probes_done, dead_probes, dead_allocations);
-  soft_check(kinds_seen[3'b110] + kinds_seen[3'b111] > 0, "no signature trained towards MRAM");
+  // With a window of one access a read PC of the random rounds ends towards MRAM only if its
+  // lines are hit in the L2 more often than they are filled, which these rounds do not make
+  // sure of, so then only the read reuse PCs must be trained towards MRAM.
+  if (window > 1)
+    soft_check(kinds_seen[3'b110] + kinds_seen[3'b111] > 0, "no signature trained towards MRAM");
   soft_check(kinds_seen[3'b100] + kinds_seen[3'b101] > 0, "no signature trained towards SRAM");
-  soft_check(dead_allocations * 16 <= dead_probes + 16, $sformatf(
-             "%0d of %0d dead-signature fills allocated", dead_allocations, dead_probes));
+  read_reuse();
   check_pred_data(0);
   end_check();
 endtask
