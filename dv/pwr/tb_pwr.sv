@@ -368,6 +368,145 @@ module tb_pwr
           "restore errors %0d", restore_errors));
   endtask
 
+  // VALIDITY RECORD WRITE FAILURES
+  // Both validity rows of one bank fail every write, so the record fails past the retry limit in
+  // one row and again in the other. The power-down must then abort with pwr_deny held until the
+  // request falls, and a later reset must not restore. Bank 2 fails its first record (valid
+  // clear), which leaves nothing to clear. Bank 1 fails its last record (valid set) after the
+  // other banks may have sealed theirs, so every record written is cleared and verified before
+  // quiesce is released.
+  int unsigned shadow_failures[NUM_BANKS];
+  bit accept_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < NUM_BANKS; b++) if (u_dut.shadow_failed[b]) shadow_failures[b]++;
+      if (pwr_accept) accept_seen = 1'b1;
+    end
+  end
+
+  function automatic int validity_macro(input int bank, input int row_half);
+    return ShadowBase + bank * MRAM_SUBARRAYS + row_half;
+  endfunction
+
+  function automatic longint bank_writes(input int bank);
+    longint total = 0;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) total += writes_done[ShadowBase + bank * MRAM_SUBARRAYS + s];
+    return total;
+  endfunction
+
+  function automatic longint validity_fails(input int bank);
+    return write_fails[validity_macro(bank, 0)] + write_fails[validity_macro(bank, 1)];
+  endfunction
+
+  function automatic longint validity_writes(input int bank);
+    return writes_done[validity_macro(bank, 0)] + writes_done[validity_macro(bank, 1)];
+  endfunction
+
+  task automatic fail_validity_rows(input int bank);
+    fail_every_write(validity_macro(bank, 0), ValidityRow);
+    fail_every_write(validity_macro(bank, 1), ValidityRow);
+  endtask
+
+  task automatic stop_validity_failures(input int bank);
+    stop_row_failures(validity_macro(bank, 0));
+    stop_row_failures(validity_macro(bank, 1));
+  endtask
+
+  // The deny must stay up while the request does.
+  task automatic hold_deny(input string what);
+    int low = 0;
+    for (int i = 0; i < 200; i++) begin
+      tick();
+      if (!pwr_deny || pwr_accept) low++;
+    end
+    check(low == 0, $sformatf("%s: pwr_deny low or pwr_accept high in %0d of 200 cycles", what, low));
+  endtask
+
+  task automatic test_validity_fail();
+    answer_e answer;
+    longint writes_before;
+    longint fails_before;
+    longint validity_before;
+    longint checkpoint_cycles;
+    int attempts;
+    attempts = int'(retry_limit) + 1;
+
+    // first record of bank 2
+    fill_all();
+    foreach (shadow_failures[b]) shadow_failures[b] = 0;
+    accept_seen = 1'b0;
+    writes_before = bank_writes(2);
+    fails_before = validity_fails(2);
+    fail_validity_rows(2);
+    request(answer);
+    check(answer == ANSWER_DENY, $sformatf("first record failing: answered %s", answer.name()));
+    $display("first record of bank 2 failing: denied after %0d cycles, %0d failed writes, %0d writes in bank 2",
+             answer_cycles, validity_fails(2) - fails_before, bank_writes(2) - writes_before);
+    check(shadow_failures[2] != 0 && shadow_failures[0] == 0 && shadow_failures[1] == 0
+          && shadow_failures[3] == 0, $sformatf(
+          "first record failing: shadow failures by bank %0d %0d %0d %0d",
+          shadow_failures[0],
+          shadow_failures[1],
+          shadow_failures[2],
+          shadow_failures[3]
+          ));
+    check(validity_fails(2) - fails_before == 2 * attempts, $sformatf(
+          "first record failing: %0d failed writes, expected RETRY_LIMIT + 1 in each row",
+          validity_fails(2) - fails_before));
+    check(bank_writes(2) - writes_before == 2 * attempts, $sformatf(
+          "first record failing: bank 2 made %0d shadow writes, expected only the %0d record attempts",
+          bank_writes(2) - writes_before,
+          2 * attempts
+          ));
+    hold_deny("first record failing");
+    release_request();
+    check(quiesce_all() == '0 && !accept_seen, "first record failing: quiesce released, never accepted");
+    stop_validity_failures(2);
+    fill_all();
+    reset_and_wake();
+    check(compare_all(1'b1) == 0 && !l2_restored, "no restore after the first record failed");
+
+    // last record of bank 1, after its first record verified
+    fill_all();
+    foreach (shadow_failures[b]) shadow_failures[b] = 0;
+    accept_seen = 1'b0;
+    pwr_req <= 1'b1;
+    while (!pwr_if[1].tag_rd_valid && !pwr_deny && !pwr_accept) tick();
+    check(pwr_if[1].tag_rd_valid, "last record failing: bank 1 never started its checkpoint");
+    fails_before = validity_fails(1);
+    fail_validity_rows(1);
+    while (shadow_failures[1] == 0 && !pwr_deny && !pwr_accept) tick();
+    stop_validity_failures(1);
+    validity_before = validity_writes(1);
+    check(validity_fails(1) - fails_before == 2 * attempts, $sformatf(
+          "last record failing: %0d failed writes, expected RETRY_LIMIT + 1 in each row",
+          validity_fails(1) - fails_before));
+    while (!pwr_deny && !pwr_accept) tick();
+    check(pwr_deny && !accept_seen, "last record failing: not denied");
+    $display("last record of bank 1 failing: %0d failed writes, %0d record writes by bank 1 before the deny",
+             validity_fails(1) - fails_before, validity_writes(1) - validity_before);
+    check(validity_writes(1) - validity_before == 1 && validity_fails(1) - fails_before == 2 * attempts,
+          $sformatf(
+          "last record failing: %0d record writes after the failure before the deny, expected one clear",
+          validity_writes(1) - validity_before
+          ));
+    hold_deny("last record failing");
+    release_request();
+    check(quiesce_all() == '0 && !accept_seen, "last record failing: quiesce released, never accepted");
+    fill_all();
+    reset_and_wake();
+    check(compare_all(1'b1) == 0 && !l2_restored, "no restore after the last record failed");
+
+    // a power-down after the failures completes and restores
+    fill_all();
+    save_all();
+    clear_lost();
+    power_down(checkpoint_cycles);
+    reset_and_wake();
+    check(compare_all(1'b0) == 0 && l2_restored, "roundtrip after the record failures");
+  endtask
+
   // Deny before quiesce, during the checkpoint and after the validity record, each followed by
   // a change of the rows and a reset that must not restore (review case R4).
   task automatic test_deny();
@@ -634,6 +773,7 @@ module tb_pwr
       "roundtrip": test_roundtrip();
       "flips": test_flips();
       "verify_fail": test_verify_fail();
+      "validity_fail": test_validity_fail();
       "deny": test_deny();
       "reset": test_reset();
       "pairs": test_pairs();
