@@ -4,6 +4,11 @@ package bt_macro_pkg;
   // Arrays of at most this many bits stay in flip-flops.
   localparam int FLOP_MAX_BITS = 4096;
 
+  // Single-port arrays take macros from a smaller size. A 193 x 21 array in flip-flops costs
+  // about 21,000 cells with its read multiplexer, against four 64 x 21 macros. Register files
+  // keep the larger limit, because their macros leave a same-row read and write undefined.
+  localparam int SP_FLOP_MAX_BITS = 2048;
+
   // Placement halo on every side of a macro, in nanometres.
   localparam int HALO_NM = 2000;
 

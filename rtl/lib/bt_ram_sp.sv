@@ -21,7 +21,7 @@ module bt_ram_sp #(
 
   localparam int AddrW = $clog2(DEPTH);
 
-  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+  if (DEPTH * WIDTH <= SP_FLOP_MAX_BITS) begin : g_flops
     // FLIP-FLOP ARRAY
     logic [WIDTH-1:0] mem[DEPTH];
 
