@@ -934,7 +934,11 @@ when an enable or address is unknown.
 
 We tile a wrapper onto the ASAP7 macros by these rules:
 
-- An array of 4,096 bits or less stays in flip-flops, written as the behavioral model.
+- A ``bt_ram_sp`` of 2,048 bits or less and a ``bt_ram_1r1w`` of 4,096 bits or less stay in
+  flip-flops, written as the behavioral model. The single-port limit is lower because a
+  flip-flop array near 4,096 bits costs about 21,000 cells with its read multiplexer (the
+  193 x 21 check bits of a tag-shadow slot), where a few macros do the same job. The register
+  files keep the higher limit, because their macros leave a same-row read and write undefined.
 - A larger ``bt_ram_sp`` uses one of the fifteen single-port fakeram macros and a larger
   ``bt_ram_1r1w`` one of the three fakeregfile macros. The wrapper takes the macro whose tiles
   cover the array with the least area, counting each macro's LEF footprint with a 2 um halo on
@@ -1250,7 +1254,8 @@ remove.
      - the check bits of the four tag-shadow slots, 193 x 21 each, in flip-flops with their
        read multiplexers (21,375 cells a slot, 85,500 an engine), the engine's own control and
        group buffers (41,620), the BCH decoder (21,314) and encoder (2,422), five CRC-32 units
-       (7,516) and 32 macros
+       (7,516) and 32 macros. The check bits have since moved into macros, and
+       ``make synth SYNTH_TOP=bt_pwr_shadow`` now gives 73,770 cells (see below)
    * - ``bt_ingress``
      - 222,804
      - 1
@@ -1313,10 +1318,10 @@ Inside a bank, the unit runs give the following.
 The MRAM controllers and the tag-shadow engines hold half of the block's cells, far more than
 their function needs. Both keep arrays of a few thousand bits in flip-flops, and each such array
 is read through several wide multiplexers in the same cycle. They are the first candidates for
-a cut: the check bits of a tag-shadow slot (4,053 bits, just under the flip-flop limit of the
-tiling rule, 342,000 cells in the block) can go into a macro like its data words, and the write
-queue data can move to a single-port RAM with a one-entry bypass for the head. Neither cut is
-made yet. The input queues and egress streams keep their flip-flops for the reasons given in
+a cut. The check bits of a tag-shadow slot (4,053 bits) now sit in macros like its data words,
+which took ``bt_pwr_shadow`` from 158,372 to 73,770 cells in unit synthesis (``make synth-flow
+SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The write queue data can move
+to a single-port RAM with a one-entry bypass for the head, which is not done yet. The input queues and egress streams keep their flip-flops for the reasons given in
 "Flip-flop arrays".
 
 Boundary timing
