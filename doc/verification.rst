@@ -1238,13 +1238,17 @@ to compare):
      - 100 CPU s
      - 123 CPU s (+23%)
      - ``migrate_mixed``, 0.6 s both
-   * - ``tb_bank``
+   * - ``tb_bank``, tests in line
      - about 1,140 CPU s in the last CI run, not measured here
      - 1,690 CPU s
      - ``bank_random16_seed11``, 7 CPU s with coverage
+   * - ``tb_bank``, tests out of line
+     - not measured
+     - 496 CPU s
+     - ``bank_random16_seed11``, 7 CPU s with coverage
 
-The ``tb_bank`` figure with coverage is of the testbench before its tests moved out of line,
-and most of it is the one C++ file of the testbench's initial block.
+Most of the first ``tb_bank`` figure is the one C++ file of the initial block that held every
+test, before the tests moved out of line.
 
 Mutants
 -------
@@ -1316,17 +1320,17 @@ generated C++ of the tree with that of a mutated copy (Verilator only, no C++ co
      - 141
      - 1
      - 4.4 of 147.6
-   * - ``tb_bank``, M09
+   * - ``tb_bank`` (tests in line), M09
      - as ``make test``
      - 63
      - 1
      - 1.7 of 51.2
-   * - ``tb_bank``, M09
+   * - ``tb_bank`` (tests in line), M09
      - ``--output-split 3000 --output-split-cfuncs 1000``
      - 160
      - 1
      - 0.17 of 50.7
-   * - ``tb_bank``, M09
+   * - ``tb_bank`` (tests in line), M09
      - ``-fno-inline``
      - 308
      - 1
@@ -1356,9 +1360,14 @@ several other builds:
      - C++ files from the cache
      - outcome
    * - M09 (bank)
-     - ``tb_bank``
+     - ``tb_bank``, tests in line
      - 152 CPU s, of which Verilator 140 CPU s (the test build took 1,690 CPU s)
      - 79 of 80, the changed file is 1.7 of 54.0 MB
+     - killed by ``bank_random16_seed11`` in 1 s
+   * - M09 (bank)
+     - ``tb_bank``, tests out of line
+     - 28 CPU s, of which Verilator 16 CPU s (the test build took 496 CPU s)
+     - 80 of 81, the changed file is 1.7 of 25.1 MB
      - killed by ``bank_random16_seed11`` in 1 s
    * - M30 (unit)
      - ``tb_maint``
