@@ -810,13 +810,12 @@ each under the time limit given in its row. Yosys reads the units through ``read
 each proof wraps one unit in a harness under ``dv/formal`` that drives its inputs freely within
 a stated contract, numbers or watches the traffic, and checks each property as a single
 expression in every cycle. A proof passes only when SymbiYosys reports PASS. A counterexample,
-an undecided induction, an error or a time-out fails the target. Every proof but one is
-unbounded: ``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their
-induction step at the depth given. ``mramc_write_bound`` is bounded, because pdr did not close
-it within ten minutes. Its bmc covers every trace of 170 cycles from reset, so it holds for an
-entry started in the first 15 cycles and says nothing about later ones. The units keep their shipped sizes, which are already small (four cores, four
-banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
-``bt_bank_decide``, which is proved with 16 sets.
+an undecided induction, an error or a time-out fails the target. Every proof is unbounded:
+``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their induction step
+at the depth given. The units keep their shipped sizes, which are already small (four cores,
+four banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
+``bt_bank_decide``, which is proved with 16 sets, and ``bt_mramc_subarray``, which is proved
+with four rows.
 
 .. list-table::
    :header-rows: 1
@@ -825,54 +824,72 @@ banks, eight MSHRs, eviction and replay entries, four egress entries per core), 
      - unit
      - property
      - method
+     - limit
    * - ``rr_arbiter``
      - ``bt_rr_arbiter`` (four requesters)
      - a held request is granted after at most N - 1 = 3 grants to others, grants are one-hot
        and requested
      - pdr
+     - 120 s
    * - ``bank_replay``
      - ``bt_bank_replay``
      - entries are counted in and out, the age order is strict and total, an awake entry is
        always offered and only older entries pass it, and no entry becomes older than a
        waiting one
      - k-induction, k = 2
+     - 300 s
    * - ``bank_egress_order``
      - ``bt_bank_egress``
      - each core's messages leave once each, in allocation order, and only after their MRAM or
        late data is in
      - k-induction, k = 3
+     - 600 s
    * - ``ingress_egress_order``
      - ``bt_ingress_egress``
      - each bank's responses and snoops start in the bank's order, none twice or skipped, and
        a snoop starts only after every earlier message of its bank has been fully accepted
      - k-induction, k = 3
+     - 600 s
    * - ``mshr_entries``
      - ``bt_mshr``
      - an MSHR is valid exactly from its allocation to its free, ``mshr_freed`` names live
        entries only, and each entry's memory read is issued once
      - pdr
+     - 300 s
    * - ``mshr_evictions``
      - ``bt_mshr``
      - eviction entries match allocations less writes, awaiting-write entries match writes
        less responses, and a watched eviction is written once, with its own line, and answered
        once
      - k-induction, k = 3
+     - 600 s
+   * - ``mshr_read_hazard``
+     - ``bt_mshr``, both halves running
+     - the read hazard is set exactly when a valid eviction entry or a write awaiting its
+       response holds the line of the MSHR read candidate, and a memory read starts only for
+       that candidate and only when no such entry held its line
+     - k-induction, k = 2
+     - 180 s
    * - ``bank_filter_exclusive``
      - ``bt_bank_decide``
      - a snoop-filter row written by any pass lists each line once and gives an exclusive
        entry one holder at most, a grant of E names the only holder of an exclusive entry, and
        a grant of S finds no other core holding the line exclusively
      - k-induction, k = 1 (no state)
+     - 600 s
    * - ``mramc_write``
      - ``bt_mramc_subarray`` (four rows)
      - an entry starts only when the engine is free and finishes once, a write follows only a
        failed one, and a freed entry ends on a verified write or was skipped unwritten
      - pdr
+     - 600 s
    * - ``mramc_write_bound``
      - ``bt_mramc_subarray`` (four rows)
-     - with no restart or verify failure, an entry finishes within 154 cycles of its start
-       under a read stream
-     - bmc, 170 cycles from reset
+     - with no restart or verify failure, an entry started at any time finishes within 154
+       cycles of its start under a read stream, and the finishing entry is the one that
+       started
+     - k-induction, k = 2
+     - 600 s
 
 The contracts are the assumptions each harness places on the unit's neighbours, and each is
 written beside its ``assume`` in the harness. The ones that carry weight are these:
@@ -886,45 +903,156 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   copy, and hold the line data at zero.
 * ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
   a replayed pass once.
-* ``mramc_write`` replaces the MRAM macro with a timing model (one read every two cycles, a
+* The MRAM proofs replace the macro with a timing model (one read every two cycles, a
   13-cycle read, a 40-cycle write) whose read data and verify result are free. The read side
-  issues only to a free macro, and once the engine's command is aged exactly the reads counted
-  ahead of it issue, one as soon as the macro is free. That is a read stream aimed at this
-  sub-array alone. Reads of the other sub-arrays share the read issue of ``bt_mramc_read`` and
-  can delay these reads, which is not part of the proof.
-* The two ``bt_mshr`` proofs each hold the other half of the unit idle, so ``mshr_entries``
-  sees no eviction traffic and ``mshr_evictions`` no MSHR command. The read hazard of an MSHR
-  against the eviction entries is therefore not part of either proof.
+  issues only to a free macro and counts at most 16 reads ahead of an aged command. Once the
+  engine's command is aged, exactly the reads counted ahead of it issue, one as soon as the
+  macro is free. That is a read stream aimed at this sub-array alone. Reads of the other
+  sub-arrays share the read issue of ``bt_mramc_read`` and can delay these reads, which is not
+  part of the proof.
+* ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
+  ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
+  ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
+  covers an MSHR read against a pending eviction or awaiting write of the same line.
 
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
 
-The same properties run in simulation as concurrent assertions in the units' bound checkers:
-egress order, MSHR entries, eviction counts and the snoop-filter rules in
-``bt_bank_checker``, and the bank order of both channels and the grant bound of their two
-arbiters in ``bt_ingress_egress_checker``. The replay order and the MRAM sub-array write
-properties have no simulation counterpart yet. The write properties were written as SVA, but
-they were run only in the MRAM controller and one bank test, and their bound may not hold when
-reads of the other sub-arrays share the read issue, so they are not bound into the tests.
+``mramc_write_bound`` watches every attempt from its start, so it holds for an entry started
+at any time. It is proved by induction over a budget. From the engine state, the command's
+age, the reads still counted ahead of it and the macro counters, the harness computes an upper
+bound on the cycles left to the finish, and it asserts that the age plus that bound never
+exceeds 154. The bound falls by at least one in every cycle. At a start it is 153 cycles:
 
-With two jobs ``make formal`` took 127 s for the first seven proofs on a shared machine, the
-longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
-``make formal PROOFS="mramc_write mramc_write_bound"`` took 77 s with two jobs (``mramc_write``
-15.5 s, ``mramc_write_bound`` 77.3 s).
+* 49 for the compare command to issue (16 of aging, then 16 reads ahead at two cycles each and
+  one cycle of read gap);
+* 14 for the compare read to return;
+* 49 for the write command to issue, as for the compare;
+* 41 for the write and its verify.
+
+The 154 cycles are the bound of 158 for a write with no other queued write, less the two cycles
+of accept and start and the two of the hand-over. Helper assertions tie the macro read pipeline
+to the engine's in-flight FIFO and to a copy of the compare reads in the harness, so that the
+induction knows which return is the compare. The same proof checks that the finishing entry
+is the one that started.
+
+``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
+``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
+Simulation gives those bits a fixed value and cannot see the mutant, while the proof leaves
+them undefined and finds a three-cycle counterexample to the hazard assertion.
+
+Simulation assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+The same properties run in simulation as concurrent assertions in bound checkers, through the
+file lists ``rtl/bank/bank.f`` and ``rtl/mramc/mramc.f``, so every bank and top-level test
+carries them:
+
+* egress order, MSHR entries, eviction counts and the snoop-filter rules in
+  ``bt_bank_checker``;
+* the bank order of both channels and the grant bound of their two arbiters in
+  ``bt_ingress_egress_checker``;
+* the replay age order and the pick in ``bt_bank_replay_checker``;
+* the MSHR read hazard in ``bt_mshr_checker``;
+* the write-once properties and the write bound of each sub-array engine in
+  ``bt_mramc_subarray_write_checker``;
+* the write queue of the MRAM controller in ``bt_mramc_checker``.
+
+In simulation the write bound is 218 cycles rather than 154. Each of the up to 16 reads let
+ahead of an aged command can wait two more cycles while the other three sub-arrays take the
+shared read issue, in the compare phase and in the write phase. That figure is reasoned from
+the round-robin issue of ``bt_mramc_read`` and is not proved.
+
+The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
+forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
+checked by the assertions below, which are written about entry control, entry identity and
+order, and the data seen at the controller's ports, so they hold however the queue stores its
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_start_idle``, ``a_finish_started``
+     - an engine starts an entry only when free and finishes exactly the entry it started
+   * - ``a_start_queued``
+     - a started entry is valid, queued and belongs to the engine's sub-array
+   * - ``a_start_in_order``
+     - an engine starts the oldest allocation among the live entries of its sub-array that
+       are not retiring, so each sub-array works in arrival order and a requeued entry stays
+       ahead
+   * - ``a_restart_requeues``, ``a_requeue_stays_head``
+     - an entry restarted by a newer write ends its attempt with a requeue, never with a free
+       or a retirement, and keeps its place at the head
+   * - ``a_merge_kept``
+     - a write merged into an entry leaves the entry valid, or is passed through the
+       retirement handshake of that cycle
+   * - ``a_merge_restarts``
+     - a write merged into an active entry, or into one that starts in the same cycle, marks
+       it for a restart
+   * - ``a_merge_at_free``
+     - a write merged into an entry as it finishes keeps the entry alive and queued
+   * - ``a_read_data``
+     - every read response that is not uncorrectable returns the newest line accepted for its
+       row in an earlier cycle, whether forwarded from the queue or read from the array
+   * - ``a_retire_data``
+     - a retirement hands over the newest line accepted for its row
+
+``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
+not retired since, and they key the outstanding reads by tag.
+
+Run times and faults
+~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` ran the ten proofs in 275 s with two jobs on a shared 8-core machine whose load
+average stood at about 22. The longest was ``bank_filter_exclusive`` (148 s, most of it
+spent reading ``bt_bank_decide``), and the new proofs took 40 s (``mshr_read_hazard``) and
+6.5 s (``mramc_write_bound``). On a less loaded machine the first seven proofs had taken 127 s.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
-per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
-it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
-is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
-caught in 90 s, and ``make formal-faults PROOFS="mramc_write mramc_write_bound"`` caught the two MRAM faults in
-12 s.
+or two per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's
+harness on it with bmc from reset, to the depth in the row, which must find a counterexample.
+A fault that is not caught, or whose run ends in an error or a time-out, fails the target.
+All eleven faults were caught in 270 s on the same machine. ``F9`` (a command that never ages)
+is caught by the helper assertion that bounds the command's age, within 30 cycles, and ``F11``
+(a command that does not age while reads wait) by the budget assertion of the write bound.
+``F10`` is mutant M14.
 
-The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
-started is not proved, because pdr did not close it reliably within the time limit. The 154 cycles are the bound of 158 for a
-write with no other queued write, less the two cycles of accept and start and the two of the
-hand-over. The write queue of ``bt_mramc`` around the engines (merging into an entry, the restart
-of an active entry, forwarding to reads and the per-sub-array arrival order) has no proof. It is
-checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
+The new simulation assertions (``bt_bank_replay_checker``, ``bt_mshr_checker``, the write
+properties of ``bt_mramc_subarray_checker`` and the write-queue assertions of
+``bt_mramc_checker``) have not yet been run against a deliberate test bug planted in a copy of
+the tree, so none of them is shown to fire. The planned faults are these, one per copy, each
+with one test:
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - planted fault
+     - test
+   * - ``a_read_hazard``
+     - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
+     - ``bank_random16_seed11``
+   * - ``a_pick_oldest``
+     - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
+     - ``bank_random16_seed11``
+   * - ``a_merge_restarts``
+     - ``bt_mramc`` never marks an active entry for a restart on a merge
+     - ``tb_mramc``
+   * - ``a_read_data``
+     - ``bt_mramc`` forwards the data of entry 0 to every read that hits the queue
+     - ``tb_mramc``
+   * - ``a_start_in_order``
+     - ``bt_mramc`` pops the sub-array order when an entry frees under a merge
+     - ``tb_mramc``
+   * - ``a_write_bound``
+     - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
+     - ``tb_mramc``
+
+Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
+past the end of the eviction entries as a fixed value and the mutant then behaves as the
+design does. It is caught by ``mshr_read_hazard`` only.
 
 Cover points
 ------------
