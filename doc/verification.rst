@@ -913,7 +913,9 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
 * ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
   ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
   ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
-  covers an MSHR read against a pending eviction or awaiting write of the same line.
+  covers the choice of an MSHR read against a pending eviction or awaiting write of the same
+  line. An eviction of that line allocated after the choice, while the read waits for
+  ``rd_ready``, is not excluded by ``bt_mshr`` and is not part of any proof.
 
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
@@ -1001,6 +1003,10 @@ lines.
 
 ``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
 not retired since, and they key the outstanding reads by tag.
+
+With every checker above bound, ``make test TESTS="tb_mramc bank_random16_seed11 bank_smoke"``
+passed. No top-level test has run with the new checkers yet, because the top-level testbench
+build was stopped unfinished on the shared machine.
 
 Run times and faults
 ~~~~~~~~~~~~~~~~~~~~
