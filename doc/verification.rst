@@ -1025,11 +1025,9 @@ is caught by the helper assertion that bounds the command's age, within 30 cycle
 (a command that does not age while reads wait) by the budget assertion of the write bound.
 ``F10`` is mutant M14.
 
-The new simulation assertions (``bt_bank_replay_checker``, ``bt_mshr_checker``, the write
-properties of ``bt_mramc_subarray_checker`` and the write-queue assertions of
-``bt_mramc_checker``) have not yet been run against a deliberate test bug planted in a copy of
-the tree, so none of them is shown to fire. The planned faults are these, one per copy, each
-with one test:
+Each new simulation assertion should be shown to fire against a deliberate test bug planted in
+a copy of the tree, never in the product, with one test run on the copy. The table gives the
+faults and what the run on the copy showed.
 
 .. list-table::
    :header-rows: 1
@@ -1037,24 +1035,38 @@ with one test:
    * - assertion
      - planted fault
      - test
-   * - ``a_read_hazard``
-     - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
-     - ``bank_random16_seed11``
-   * - ``a_pick_oldest``
-     - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
-     - ``bank_random16_seed11``
+     - result
    * - ``a_merge_restarts``
      - ``bt_mramc`` never marks an active entry for a restart on a merge
      - ``tb_mramc``
+     - fired first, at time 149185 (entry 0)
    * - ``a_read_data``
      - ``bt_mramc`` forwards the data of entry 0 to every read that hits the queue
      - ``tb_mramc``
+     - fired first, at time 2115 (tag 3)
    * - ``a_start_in_order``
      - ``bt_mramc`` pops the sub-array order when an entry frees under a merge
      - ``tb_mramc``
+     - not fired. The testbench check ``wait_idle`` stopped the run first, at time 478946
+       (occupancy 1, the entry left out of the order), so ``a_start_in_order`` is not shown
+       to fire
    * - ``a_write_bound``
      - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
      - ``tb_mramc``
+     - fired first, at time 459185 (sub-array 2, 219 cycles)
+   * - ``a_read_hazard``
+     - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
+     - ``bank_random16_seed11``
+     - not run
+   * - ``a_pick_oldest``
+     - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
+     - ``bank_random16_seed11``
+     - not run
+
+The two bank faults were not run, because a bank testbench build took 63 minutes on the
+shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
+fire. The other assertions of the new checkers have no planted fault of their own. The copies
+were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
