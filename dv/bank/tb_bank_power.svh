@@ -142,11 +142,11 @@
     if (rst_n) begin
       automatic logic [SRAM_PAIRS-1:0] expected = '0;
       for (int m = 0; m < MSHRS; m++) begin
-        if (dut.mshr[m].valid && dut.mshr[m].hold_way && dut.mshr[m].way < SRAM_WAYS)
+        if (dut.mshr[m].valid && dut.mshr[m].hold_way && dut.mshr[m].allocate && dut.mshr[m].way < SRAM_WAYS)
           expected[dut.mshr[m].way/2] = 1'b1;
       end
       if (dut.q_mshr_cmd.cmd == bt_bank_pkg::MSHR_CMD_ALLOC && dut.q_mshr_cmd.entry.hold_way
-          && dut.q_mshr_cmd.entry.way < SRAM_WAYS)
+          && dut.q_mshr_cmd.entry.allocate && dut.q_mshr_cmd.entry.way < SRAM_WAYS)
         expected[dut.q_mshr_cmd.entry.way/2] = 1'b1;
       for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
         if (dut.u_pipe.u_migrate.u_engine.phase_q[b] != bt_migrate_pkg::PHASE_FREE
