@@ -14,6 +14,7 @@
   end
 
   task automatic test_bound_maint();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t x = make_line(set, 1970);
     longint unsigned request_time;
@@ -31,7 +32,7 @@
     do_op(0, OP_EVICT, x);
     cfg.sram_way_mask[0] = '1;
 
-    request_time = 64'(fill_latency_max) + 64'(answer_delay_max) + 64'd40;
+    request_time = 64'(tb_bank_pkg::fill_latency_max) + 64'(answer_delay_max) + 64'd40;
     do_op(1, OP_STORE, x);
     answer_hold[1] = 1'b1;
     drain_traffic_on = 1;

@@ -28,6 +28,7 @@
   // Single passes on a line of another filter set, until the filter's victim pointer names
   // the watched line's way. The bank must be quiet, so that no other pass moves the pointer.
   task automatic aim_filter_victim(input int core, input line_t spare, input string name);
+    /*verilator no_inline_task*/
     int steps = 0;
     while (filter_victim_start() != filter_way) begin
       if (steps == 4 * SF_WAYS)
@@ -44,6 +45,7 @@
   // answers the back-invalidation with its dirty copy, and that data is written into X's way.
   // The scrub's read returns the older row, and the scrub must not write it over the answer.
   task automatic test_race_scrub_backinv();
+    /*verilator no_inline_task*/
     localparam string Name = "race_scrub_backinv";
     int unsigned set = 1;
     line_t x = make_line(set, 4001);
