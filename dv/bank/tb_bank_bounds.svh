@@ -48,6 +48,7 @@
       begin
         longint unsigned wait_start = cycle;
         while (maint_bound_reached == 0 && cycle - wait_start < 64'(request_timeout / 2)) tick();
+        if (maint_bound_reached != 0) push_kind(0, OP_LOAD, x);
         tick(DrainHold);
         answer_hold[1] = 1'b0;
         released = cycle;

@@ -761,6 +761,8 @@
       begin
         longint unsigned wait_start = cycle;
         while (drain_bound_reached == 0 && cycle - wait_start < 64'(request_timeout)) tick();
+        // The traffic cores are all held at this point, so core 0 sends the new request.
+        if (drain_bound_reached != 0) push_kind(0, OP_LOAD, x);
         tick(DrainHold);
         answer_hold[1] = 1'b0;
         released = cycle;
