@@ -1401,6 +1401,71 @@ to compare):
 Most of the first ``tb_bank`` figure is the one C++ file of the initial block that held every
 test, before the tests moved out of line.
 
+Testbench builds
+~~~~~~~~~~~~~~~~
+
+The bank and top-level testbenches used to run every test from one initial block, and Verilator
+copied every task and function into each of its call sites (13,002 copies in the top-level
+testbench, led by ``tick``, ``new_cmd`` and the APB ``access``). The bank testbench became one
+coroutine of 355,809 lines in a 23.5 MB file. Every task and the larger scoreboard functions of
+``dv/bank``, ``dv/top`` and ``dv/energy`` now carry ``/*verilator no_inline_task*/``, and each
+test is its own task behind one ``case`` in ``run_test``. Verilator 5.052 refuses such a task
+when it reads module variables (``IMPURE``), so each testbench file waives that warning with its
+reason. The logs of the 41 bank tests on ``tb_bank`` are byte for byte the same before and
+after, cycle counts included, and the 48 small top-level tests give the same results.
+
+The bank testbench also imports only named items from ``tb_bank_pkg`` and writes the memory
+model's controls with the package name, so a declaration in an included test file can no longer
+take the place of one of them silently (a flag of that name once stopped the model's write
+hold). Hiding one of the imported names is still not a build error. ``verilator -Wall``
+(VARHIDDEN) and slang report it, but ``make lint`` lints only the shipped build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - C++ before (largest file)
+     - C++ after (largest file)
+     - Verilator CPU s, before and after
+     - C++ compile CPU s, before and after
+   * - ``tb_bank`` (16 sets)
+     - 51.6 MB (23.6 MB)
+     - 22.5 MB (2.5 MB)
+     - 127 and 16
+     - 1,399 and about 385
+   * - ``tb_bank_sets64``, ``tb_bank_sets1024``, ``tb_bank_gated``
+     - 51.1 to 52.1 MB (23.7 MB)
+     - 21.9 to 22.9 MB (2.5 MB)
+     - 151 to 158 and 15 to 17
+     - not measured before, 370 to 382 after
+   * - ``tb_top``, ``dv/top/tb_small.f``
+     - 214.1 MB (6.1 MB)
+     - 133.3 MB (6.4 MB)
+     - 130 and 72
+     - about 1,860 and about 1,330
+   * - ``tb_top``, ``dv/top/tb.f``
+     - 210.5 MB (6.1 MB)
+     - 129.9 MB (6.5 MB)
+     - 133 and 69
+     - about 1,840, not measured after
+   * - ``tb_energy``
+     - 146.7 MB (8.3 MB)
+     - 127.7 MB (5.4 MB)
+     - 63 and 60
+     - not measured
+
+The figures come from ``make test`` builds on an 8-core machine at a load of 20 to 28, so they
+are inflated and vary by about 12% between runs. The "before" compile figures are one old build
+of ``tb_bank`` and the last CI run for ``tb_top``. On a quiet machine without the compiler cache
+``tb_bank`` took 13.9 CPU s in Verilator and 281.9 CPU s to compile.
+
+What is left is the design. About 123 MB of each top-level build is the C++ of the four banks,
+each its own parameterization (``BANK``), so Verilator shares no code between them. The largest
+files are a bank's pipeline (about 13.5 MB), its MRAM controller (about 8 MB) and the tag-shadow
+engine (about 6.4 MB). A control file that keeps ``bt_mramc``, ``bt_bank_pipe`` and
+``bt_pwr_shadow`` as separate classes took the small build to 105 MB of C++, but its compile was
+not measured and it is not used.
+
 Mutants
 -------
 
