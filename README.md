@@ -34,9 +34,9 @@ These are built and run in `make test`:
 - The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, a bound on how long a queued write waits behind reads, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
 - The power sequencer (`bt_pwr`): idle-bank clock gating, SRAM way-pair gating with drain, and cluster power-down that checkpoints the MRAM tags of every set with CRC-32 and the line BCH into a tag-shadow MRAM per bank and restores them after reset. The banks take quiesce, set/way steps and tag-row reads and writes from it.
 - The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate (counter 15, the E_* weights times every tag, SRAM and MRAM array access and every AXI line transfer), consistent 64-bit counter reads and four statistics counters.
-- The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`.
-- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts. The scrub interval counts on the ungated clock, and its expiry wakes a gated bank, so an idle bank behind its clock gate is scrubbed at the programmed rate. A report that finds a bank's four-entry report queue full is not logged, but it counts in ERR_COUNT and sets ERR_COUNT.lost.
-- Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer and counts as a read hit of the region the line left, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
+- The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`. A set/way step refused eight times makes new requests for its line wait behind it, so traffic on the line cannot hold it off for ever.
+- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A dirty back-invalidation answer that reaches a line while its scrub is in flight marks the scrub superseded, and a superseded scrub writes nothing. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts. The scrub interval counts on the ungated clock, and its expiry wakes a gated bank, so an idle bank behind its clock gate is scrubbed at the programmed rate. A report that finds a bank's four-entry report queue full is not logged, but it counts in ERR_COUNT and sets ERR_COUNT.lost.
+- Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer, counts as a read hit of the region the line left and trains the line's signature as that hit, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
 - Error injection into every RAM model (SRAM data, tag, way-state and snoop-filter rows, MRAM lines), error reports with the syndrome and the way of the failing entry, and `INT_STATUS.ecc_fatal` for uncorrectable tag, way-state and filter entries.
 
 ## Directory layout
@@ -84,9 +84,9 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `elab` | Yosys reads the shipped build with `read_slang` and fails on a latch outside the clock-gating cell, a combinational loop, or an undriven or multiply driven net |
 | `test` | Builds and runs every testbench in `dv/tests.txt`. With `COVERAGE=1` the builds carry line, branch and user coverage of the shipped RTL and every test writes its coverage file |
 | `formal` | Runs the SymbiYosys proofs of `dv/formal/proofs.tsv`, two at a time, each under its time limit. A counterexample, an undecided induction, an error or a time-out fails. `PROOFS="name ..."` runs a subset |
-| `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test, which must fail. Outside CI for now (see the known issues) |
-| `ci` | `lint`, `elab`, `test` and `formal` |
-| `coverage` | Runs `make test COVERAGE=1`, merges the coverage files and reports line and branch coverage of the shipped RTL and every cover point (`scripts/coverage.py`). Outside CI for now (see the known issues) |
+| `mutants` | Applies each row of `dv/mutants.tsv` to a copy of the tree and runs its test or proof, which must catch it, or proves an `equivalent:` row with eqy, then prints the counts. `ROWS="M01 ..."` runs a subset |
+| `ci` | `lint`, `elab`, `test` (on builds with coverage), `formal`, `coverage` and `mutants` |
+| `coverage` | Merges the coverage files of the test run and reports line and branch coverage of the shipped RTL and every cover point (`scripts/coverage.py`). Within `make ci` it reuses the tests' coverage builds; alone it runs `make test COVERAGE=1` first |
 | `regress` | Builds and runs the tests of `dv/regress.txt`, which run before each release and not in CI |
 | `formal-faults` | Plants each deliberate test bug of `dv/formal/faults.tsv` in a copy of its unit and expects its proof to find it. Outside CI |
 | `model` | Runs the Murphi models with rumur (about 14 minutes, outside CI) |
