@@ -147,6 +147,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_bank_select` (P0) | 17,556 | 1,786.2 | -57.3 ps (buffered run not made) | not reported | 31c69b6 |
 | `bt_mramc` | 343,959 | 315,302.2 | +313.6 ps | +15.6 ps | 4771a0d |
 | `bt_pwr_shadow` | 158,372 | 44,990.9 | +803.5 ps | -2.0 ps | 4771a0d |
+| `bt_pwr_shadow`, check bits in macros | 73,770 | 34,426.1 | not timed (`make synth-flow` only) | not timed | c6de24a |
 | `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d |
 | `bt_axi` | 37,000 | 6,223.1 | +533.8 ps | -42.2 ps | 4771a0d |
 | `bt_migrate` | 15,932 | 2,095.5 | +342.5 ps | +10.2 ps | 4771a0d |
@@ -162,7 +163,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 
 ### Formal proofs
 
-`make formal` runs nine SymbiYosys proofs on the units where the properties live, each under the time limit of its row of `dv/formal/proofs.tsv`. Each property is written as a one-expression assertion in a harness under `dv/formal`. The same properties run as concurrent SVA in the units' bound checkers in the simulation tests, except the replay order and the two MRAM proofs, whose assertions are not bound yet (known issues).
+`make formal` runs ten SymbiYosys proofs on the units where the properties live, each under the time limit of its row of `dv/formal/proofs.tsv`. Each property is written as a one-expression assertion in a harness under `dv/formal`, and the same properties run as concurrent SVA in the units' bound checkers in every bank and top-level test.
 
 | Proof | Unit | Property | Method |
 | --- | --- | --- | --- |
@@ -170,13 +171,14 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `ingress_egress_order` | `bt_ingress_egress` | a core's response and snoop channels keep each bank's order | k-induction, k = 3 |
 | `mshr_entries` | `bt_mshr` | an MSHR is valid exactly from its allocation to its free | pdr |
 | `mshr_evictions` | `bt_mshr` | eviction and awaiting-write entries are neither lost nor duplicated, a watched eviction is written and answered once | k-induction, k = 3 |
+| `mshr_read_hazard` | `bt_mshr`, both halves at full size | the read hazard is set exactly when a valid eviction or awaiting-write entry holds the read candidate's line, and a memory read starts only for that candidate with no such entry | k-induction, k = 2 |
 | `bank_filter_exclusive` | `bt_bank_decide`, 16 sets | the filter row written by a P3 decision gives an exclusive entry at most one holder, and E goes only to the sole holder | k-induction with Bitwuzla, k = 1 |
 | `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it | k-induction, k = 2 |
 | `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
 | `mramc_write` | `bt_mramc_subarray`, four rows, macro timing model | an entry starts only when the engine is free and finishes once, and is freed only after one verified write or a compare that found no changed word | pdr |
-| `mramc_write_bound` | the same | with no restart and no verify failure an entry leaves within 154 cycles of its start under a read stream to its sub-array | bmc, depth 170 from reset |
+| `mramc_write_bound` | the same | with no restart and no verify failure, an attempt started at any time leaves within 154 cycles of its start under a read stream to its sub-array, and the finishing entry is the one that started | k-induction, k = 2 |
 
-For the first seven, `make formal` took 127 s with two jobs on a loaded machine (64.7 s for the longest, `bank_filter_exclusive`), and the two MRAM proofs took 77 s. `make formal-faults` plants one deliberate test bug per proof (`dv/formal/faults.tsv`) in a copy of its unit, and bmc from reset found each of the nine. The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
+`make formal` passed all ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal-faults` plants eleven deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units, and each was found (270 s). The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
 
 ### Coverage
 
