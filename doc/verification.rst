@@ -873,7 +873,7 @@ with four rows.
      - the read hazard is set exactly when a valid eviction entry or a write awaiting its
        response holds the line of the MSHR read candidate, and a memory read starts only for
        that candidate and only when no such entry held its line
-     - k-induction, k = 2
+     - k-induction, k = 4
      - 180 s
    * - ``bank_filter_exclusive``
      - ``bt_bank_decide``
@@ -946,7 +946,9 @@ is the one that started.
 ``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
 ``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
 Simulation gives those bits a fixed value and cannot see the mutant, while the proof leaves
-them undefined and finds a three-cycle counterexample to the hazard assertion.
+them undefined and finds a three-cycle counterexample to the hazard assertion. The proof runs
+with a depth of 4, so its base case reaches that counterexample from reset; at a depth of 2 the
+mutant only fails the induction step, which ``make mutants`` does not count as a kill.
 
 Simulation assertions
 ~~~~~~~~~~~~~~~~~~~~~

@@ -6,6 +6,7 @@ import concurrent.futures
 import json
 import os
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -239,8 +240,15 @@ class Tokens:
         os.write(self.write, b"+" * jobs)
 
     def __enter__(self):
-        self.token = os.read(self.read, 1)
-        return self
+        # The make run below a test row turns the shared read end non-blocking, so wait for a
+        # token with select.
+        while True:
+            select.select([self.read], [], [])
+            try:
+                self.token = os.read(self.read, 1)
+                return self
+            except BlockingIOError:
+                continue
 
     def __exit__(self, *_):
         os.write(self.write, self.token)

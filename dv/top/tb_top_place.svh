@@ -425,14 +425,15 @@ endtask
 // one line at a time with the block quiet, so every fill of the PC is followed by two L2 read
 // hits. At the reset weights a fill favours SRAM (its window ends with the long terms) and a read
 // hit favours MRAM, so with a window of one access the log weights move one increment towards
-// SRAM per fill and one towards MRAM per hit. With longer windows every window of this sequence
-// holds at least as many hits as fills and favours MRAM. Either way the PC must end trained
-// towards MRAM.
+// SRAM per fill and one towards MRAM per hit, and the PC must end trained towards MRAM. A longer
+// window sums a fill with its two hits, and at the reset weights the MRAM write of the fill
+// costs more than the two hits save, so the expected region then comes from the reference model
+// alone, which the probes and the PRED_DATA comparison check.
 localparam int REUSE_LINES = 4;
 
 logic [PC_W-1:0] reuse_pc[NUM_CORES];
 
-task automatic read_reuse();
+task automatic read_reuse(input int window);
   bit used[int];
   result_t r;
   foreach (place_pc[c, k, i]) used[signature_of(c, place_pc[c][k][i])] = 1;
@@ -457,7 +458,8 @@ task automatic read_reuse();
   for (int c = 0; c < NUM_CORES; c++) begin
     place_decision_t decision;
     decision = place_model.decision(signature_of(c, reuse_pc[c]));
-    soft_check(decision.valid && decision.mram && !decision.dead, $sformatf(
+    if (window == 1)
+      soft_check(decision.valid && decision.mram && !decision.dead, $sformatf(
                "read reuse: core %0d pc %h (entry %0d) is %s, expected trained towards MRAM",
                c,
                reuse_pc[c],
@@ -518,7 +520,7 @@ task automatic test_place();
   if (window > 1)
     soft_check(kinds_seen[3'b110] + kinds_seen[3'b111] > 0, "no signature trained towards MRAM");
   soft_check(kinds_seen[3'b100] + kinds_seen[3'b101] > 0, "no signature trained towards SRAM");
-  read_reuse();
+  read_reuse(window);
   check_pred_data(0);
   end_check();
 endtask

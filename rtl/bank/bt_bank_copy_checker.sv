@@ -80,13 +80,15 @@ module bt_bank_copy_checker
   // that a lost load cannot let the check pass unseen.
   logic sram_from_copy;
   logic mram_from_copy;
-  logic sram_stale;
-  logic mram_stale;
+  logic sram_stale  /*verilator public_flat_rd*/;
+  logic mram_stale  /*verilator public_flat_rd*/;
   logic [WAY_W-1:0] mram_full_way;
 
   assign mram_full_way = WAY_W'(SRAM_WAYS) + WAY_W'(mram_way);
   assign sram_from_copy = from_mshr && sram_write_q;
   assign mram_from_copy = from_mshr && mram_write;
+  // The stamps are compared outside the properties, because a property that indexes the array
+  // makes the simulator sample the whole array every cycle.
   assign sram_stale = copy_stamp[index] < way_stamp[set][WAY_W'(sram_way_q)];
   assign mram_stale = copy_stamp[index] < way_stamp[set][mram_full_way];
 

@@ -330,14 +330,23 @@ module bt_mramc_checker
     end
   end
 
+  // The comparisons are made outside the properties, because a property that indexes an array
+  // makes the simulator sample the whole array every cycle (a megabyte per bank at full size).
+  logic read_data_ok  /*verilator public_flat_rd*/;
+  logic retire_known  /*verilator public_flat_rd*/;
+  logic retire_data_ok  /*verilator public_flat_rd*/;
+
+  assign read_data_ok = rsp_data == read_expect_q[rsp_tag];
+  assign retire_known = newest_known_q[{retire_set, retire_way}];
+  assign retire_data_ok = retire_data == newest_q[{retire_set, retire_way}];
+
   a_read_data :
   assert property (rsp_valid && read_known_q[rsp_tag] && rsp_status != ECC_UNCORRECTABLE |->
-                   rsp_data == read_expect_q[rsp_tag])
+                   read_data_ok)
   else $error("mramc: read tag %0d did not return the newest line of its row", rsp_tag);
 
   a_retire_data :
-  assert property (retire_valid && retire_ready |-> newest_known_q[{retire_set, retire_way}] &&
-                   retire_data == newest_q[{retire_set, retire_way}])
+  assert property (retire_valid && retire_ready |-> retire_known && retire_data_ok)
   else
     $error(
         "mramc: retirement of set %0d way %0d handed over a line other than the newest",

@@ -112,10 +112,10 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Queued MRAM write under a continuous read stream to its sub-array | bound of 158 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 632 | `make test`, `tb_mramc` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
 | The same with learned placement | 90% | 100.0% on every core, P0 held for the predictor event FIFO in 0.0% of bank cycles | `make test`, `top_bandwidth_hits_learned` |
-| Four miss streams, R channel busy, 60-cycle memory | 80% | 82.0% | `make test`, `top_bandwidth_misses` |
-| Four miss streams over dirty MRAM lines (review case B4), R channel busy, 60-cycle memory | 80% | 82.0%, with the W channel busy 82.2% writing back the victims | `make test`, `top_bandwidth_misses_dirty` |
+| Four miss streams, R channel busy, 60-cycle memory | 80% | 81.8% | `make test`, `top_bandwidth_misses` |
+| Four miss streams over dirty MRAM lines (review case B4), R channel busy, 60-cycle memory | 80% | 81.8%, with the W channel busy 81.7% writing back the victims | `make test`, `top_bandwidth_misses_dirty` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 78.2% to 79.3% data beats per core | `make test`, `top_bandwidth_rmw` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 79.3% data beats per core | `make test`, `top_bandwidth_rmw` |
 | Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,585 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
@@ -123,14 +123,15 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
-| Formal proofs | every proof passes | 9 of 9 (8 unbounded, `mramc_write_bound` to a depth of 170), 9 of 9 deliberate faults found | `make formal`, `make formal-faults` |
-| Self-checking tests from random initial state | every test passes | 168 of 175 pass (166 in the `.ci/run` run, and `bank_o1_write` and `bank_maint_addr` in a rerun after their testbench fix); 7 fail and are listed in `dv/known_issues.txt` and below | `make test` |
-| Mutants, 41 rows | every row killed, at most two waived | 38 killed, M31 proved equivalent (`make equiv`), and M14 and M16 survived and are the two waived rows. M32 is killed by `bank_migrate_fill_busy` | `make mutants` |
+| Formal proofs | every proof passes | 10 of 10, all unbounded; 11 of 11 deliberate faults found | `make formal`, `make formal-faults` |
+| Self-checking tests from random initial state | every test passes | 177 of 180 pass in the `.ci/run` of this tree's candidate; `bank_pwr_drain_busy` and `bank_bound_maint` fail and are listed in `dv/known_issues.txt`, and `top_place_small` failed on a check of the test that was wrong with a window of four and passes since its correction | `make test` |
+| Mutants, 41 rows | every row killed, at most two waived | 40 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in two runs (see Mutants) | `make mutants` |
+| Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.3% of lines and 98.7% of branches (a lower bound), 135 of 135 points | `make coverage`, within `make ci` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The simulation figures come from one `.ci/run` on a clean clone of commit 58c419b with an empty HOME, on 8 cores shared with two layout runs, a full-size synthesis and other builds. The tree that lands differs from that commit in documents, the known-issue list, the layout run table, the formal proof files and one testbench fix. In that run `bank_o1_write` and `bank_maint_addr` failed because a flag declared in the migration tests' include file shadowed the bank memory model's flag of the same name in the testbench package. After the rename they passed, with `bank_migrate_backinv`, the one test that uses the renamed flag, and three other bank tests. In that run the snoop-filter proof failed because its file list lacked the files of the split decision, and `make formal` on the landing tree then passed all nine proofs in 147 s. The synthesis and layout rows name their own trees.
+The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores. The tree that lands differs from it in documents, the known-issue list, one check of `top_place_small` (rerun alone with `top_place_small_w1`, both pass), the jobserver wait of the mutant runner and the depth of `mshr_read_hazard` (both rerun with `make mutants ROWS=...`), and two checkers whose properties no longer index large arrays (rerun with `tb_mramc`, `bank_random16_seed11`, `bank_race_scrub_backinv` and `bank_random1024`, all pass). The rows whose figures this release did not measure again (latency, bandwidth, power-down, scrub, prefetch) pass in that run with the figures shown. The synthesis and layout rows name their own trees.
 
 The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -171,7 +172,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `ingress_egress_order` | `bt_ingress_egress` | a core's response and snoop channels keep each bank's order | k-induction, k = 3 |
 | `mshr_entries` | `bt_mshr` | an MSHR is valid exactly from its allocation to its free | pdr |
 | `mshr_evictions` | `bt_mshr` | eviction and awaiting-write entries are neither lost nor duplicated, a watched eviction is written and answered once | k-induction, k = 3 |
-| `mshr_read_hazard` | `bt_mshr`, both halves at full size | the read hazard is set exactly when a valid eviction or awaiting-write entry holds the read candidate's line, and a memory read starts only for that candidate with no such entry | k-induction, k = 2 |
+| `mshr_read_hazard` | `bt_mshr`, both halves at full size | the read hazard is set exactly when a valid eviction or awaiting-write entry holds the read candidate's line, and a memory read starts only for that candidate with no such entry | k-induction, k = 4 |
 | `bank_filter_exclusive` | `bt_bank_decide`, 16 sets | the filter row written by a P3 decision gives an exclusive entry at most one holder, and E goes only to the sole holder | k-induction with Bitwuzla, k = 1 |
 | `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it | k-induction, k = 2 |
 | `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
@@ -182,24 +183,58 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 
 ### Coverage
 
-`make coverage` merges the coverage files of the tests of `dv/tests.txt` with `verilator_coverage` and reports, by unit, the line and branch points of the shipped RTL (every file of `rtl/bt_l2.f` except the bound checkers, cover modules and bind files). It fails below 90% of lines or of branches, when a shipped file with an always or initial block is built by no test, when the data holds no cover point, and when any cover point is never hit. An exclusion is a line of `dv/coverage_waivers.txt` (`<file> <first line>[-<last line>] <reason>`), only for code that cannot be reached, and the file is empty. The 132 cover points of `doc/verification.rst` are `cover property` statements in cover modules bound like the checkers. In bank and unit test runs with coverage, 131 of them were hit (the bank tests, the `pwr_small_*`, `migrate_*` and `maint_*` tests and `tb_mramc_small`), and `c_failed` of the tag-shadow engine was not. There is no figure for the whole test list (known issues).
+`make coverage` merges the coverage files of the tests of `dv/tests.txt` with `verilator_coverage` and reports, by unit, the line and branch points of the shipped RTL (every file of `rtl/bt_l2.f` except the bound checkers, cover modules and bind files) and every cover point of `doc/verification.rst`, which are `cover property` statements in cover modules bound like the checkers. Within `make ci` it reads the files that the test run wrote on its coverage builds. It fails below 90% of lines or of branches, when a test that is not a known failure failed or wrote no file, when a shipped file with an always or initial block is built by no test, and when a cover point is never hit, unless the miss is listed in `dv/known_issues.txt` (`doc/verification.rst`, "Known misses"). An exclusion is a line of `dv/coverage_waivers.txt`, only for code that cannot be reached, and the file is empty.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| `rtl/axi` | 29 of 29 (100.0%) | 38 of 38 (100.0%) |
+| `rtl/bank` | 350 of 358 (97.8%) | 690 of 698 (98.9%) |
+| `rtl/ecc` | 45 of 45 (100.0%) | 46 of 46 (100.0%) |
+| `rtl/ingress` | 78 of 78 (100.0%) | 80 of 80 (100.0%) |
+| `rtl/lib` | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
+| `rtl/maint` | 31 of 31 (100.0%) | 28 of 28 (100.0%) |
+| `rtl/migrate` | 40 of 41 (97.6%) | 71 of 72 (98.6%) |
+| `rtl/mramc` | 67 of 69 (97.1%) | 124 of 124 (100.0%) |
+| `rtl/place` | 74 of 74 (100.0%) | 78 of 78 (100.0%) |
+| `rtl/pwr` | 99 of 118 (83.9%) | 198 of 208 (95.2%) |
+| `rtl/regs` | 95 of 100 (95.0%) | 72 of 72 (100.0%) |
+| `rtl/top` | 7 of 7 (100.0%) | 14 of 14 (100.0%) |
+| all shipped RTL | 920 of 955 (96.3%) | 1,451 of 1,470 (98.7%) |
+
+These are the figures of the coverage files that the `.ci/run` of this tree's candidate wrote, merged by `scripts/coverage.py` (a probe run of the report, because the target itself stopped on the failure of `top_place_small` described in the known issues). 178 of the 180 tests wrote a file, the two known failures did not, so the figures are a lower bound. All 135 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
 
 ### Mutants
 
-`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants` applies each row to a copy of the tree under `build/mutants`, builds only the testbench of the row's test through the shared compiler cache and runs that test, which must fail. A build error, a missing line or the wall-clock limit of the runner (900 s) fails the target and is never counted as a kill, while the testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. At most two rows may be waived, each with its reason, and a row whose waiver begins with `equivalent:` has been proved equivalent by `make equiv`. M32 (busy ways dropped from victim choice) is back in the table, killed by `bank_migrate_fill_busy` and checked by the bank checker assertions `a_busy_way_kept` and `a_busy_way_not_reserved`. A second draw added M34 to M40 where units were short of their share, and M41 and M42 cover the new prefetcher. In the CI run all 41 rows ran in 3,140 s on 8 jobs: 38 killed, M31 equivalent, M14 and M16 survived and are waived. A bank row that changes the largest generated file of the bank testbench rebuilt for 800 to 2,444 s, and a row tested at the top for 869 to 1,651 s.
+`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants`, part of `make ci`, applies each row to a copy of the tree under `build/mutants` and checks that it is caught: a test row rebuilds only its test's testbench, compiling at -O0 only the generated C++ files the fault changes and taking the rest from the compiler cache, and runs the test, which must fail; a `formal:<proof>` row runs that proof on the copy, which must find a counterexample; a row whose waiver begins with `equivalent:` runs its eqy proof, which must pass. A build error, a missing line, the runner's wall-clock limit (900 s), a proof error or time-out and an undecided equivalence are never a kill and fail the target, while the testbench's own cycle watchdog is a kill. A row leaves the table only if it does not build or its line is gone, later draws only add rows, and at most two rows may be waived.
+
+No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
+
+In the `.ci/run` of this tree's candidate, 39 rows ran and every one was killed (every bank row in 27 to 490 CPU s of build, every top-level row in 111 to 131 CPU s but one that missed the cache, 1,704 CPU s), and then the runner stopped with an error: a proof row read its jobserver token without waiting for it after a test row's make had made the pipe non-blocking. With that fixed, `make mutants ROWS="M14 M31"` killed M14 with a counterexample of `mshr_read_hazard` (17 s) and proved M31 equivalent (131 s). M14 needed the proof's depth raised from 2 to 4, because at 2 the mutant failed only the induction step, which is not a kill. All 41 rows have therefore been caught, none is waived, but not in one run.
 
 ### CI time
 
-Each testbench is built once per configuration, and `mutants` rebuilds only the testbench of each row's test, in a copy of the tree, through the same compiler cache. One jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Code that runs once (constructors and initial values) is compiled at -O0 and evaluation code at -O1, which took one 5.7 MB file of the top testbench from more than 392 CPU s to 16 CPU s.
+`.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
 
-In the `.ci/run` on a clean clone of commit 58c419b (8 cores, shared with two layout runs, a full-size synthesis and other builds), lint took 35 s, elab 239 s, test 2,177 s (20 builds in 9,235 CPU s, 175 runs in 1,139 CPU s) and formal 48 s, about 42 minutes for what `make ci` runs today. The builds take nearly all of it: the two top-level testbenches took 1,836 and 1,860 CPU s and the four bank testbenches about 1,140 CPU s each. On two cores the CPU time of `make test` alone comes to 86 minutes per core, so `make ci` would take about 90 minutes there. The run went on with the mutant table, which was part of `make ci` then. The mutant table then took 3,140 s (52 minutes), which brought the whole run to 94 minutes on 8 cores, and the run's CPU time (21,799 s) would come to 182 minutes per core on two cores, past the 120-minute limit. That is why mutants left `make ci`.
+In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, with two other builds beside it for part of the run):
+
+| Target | Result | Time |
+| --- | --- | --- |
+| lint | pass | 43 s |
+| elab | pass | 285 s |
+| test | 177 of 180 passed, two known failures, `top_place_small` failed (known issues) | 1,984 s: 20 builds in 7,036 CPU s (the two top-level builds 1,552 and 1,565 CPU s, the four bank builds about 520 each), 180 runs in 7,161 CPU s |
+| formal | 10 of 10 proofs | 128 s |
+| coverage | stopped on the failed test; the report of its files gave 96.3% of lines, 98.7% of branches and 135 of 135 cover points | 0 s |
+| mutants | 39 rows killed, then a runner error before M14 and M31 | 916 s |
+| total | | 3,357 s (56 minutes), 18,750 CPU s, 156 minutes per core on two cores |
+
+Since that run, the test's check that failed is corrected, the runner waits for its jobserver tokens, and the checker properties no longer index large arrays; the run has not been repeated.
 
 | List | Run by | Tests |
 | --- | --- | --- |
 | `dv/tests.txt` | `make test`, in CI | every test not listed below |
 | `dv/regress.txt` | `make regress`, before each release | `energy_read_heavy`, `energy_write_heavy`, `energy_mixed`, `energy_streaming`, `top_long_full`, `top_long_full_learned`, and the eight 50,000-operation runs `top_regress_small_s401` to `s404` (16 sets per bank) and `top_regress_full_s411` to `s414` (1,024 sets per bank) |
 
-No test is on both lists, and `make test` and `make regress` fail if one is. The energy comparisons need their own build of the whole cache, and the long runs take several minutes each. The long runs have learned placement, migration, prefetch, patrol scrub, clock and pair gating, maintenance and late snoop answers on at once, with 30 to 50% backpressure on every core and AXI channel. The 16-set seeds s402, s403 and s404 ran on the RTL before this release's prefetcher and counter 15 changes (264 to 335 s each) and failed only the PERF[2] + PERF[3] and counter 15 checks that those changes address, and s401 fails on data (known issues). The 1,024-set seeds, and `make regress` as a whole, have not run on this tree.
+No test is on both lists, and `make test` and `make regress` fail if one is. The energy comparisons need their own build of the whole cache, and the long runs take several minutes each. The long runs have learned placement, migration, prefetch, patrol scrub, clock and pair gating, maintenance and late snoop answers on at once, with 30 to 50% backpressure on every core and AXI channel. The 16-set seeds s402, s403 and s404 last ran on an earlier RTL, before its prefetcher and counter 15 changes (264 to 335 s each), and failed only the PERF[2] + PERF[3] and counter 15 checks that those changes address. No long run, and not `make regress` as a whole, has run on this tree (known issues).
 
 ### Layout
 
@@ -256,21 +291,19 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI. `make ci` runs lint, elab, test and formal, and neither coverage nor mutants, against the target of all six within about 30 minutes on 8 cores. What it runs took about 42 minutes on a shared 8-core machine and would take about 90 minutes on two. The mutant table rebuilds the bank testbench for every bank row and the top-level testbench for every row tested at the top, and in the CI run it took 52 minutes on 8 cores (94 minutes for the whole run, and 182 minutes of CPU time per core on two cores), which would have taken the run past its 120-minute limit. No whole run of `make coverage` has been made, so the 90% line and branch limits are not shown to hold. On four unit tests the flow reported 78.3% of lines and 69.1% of branches of the units those tests build. The cover point `c_failed` of the tag-shadow engine (a validity-record write that fails its verify twice) is hit by no test, because no test injects that fault. The four snoop-filter transitions that change an entry between several holders and one owner in one step have no cover point, because a snoop response changes an entry one core at a time.
-- The bank testbench runs all its tests from one initial block, which Verilator turns into a single coroutine of 315,046 lines (a 20.9 MB C++ file, more than 578 CPU s at -O1), built three times, once per bank size. The top-level testbench generates 213 MB of C++, because Verilator inlines every task and function at each call site (14,576 copies), and `-fno-inline-funcs` stops on the module variables they use.
-- Mutants. M16 (the early bank wake) stays waived and is not proved equivalent. The scrub interval now counts on the ungated clock, so a wrong early wake no longer moves a patrol pass, which `bank_scrub_gated` shows at bank level (wake pulses without input leave every pass in its cycle), but no test runs the mutated ingress with clock gating and scrub on. M14 stays waived (an out-of-range read that simulation cannot tell from the design, not proved with eqy).
-- Formal. The MRAM proofs cover one sub-array write engine, with the macro replaced by a timing model and reads of this sub-array only. The write queue around the engines (merging into an entry, the restart of an active entry, forwarding to reads, the per-sub-array arrival order) has no proof, so "every accepted line is written exactly once, merged or forwarded" is proved only from the engine's start of an entry to its finish, and that the finishing entry is the one that started is not proved. The write bound is a bmc to 170 cycles from reset, so it holds only for an entry started in the first 15 cycles, and it assumes that the reads ahead of an aged write issue as soon as the macro is free, while reads of the other three sub-arrays share the read issue of `bt_mramc_read` and can delay them (found by reasoning, not measured). The MRAM properties were written as SVA but ran only in `tb_mramc`, `tb_mramc_small` and `bank_random16_seed11`, so they are not bound into the tests yet, and the replay order has no simulation assertion. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The two `bt_mshr` proofs each hold the other half of the unit idle, so an MSHR read against a pending eviction of the same line is in neither proof. The replay grant bound is counted in entries, not cycles. No deliberate fault has been run against the new simulation assertions.
-- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
-- Cells. The MRAM controller (343,959 cells per bank) and the tag-shadow engine (158,372 per bank) hold more than half of the block's cells, mostly in flip-flop arrays and their read multiplexers (`doc/architecture.rst`, "Where the cells go"). Nothing has been cut yet.
+- CI time. `make ci` now runs all six targets, and the `.ci/run` of this tree's candidate took 56 minutes (3,357 s) on 8 cores, against the target of about 30 minutes, with 156 minutes of CPU time per core on two cores, against "well under 120". Most of the test time came from two bound checkers whose properties indexed large arrays, so Verilator sampled a megabyte per bank every cycle (the MRAM write-queue checker's newest-line table and the copy checker's way stamps). The comparisons now sit outside the properties, which removes those copies from every test, but no whole run has measured the effect.
+- Testbench builds. Each top-level testbench build still takes about 1,550 CPU s with coverage (1,330 without), against "a few CPU minutes". Its testbench code is now about 7 MB of the C++, and the rest is the design, whose four banks are four parameterizations that Verilator compiles separately. A bank testbench build takes about 520 CPU s with coverage.
+- Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof at any size. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 154 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` and the assertion `a_start_in_order` have not been shown to fire against a planted fault (a planted fault in the sub-array order was stopped first by the testbench's own idle check). `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
+- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps). The bank pipeline with the SRAM data RAM driven from P4 registers and a P5 data stage is not in this tree.
+- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller (343,959 cells per bank in its last unit run) keeps its write-queue and read-slot data in flip-flops with their read multiplexers, and there is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, two pass (`bt_maint` and `bt_l2_glue`) and the other 25 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
-- Data errors with late snoop answers. `top_stress_hotset_small_s322` (in `make test`) reads a stale 64-bit word of line 0x4305 at cycle 22195, and `top_regress_small_s401` (in `make regress`) finds a stale word in memory after a CleanShared at cycle 60940, both with the late-snoop L1 model on. Without late answers s401 passes its data checks. The cause of s401 is in the bank: a patrol scrub reads a line into its MSHR, a back-invalidation then takes the line's snoop-filter entry (victim choice skips lines in migration and entries held by a request MSHR, but not a line a scrub holds) and writes the core's dirty answer into the way, and the scrub, whose read had a corrected error, rewrites the whole line from its older copy. A fix (a back-invalidation that writes dirty data marks a scrub of the line as superseded, and a superseded scrub writes nothing) was written but has not run in the tests, so it is not in this tree. s322 is probably the same fault and was not traced. No directed bank test covers this race yet.
-- Drain bound. The bound of eight refusals of a way-pair drain step is built (`bt_bank_drain`), but `bank_pwr_drain_busy` fails: the step never reaches its eighth refusal while a held snoop answer keeps a request on the line, and the test's core times out (known issue in `dv/known_issues.txt`). `top_drain_bound_small` passes its bound check, but its drain ends 231 cycles after the PAIR_GATE write, so it does not show that the rule was reached. Maintenance set/way steps have no such bound and still wait until the traffic on their line pauses.
-- Counter 15 reads 40 pJ, four tag accesses at the reset weight and one per bank, below the weighted array and memory accesses at the quiet end of `top_counters` and `top_migrate_random_full`. By reading the code, a tag read whose pass never reaches P4 is not reported, which the specification counts; this is not confirmed. In `top_counter_rules` the test's model of counter 15 under counter writes takes the access cycles at the arrays, while the banks report tag reads at P4, memory reads at their handshake and SRAM accesses at the P3 enable, so every counter write keeps a slightly different window (about 90 pJ per write); the model is wrong there, and the specification does not say how the report cycle relates to the access cycle.
-- `top_place_small_w1` (training window of one access) trains no signature towards MRAM on seed 112, and on seeds 113 and 116 of a probe the dead-allocation bound of the test fails. With a window of one, every miss trains towards SRAM and only read hits towards MRAM. The predictor matches the reference model fed with the design's events, and which change of this release moved the outcome was not found.
-- A ReadShared answered from a demotion's buffer counts as an SRAM read hit but does not train its signature, because the line has left the tag array and the buffer lookup carries no signature. The specification asks for training as that hit.
-- Counters 12 and 13 count at most one corrected and one uncorrectable error per bank and cycle, because the bank ORs its error sources into one event, while a row error, an SRAM data error and an MRAM data error can arrive in one cycle. ERR_COUNT counts all three reports or their drops, so in an error burst ERR_COUNT can rise above counters 12 and 13 (1,662 against 1,408 in a probe of `err_overflow` at 16 sets), against the specification.
-- In the same probe, the BCH decoder checker assertion `a_input_held` of bank 0's MRAM decoder fired twice during an MRAM error burst, while the data read back matched the reference model. The cause is not found.
+- Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
+- Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) watches the MSHR line buffers only, not the migration buffers, the eviction entries, the refetch entry or the MRAM write queue. Fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") have no test.
+- A dirty SRAM line with an uncorrectable error that is demoted into MRAM is written with a fresh BCH code and reads back without poison (seen in a directed test written for the P5 data stage, which is not in this tree; the same path is in this tree). By reading, a hit answer does not look at the way's stored poison bit, so a poisoned line whose code is good may read back clean. This is not confirmed.
+- Drain bounds. A way-pair drain step is no longer held off by hits (`pair_busy` counted every MSHR holding a way of the pair, and now counts only fills that reserved one and migrations), and set/way maintenance steps have a bound of eight refusals like drain steps. In `bank_pwr_drain_busy` and the new `bank_bound_maint` the step reaches its eighth refusal and is accepted within the bound after the held answer is let go, but both fail their own check that a new request for the line waits behind the step, so the rule that new requests wait is not shown (`dv/known_issues.txt`). `top_drain_bound_small` now starts its drain while traffic holds the line and passes.
+- Counter 15. `top_counters` and `top_migrate_random_full` pass since the test's model leaves out array accesses made before `l2_ready` rises. The specification does not yet say whether the accesses of the initialization walk count in counter 15.
+- A WriteBack that bypasses as dead advances neither the bank's one-in-sixteen bypass counter nor counter 11 (found by reading, not confirmed by a test), while the specification counts every bypass decision.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - A core's request port stops accepting when both of its request slots wait for credits.
 - In the predictor, events to different entries of one parity in one slice train at half rate (one event every two cycles), and a PRED_INDEX write pauses event issue for a few cycles.
@@ -278,8 +311,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
 - The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the only 1R1W array of the design is in flip-flops, where read-first holds), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
-- The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration; scrub and back-invalidation are checked together with migration for one requester only, because no run with two requesters and the scrub finished within five minutes.
-- A module-scope name declared in an included testbench file silently shadows a name imported from the testbench package, which is how the bank memory model's write-response hold stopped working for two tests. No lint check catches it, and the other package names were not checked for such collisions.
+- The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration. The scrub against dirty back-invalidation answers runs with two requesters, but the model returns MRAM reads as of their service, so it shows that race for the SRAM way only, and the two-requester back-invalidation run leaves out dirty answers, because its liveness check did not finish within five minutes with them. `make model` has not run whole on these models.
+- A name declared in an included bank test file can still hide one of the names `tb_bank` imports from its package without a build error. Verilator `-Wall` and slang report it, but `make lint` lints only the shipped build. The memory model's controls are written with the package name and can no longer be hidden.
 - The specification gives no order among one core's snoop answers, and the late-snoop L1 model matches answers to snoops by ID and may answer out of order.
 
 ## Builds and lists
