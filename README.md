@@ -209,7 +209,7 @@ These are the figures of the coverage files that the `.ci/run` of this tree's ca
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
-In the `.ci/run` of this tree's candidate, 39 rows ran and every one was killed (every bank row in 27 to 490 CPU s of build, every top-level row in 111 to 131 CPU s but one that missed the cache, 1,704 CPU s), and then the runner stopped with an error: a proof row read its jobserver token without waiting for it after a test row's make had made the pipe non-blocking. With that fixed, `make mutants ROWS="M14 M31"` killed M14 with a counterexample of `mshr_read_hazard` (17 s) and proved M31 equivalent (131 s). M14 needed the proof's depth raised from 2 to 4, because at 2 the mutant failed only the induction step, which is not a kill. All 41 rows have therefore been caught, none is waived, but not in one run.
+In the `.ci/run` of this tree's candidate, 39 rows ran and every one was killed (every bank row in 27 to 490 CPU s of build, every top-level row in 111 to 131 CPU s but one that missed the cache, 1,704 CPU s), and then the runner stopped with an error: a proof row read its jobserver token without waiting for it after a test row's make had made the pipe non-blocking. With that fixed, `make mutants ROWS="M14 M31"` proved M31 equivalent (131 s) and left M14 undecided, because at the proof's depth of 2 the mutant failed only the induction step, which is not a kill. With the depth raised to 4, `make mutants ROWS=M14` killed M14 with a counterexample of `mshr_read_hazard` (17 s), and so did a mixed run of M28, M29, M30 and M14 (four killed, no runner error). All 41 rows have therefore been caught, none is waived, but not in one run.
 
 ### CI time
 
