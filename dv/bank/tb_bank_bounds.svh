@@ -1,8 +1,10 @@
   // SET/WAY MAINTENANCE UNDER CONTINUOUS TRAFFIC
   // The traffic of test_pwr_drain_busy, with a clean set/way maintenance operation on the line's
   // way in place of the drain step. The operation must reach its eighth refusal while the held
-  // answer keeps core 2's store on the line, a new store must then wait behind it, and once the
-  // answer is let go the operation must be accepted within one request time per core.
+  // answer keeps core 2's store on the line. With every eviction entry held as in
+  // test_pwr_drain_busy, a new load of the line must then wait in the replay buffer behind the
+  // operation and be answered after it is accepted, and once the answer is let go the operation
+  // must be accepted within one request time per core.
   int unsigned maint_bound_reached = 0;  // times the refusal count of a maintenance step reached eight
   logic maint_first_last = 0;
 
@@ -21,6 +23,8 @@
     longint unsigned accepted;
     longint unsigned done;
     longint unsigned released = 0;
+    line_t fill[$];
+    bit evictions_full = 0;
     int unsigned waiters_before;
     int unsigned rounds_before;
     int unsigned rounds_during;
@@ -48,8 +52,14 @@
     fork
       begin
         longint unsigned wait_start = cycle;
+        int unsigned waiters_start = drain_waiters;
         while (maint_bound_reached == 0 && cycle - wait_start < 64'(request_timeout / 2)) tick();
-        if (maint_bound_reached != 0) push_kind(0, OP_LOAD, x);
+        if (maint_bound_reached != 0) begin
+          fill_evictions(7, 1990, fill);
+          evictions_full = dut.evict_free_count == 0;
+          send_late_load(x);
+          wait_for_waiter(waiters_start);
+        end
         tick(DrainHold);
         answer_hold[1] = 1'b0;
         released = cycle;
@@ -60,12 +70,19 @@
     rounds_before = drain_rounds[2] + drain_rounds[3];
     run_maint(MAINT_CLEAN_SET_WAY, set, 0, 0, accepted, done);
     rounds_during = drain_rounds[2] + drain_rounds[3] - rounds_before;
+    wait_late_load();
     $display("bound_maint: the refusal bound was reached %0d times, %0d requests waited behind the step",
              maint_bound_reached, drain_waiters - waiters_before);
     $display("bound_maint: accepted %0d cycles after the answer was let go (request time %0d), %0d stores meanwhile",
              accepted - released, request_time, rounds_during);
+    $display("bound_maint: the new load reached the bank at %0d and was answered at %0d, the operation at %0d",
+             late_sent, late_answered, accepted);
+    expect_that(evictions_full, "bound_maint: the eviction entries were never all busy");
     expect_that(maint_bound_reached >= 1 && drain_waiters > waiters_before,
                 "bound_maint: the operation never reached its eighth refusal with a request waiting behind it");
+    expect_that(late_sent != 0 && late_sent < accepted && late_answered > accepted,
+                $sformatf("bound_maint: the new load reached the bank at %0d and was answered at %0d, the operation was accepted at %0d",
+                          late_sent, late_answered, accepted));
     expect_that(released != 0 && accepted > released
                 && accepted - released <= 64'(NUM_CORES) * request_time,
                 $sformatf("bound_maint: the operation was accepted at %0d, answer let go at %0d",
@@ -74,5 +91,6 @@
     wait_all();
     answer_delay_max = 3;
     evict_all();
-    read_back('{x});
+    fill.push_back(x);
+    read_back(fill);
   endtask

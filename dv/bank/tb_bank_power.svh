@@ -702,13 +702,20 @@
   // Core 1 stores line x of pair 0 and holds its snoop answers, so the next store of x (core 2)
   // keeps its MSHR on the line and the step of x's way is refused until the eighth time. Cores 2
   // and 3 then keep storing x, each store snooping the core before it, and every fourth store
-  // is followed by a write-back. The answer is let go 200 cycles after the eighth refusal. From
-  // then on only the requests already in the bank may finish ahead of the step, each within one
-  // request time (a memory read at the slowest latency of the memory model, a snoop answer at
-  // its longest delay and two pipeline trips with their egress), so the step goes within
-  // NUM_CORES request times, and the first new store must wait behind the step. Every other step of the drain is held by at most the NUM_CORES
-  // requests in the bank and eight refusals, so it is accepted within (8 + NUM_CORES) request
-  // times.
+  // is followed by a write-back. From then on only the requests already in the bank may finish
+  // ahead of the step, each within one request time (a memory read at the slowest latency of the
+  // memory model, a snoop answer at its longest delay and two pipeline trips with their egress),
+  // so the step goes within NUM_CORES request times of the answer being let go. Every other step
+  // of the drain is held by at most the NUM_CORES requests in the bank and eight refusals, so it
+  // is accepted within (8 + NUM_CORES) request times.
+  //
+  // A refused step takes P0 again as soon as its last pass leaves P4, ahead of core requests, so
+  // a new request for its set would wait in the input queue and never meet the step in P3.
+  // After the eighth refusal the memory model therefore stops taking writes until core 0 has
+  // filled every eviction entry, which keeps the step out of P0, and core 0 then sends a load of
+  // x. The load must reach P3, wait in the replay buffer behind the step and be answered after
+  // the step is accepted. Writes are taken again before the answer is let go, DrainHold cycles
+  // after the load.
   localparam int unsigned DrainHold = 200;
 
   bit drain_traffic_on = 0;
@@ -736,6 +743,79 @@
     end
   endtask
 
+  // EVICTION ENTRIES HELD
+  // Memory writes are refused while core 0 stores and writes back lines of one set through SRAM
+  // way 2 alone, so every store evicts the dirty line before it. A core's own victim needs two
+  // free entries, so the last one is taken by snoop data with no L2 copy to go into: core 0
+  // keeps its last line b in M, the next store drops the clean L2 copy of b, and core 1 then
+  // loads b. Core 1's load is not waited for, because it is answered only after the write.
+  task automatic fill_evictions(input int unsigned set, input int unsigned first_tag,
+                                inout line_t lines[$]);
+    /*verilator no_inline_task*/
+    logic [SRAM_WAYS-1:0] sram_mask = cfg.sram_way_mask[0];
+    logic [MRAM_WAYS-1:0] mram_mask = cfg.mram_way_mask[0];
+    int unsigned count = 0;
+    longint unsigned start;
+    line_t held;
+    tb_bank_pkg::wr_ready_percent = 0;
+    cfg.sram_way_mask[0] = 4'b0100;
+    cfg.mram_way_mask[0] = '0;
+    while (dut.evict_free_count > 2 && count < 2 * EVICT_ENTRIES) begin
+      line_t line = make_line(set, first_tag + count);
+      lines.push_back(line);
+      do_op(0, OP_STORE, line);
+      do_op(0, OP_EVICT, line);
+      count++;
+    end
+
+    held = make_line(set, first_tag + count);
+    lines.push_back(held);
+    do_op(0, OP_STORE, held);
+    lines.push_back(make_line(set, first_tag + count + 1));
+    do_op(0, OP_STORE, lines[$]);
+    cfg.sram_way_mask[0] = sram_mask;
+    cfg.mram_way_mask[0] = mram_mask;
+    if (dut.evict_free_count != 0) push_kind(1, OP_LOAD, held);
+    start = cycle;
+    while (dut.evict_free_count != 0 && cycle - start < 64'(DrainHold)) tick();
+  endtask
+
+  // NEW REQUEST BEHIND A STEP
+  // Core 0 sends one load, and the cycles in which it reached the bank and was answered are kept.
+  longint unsigned late_sent = 0;
+  longint unsigned late_answered = 0;
+
+  task automatic send_late_load(input line_t line);
+    /*verilator no_inline_task*/
+    late_sent = 0;
+    late_answered = 0;
+    push_kind(0, OP_LOAD, line);
+    fork
+      begin
+        longint unsigned start = cycle;
+        while (!core_idle(0) && cycle - start < 64'(request_timeout)) tick();
+        if (core_idle(0)) begin
+          late_answered = cycle;
+          late_sent = last_sent[0];
+        end
+      end
+    join_none
+  endtask
+
+  task automatic wait_late_load();
+    /*verilator no_inline_task*/
+    longint unsigned start = cycle;
+    while (late_answered == 0 && cycle - start < 64'(request_timeout)) tick();
+  endtask
+
+  // Writes are taken again once the load waits behind the step, or after DrainHold cycles.
+  task automatic wait_for_waiter(input int unsigned waiters_before);
+    /*verilator no_inline_task*/
+    longint unsigned start = cycle;
+    while (drain_waiters == waiters_before && cycle - start < 64'(DrainHold)) tick();
+    tb_bank_pkg::wr_ready_percent = 80;
+  endtask
+
   task automatic test_pwr_drain_busy();
     /*verilator no_inline_task*/
     int unsigned set = 5;
@@ -748,6 +828,7 @@
     longint unsigned longest = 0;
     longint unsigned x_accepted = 0;
     longint unsigned released = 0;
+    bit evictions_full = 0;
     int unsigned rounds_before;
     int unsigned rounds_during;
     send_percent = 100;
@@ -780,9 +861,14 @@
     fork
       begin
         longint unsigned wait_start = cycle;
+        int unsigned waiters_before = drain_waiters;
         while (drain_bound_reached == 0 && cycle - wait_start < 64'(request_timeout)) tick();
-        // The traffic cores are all held at this point, so core 0 sends the new request.
-        if (drain_bound_reached != 0) push_kind(0, OP_LOAD, x);
+        if (drain_bound_reached != 0) begin
+          fill_evictions(7, 1990, others);
+          evictions_full = dut.evict_free_count == 0;
+          send_late_load(x);
+          wait_for_waiter(waiters_before);
+        end
         tick(DrainHold);
         answer_hold[1] = 1'b0;
         released = cycle;
@@ -805,14 +891,21 @@
       end
     end
     rounds_during = drain_rounds[2] + drain_rounds[3] - rounds_before;
+    wait_late_load();
     $display("pwr_drain_busy: the refusal bound was reached %0d times, %0d requests waited behind a step",
              drain_bound_reached, drain_waiters);
     $display("pwr_drain_busy: the step of the line's way was accepted %0d cycles after the answer was let go (request time %0d)",
              x_accepted - released, request_time);
     $display("pwr_drain_busy: longest other step %0d cycles, bound %0d, %0d stores during the drain",
              longest, bound, rounds_during);
+    $display("pwr_drain_busy: the new load reached the bank at %0d and was answered at %0d, the step at %0d",
+             late_sent, late_answered, x_accepted);
+    expect_that(evictions_full, "pwr_drain_busy: the eviction entries were never all busy");
     expect_that(drain_bound_reached >= 1 && drain_waiters >= 1,
                 "pwr_drain_busy: no step reached its eighth refusal with a request waiting behind it");
+    expect_that(late_sent != 0 && late_sent < x_accepted && late_answered > x_accepted,
+                $sformatf("pwr_drain_busy: the new load reached the bank at %0d and was answered at %0d, the step was accepted at %0d",
+                          late_sent, late_answered, x_accepted));
     expect_that(released != 0 && x_accepted > released
                 && x_accepted - released <= 64'(NUM_CORES) * request_time,
                 $sformatf("pwr_drain_busy: the step of the line's way was accepted at %0d, answer let go at %0d",
