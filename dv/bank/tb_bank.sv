@@ -112,10 +112,17 @@ module tb_bank #(
 
   bt_tb_watchdog #(.MAX_CYCLES(2_000_000)) watchdog (.clk(clk));
 
+  // DECISION UPDATES
+  // Quiet unless a test writes the bank's copy of the decision bits.
+  logic decision_write = 1'b0;
+  logic [SIG_INDEX_W-1:0] decision_index = '0;
+  place_decision_t decision_value = '0;
+
+  assign place_if.update_valid = decision_write;
+  assign place_if.update_index = decision_index;
+  assign place_if.update_decision = decision_value;
+
   // UNUSED UNITS
-  assign place_if.update_valid = 1'b0;
-  assign place_if.update_index = '0;
-  assign place_if.update_decision = '0;
   assign pwr_if.wake = 1'b1;
   assign port_if.wake = 1'b1;
 
@@ -1005,6 +1012,7 @@ module tb_bank #(
   `include "tb_bank_races.svh"
   `include "tb_bank_cover.svh"
   `include "tb_bank_bounds.svh"
+  `include "tb_bank_counters.svh"
 
   // MAIN
   string test_name;

@@ -405,6 +405,8 @@ module bt_bank_request
                 sram_write = 1'b1;
               end
             end else if (!l2_hit && bypass) begin
+              // A bypassed WriteBack is a bypass decision, counted as a fill's is.
+              do_victim = 1'b1;
               if (!evict_spare) begin
                 ok = 1'b0;
                 blocker.kind = BLOCK_ANY_EVICT;
