@@ -251,14 +251,20 @@ at the priority of power and maintenance steps, and every other hook is a status
   MSHR, eviction entry, awaiting-write-response entry, back-invalidation or replay entry holds
   that line, P3 commits nothing, so the step runs again. ``step_ready`` (``op_ready`` for the maintenance port) is
   given when the step commits in P4, and one step is in the pipeline at a time.
-* ``bt_bank_drain`` counts the refusals of the power sequencer's step. From the eighth on, a new
-  core request that hits the step's way waits in the replay buffer with the step as its
-  blocker (``BLOCK_STEP``), and the step's P2 check leaves out the replay entries that wait for
-  it. Replayed requests, which were in the bank before, still go first. The commit of the step,
-  or its withdrawal, releases the waiting requests. Maintenance steps are not counted, because
-  the maintenance sequencer's own operations on a busy line are bounded by its traffic. Clean writes a
-  dirty line to memory through an eviction entry and leaves it clean, clean-invalidate also
-  invalidates it, and invalidate drops it. The snoop filter is not touched.
+* Two ``bt_bank_drain`` instances count refusals, one for the power sequencer's steps and one for
+  set/way maintenance steps. From the eighth refusal on, a new core request that hits the
+  step's way waits in the replay buffer with the step as its blocker (``BLOCK_STEP``, id 1 for
+  maintenance), and the step's P2 check leaves out the replay entries that wait for it.
+  Replayed requests, which were in the bank before, still go first. The commit of the step
+  releases the waiting requests, and so does the withdrawal of a power step. The maintenance
+  sequencer offers a step until it is taken, so only a commit clears that count.
+* A refused step enters P0 again in the first cycle its set is free, and steps rank above core
+  requests, so while a step is refused a new core request for its set normally waits in its
+  input queue and never reaches P3. The replay wait above catches the requests that enter while
+  the step is held out of P0, for example while no eviction entry is free.
+* Clean writes a dirty line to memory through an eviction entry and leaves it clean,
+  clean-invalidate also invalidates it, and invalidate drops it. The snoop filter is not
+  touched.
 * ``steps_idle`` is low while the latest write-back of a power step waits for its write response.
   Writes complete in order, so that one stands for all earlier ones.
 * Every committed maintenance operation waits in an in-order queue of eight, with the sequence

@@ -704,7 +704,8 @@ In learned mode a fill is placed as follows.
 * A signature whose dead counter is 3 bypasses the L2, except that one bypass decision in 16
   allocates anyway. Each bank counts its bypass decisions in a 4-bit counter, and the decision
   made while the counter is 15 allocates. A bypassed fill is returned to the requester and not
-  allocated.
+  allocated. A WriteBack that misses the L2 is placed like a fill, so its bypass decision counts
+  in the same counter and in counter 11, and the bypassed data goes to memory.
 * Otherwise, when the entry is trained and its weights differ, the fill goes to the region with
   the larger log weight (MRAM when the MRAM magnitude is the smaller). On a tie, for an entry not
   yet trained, and for a bypass decision that allocates, the static rule applies.
@@ -1108,7 +1109,7 @@ cycles after the event.
    * - 10
      - migrations
    * - 11
-     - bypassed fills
+     - bypassed fills, a WriteBack that misses and goes to memory by a bypass decision included
    * - 12
      - corrected ECC errors
    * - 13
@@ -1150,10 +1151,11 @@ happens, in every bank and cycle:
      - each line write issued on AXI (counter 6)
 
 Only the arrays of the banks count, not those of the tag shadow, and a request served from a
-queue or buffer (MRAM write-queue forwarding, a migration buffer) reads no array. Between two
-points at which the block is quiet, counter 15 therefore rises by exactly the sum of each weight
-times the number of such accesses the arrays and the AXI port performed, which the testbench
-counts at the array models and the AXI memory.
+queue or buffer (MRAM write-queue forwarding, a migration buffer) reads no array. The writes of
+the initialization walk are not counted either, so after a reset without a restore counter 15
+reads zero when ``l2_ready`` rises. Between two points at which the block is quiet, counter 15
+therefore rises by exactly the sum of each weight times the number of such accesses the arrays
+and the AXI port performed, which the testbench counts at the array models and the AXI memory.
 
 Counter 15 takes every access from its bank's report of it, and a bank reports each access
 exactly once:

@@ -58,7 +58,9 @@ Testbenches
        maintenance by address (``bank_maint_addr``), one ``op_done`` per operation with
        operations back to back (``bank_maint_flush``), a refetch that waits for the busy entry
        (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
-       request in replay (``bank_pwr_step_replay``)
+       request in replay (``bank_pwr_step_replay``), the eight-refusal bound of drain and
+       maintenance steps (``bank_pwr_drain_busy``, ``bank_bound_maint``) and the bypass count of
+       dead WriteBacks (``bank_bypass_writeback``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -350,6 +352,27 @@ bit, where A is the slowest Atomic seen during the test: 64 cycles per step of t
 rounds (the eight refusals and the step) behind every core's request for X, and the write-backs
 of the drain. It prints ``DRAIN`` with the time and the bound.
 
+``bank_pwr_drain_busy`` and ``bank_bound_maint`` check the same rule in one bank, for a drain
+step of pair 0 and for a clean set/way maintenance operation. Core 1 stores line X and holds its
+snoop answers, so core 2's store of X keeps an MSHR on the line and the step of X's way is
+refused until its refusal count reaches eight. A refused step enters P0 again as soon as its
+pass leaves P4, ahead of core requests, so a new request for its set would only wait in the
+input queue. After the eighth refusal the memory model therefore refuses writes until every
+eviction entry is busy, which keeps the step out of P0, and core 0 then sends a load of X. The
+tests require that the load waits in the replay buffer behind the step, that it reached the bank
+before the step was accepted and was answered after it, and that the step is accepted within
+four request times once the answer is let go. ``bank_pwr_drain_busy`` also bounds every other
+step of the drain by (8 + NUM_CORES) request times and the 200-cycle hold.
+
+Each test was run against three faults planted in copies of the tree, and both tests failed on
+each of them:
+
+* a new request that hits the step's way is not held behind it (``behind_step`` forced low in
+  ``bt_bank_request.sv``), so the load is answered before the step;
+* the requests behind the step are let go while the step is still refused (``done`` without
+  ``ended`` in ``bt_bank_drain.sv``, row M43 of ``dv/mutants.tsv``);
+* the refusal count never rises (row M44), so the step never reaches its bound.
+
 ``top_power_measure`` prints ``POWER checkpoint_cycles N``, from the last AXI write response
 before accept to ``pwr_accept``, and ``POWER restore_cycles N``, from the first cycle after
 reset to ``l2_ready``, and fails above the targets of 32,000 and 8,000 cycles.
@@ -388,6 +411,20 @@ a high word read one low after the low word wrapped shows as a step back of 2^32
 
 The write-hit, miss, read-hit and bypass checks of ``top_counters`` and ``top_masks`` do not
 use the event model. Their expected counts follow from the flows in the specification.
+
+Because the model of counter 15 starts at ``l2_ready`` and ``compare_counters`` compares absolute
+values, ``top_energy_small`` and ``top_counters`` also check that the writes of the
+initialization walk add nothing to counter 15. The banks make those writes outside the pipeline
+and report no access for them.
+
+``bank_bypass_writeback`` checks the bypass rule for WriteBacks in one bank. Core 0 stores 20
+lines with no usable way, so it holds them in M with no L2 copy. Every decision entry of the bank
+is then written dead, placement is switched to learned mode, and the lines are written back. The
+test models the bank's 4-bit bypass counter from the rule in the specification (every decision
+counts, and the one made at 15 allocates) and requires the counter, event 11 and the WriteBacks
+that reached memory to match it: 19 bypasses, one allocation and a count of 4. On the RTL
+before the WriteBack bypass counted as a decision, the test failed with a count of 0, no event
+11 and all 20 WriteBacks in memory.
 
 Migration at the top
 --------------------
