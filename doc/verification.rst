@@ -59,8 +59,9 @@ Testbenches
        operations back to back (``bank_maint_flush``), a refetch that waits for the busy entry
        (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
        request in replay (``bank_pwr_step_replay``), the eight-refusal bound of drain and
-       maintenance steps (``bank_pwr_drain_busy``, ``bank_bound_maint``) and the bypass count of
-       dead WriteBacks (``bank_bypass_writeback``)
+       maintenance steps (``bank_pwr_drain_busy``, ``bank_bound_maint``), the bypass count of
+       dead WriteBacks (``bank_bypass_writeback``) and read hits of a line poisoned by an RRESP
+       error (``bank_poison_hit``, a known issue)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its

@@ -1013,6 +1013,7 @@ module tb_bank #(
   `include "tb_bank_cover.svh"
   `include "tb_bank_bounds.svh"
   `include "tb_bank_counters.svh"
+  `include "tb_bank_poison.svh"
 
   // MAIN
   string test_name;

@@ -1010,6 +1010,7 @@
       "pwr_drain_busy": test_pwr_drain_busy();
       "bound_maint": test_bound_maint();
       "bypass_writeback": test_bypass_writeback();
+      "poison_hit": test_poison_hit();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();
