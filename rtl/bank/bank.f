@@ -36,6 +36,8 @@ rtl/bank/bt_bank.sv
 rtl/bank/bt_bank_checker.sv
 rtl/bank/bt_bank_copy_checker.sv
 rtl/bank/bt_bank_bind.sv
+rtl/bank/bt_bank_inq_checker.sv
+rtl/bank/bt_bank_inq_bind.sv
 rtl/bank/bt_bank_replay_checker.sv
 rtl/bank/bt_bank_replay_bind.sv
 rtl/bank/bt_mshr_checker.sv
