@@ -145,8 +145,58 @@ module bt_bank_replay_formal
   p_pick_awake :
   assert property (@(posedge clk) !rst_n || !pick_valid || (entry_valid[pick_index]
                    && u_replay.entry_awake[pick_index] && !replaying_q[pick_index]));
+
+  // REQUEST ROWS
+  // The RAM read of a cycle must be the row that the next cycle picks, and a row written in
+  // that cycle must come from the bypass register instead. The request data is left out of
+  // the proof, which was too slow with it, and is compared in simulation by the checker.
+  logic read_q;
+  logic [REPLAY_W-1:0] read_row_q;
+  logic insert_q;
+  logic [REPLAY_W-1:0] insert_row_q;
+
+  always_ff @(posedge clk) begin
+    read_q <= u_replay.ram_read;
+    read_row_q <= u_replay.next_pick[REPLAY_W-1:0];
+    insert_q <= u_replay.insert;
+    insert_row_q <= u_replay.insert_index;
+  end
+
+  p_no_row_clash :
+  assert property (@(posedge clk) !rst_n || !u_replay.ram_read || !u_replay.insert
+                   || u_replay.next_pick[REPLAY_W-1:0] != u_replay.insert_index);
+  p_read_row :
+  assert property (@(posedge clk) !rst_n || !pick_valid || u_replay.bypass_q
+                   || (read_q && read_row_q == pick_index));
+  p_bypass_row :
+  assert property (@(posedge clk) !rst_n || !pick_valid || !u_replay.bypass_q
+                   || (insert_q && insert_row_q == pick_index));
+
   p_not_passed :
   assert property (@(posedge clk) !rst_n || !waiting || !pick_valid || pick_index == watched
                    || older[pick_index][watched]);
+
+endmodule
+
+// Register-file wrapper for the proof: a flip-flop array with a registered, read-first port.
+module bt_ram_1r1w #(
+    parameter int DEPTH = 8,
+    parameter int WIDTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     rd_en_i,
+    input  logic [$clog2(DEPTH)-1:0] rd_addr_i,
+    output logic [        WIDTH-1:0] rd_data_o,
+    input  logic                     wr_en_i,
+    input  logic [$clog2(DEPTH)-1:0] wr_addr_i,
+    input  logic [        WIDTH-1:0] wr_data_i
+);
+
+  logic [DEPTH-1:0][WIDTH-1:0] mem;
+
+  always_ff @(posedge clk) begin
+    if (rd_en_i) rd_data_o <= mem[rd_addr_i];
+    if (wr_en_i) mem[wr_addr_i] <= wr_data_i;
+  end
 
 endmodule

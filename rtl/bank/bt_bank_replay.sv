@@ -30,17 +30,37 @@ module bt_bank_replay
     output logic [REPLAY_ENTRIES-1:0][   LINE_ADDR_W-1:0] entry_line,
     output logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older,
     output logic [        REPLAY_W:0]                     free_count,
-    output logic [REPLAY_ENTRIES-1:0]                     step_wait,  // behind a power step
+    output logic [REPLAY_ENTRIES-1:0]                     step_wait,         // behind a power step
     output logic                                          free_event_valid,
     output logic [      REPLAY_W-1:0]                     free_event_index
 );
 
-  bank_req_t [REPLAY_ENTRIES-1:0] request;
   blocker_t [REPLAY_ENTRIES-1:0] wait_on;
+  logic [REPLAY_ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
   logic [REPLAY_ENTRIES-1:0] entry_awake;
   logic [REPLAY_ENTRIES-1:0] inflight;
   logic [REPLAY_W-1:0] insert_index;
   logic insert_found;
+  logic insert;
+
+  assign insert = insert_valid && insert_found;
+
+  // The oldest awake entry replays first.
+  function automatic logic [REPLAY_W:0] oldest_ready(
+      input logic [REPLAY_ENTRIES-1:0] ready,
+      input logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] age);
+    logic [REPLAY_W:0] found;
+    found = '0;
+    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
+      logic oldest;
+      oldest = 1'b1;
+      for (int j = 0; j < REPLAY_ENTRIES; j++) begin
+        if (j != i && ready[j] && age[j][i]) oldest = 1'b0;
+      end
+      if (ready[i] && oldest) found = {1'b1, REPLAY_W'(i)};
+    end
+    return found;
+  endfunction
 
   // FREE ENTRY
   always_comb begin
@@ -56,38 +76,53 @@ module bt_bank_replay
     for (int i = 0; i < REPLAY_ENTRIES; i++) free_count += (REPLAY_W + 1)'(!entry_valid[i]);
   end
 
-  // PICK
-  // The oldest awake entry replays first.
+  // NEXT STATE
+  logic [REPLAY_ENTRIES-1:0] valid_next;
+  logic [REPLAY_ENTRIES-1:0] awake_next;
+  logic [REPLAY_ENTRIES-1:0] inflight_next;
+  logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older_next;
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick_index = '0;
+    valid_next = entry_valid;
+    awake_next = entry_awake;
+    inflight_next = inflight;
+    older_next = older;
+
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      logic candidate;
-      logic oldest;
-      candidate = entry_valid[i] && entry_awake[i] && !inflight[i];
-      oldest = 1'b1;
-      for (int j = 0; j < REPLAY_ENTRIES; j++) begin
-        if (j != i && entry_valid[j] && entry_awake[j] && !inflight[j] && older[j][i]) begin
-          oldest = 1'b0;
+      if (entry_valid[i] && !entry_awake[i]) begin
+        if (released(
+                wait_on[i], releases
+            ) || (wait_on[i].kind == BLOCK_WRITE && write_done(
+                wait_on[i].id, write_done_count
+            ))) begin
+          awake_next[i] = 1'b1;
         end
       end
-      if (candidate && oldest) begin
-        pick_valid = 1'b1;
-        pick_index = REPLAY_W'(i);
+    end
+
+    if (pick_take) inflight_next[pick_index] = 1'b1;
+
+    if (update_valid) begin
+      inflight_next[update_index] = 1'b0;
+      awake_next[update_index] = awake || released(blocker, releases);
+    end
+
+    if (free_valid) begin
+      valid_next[update_index] = 1'b0;
+      inflight_next[update_index] = 1'b0;
+      for (int j = 0; j < REPLAY_ENTRIES; j++) older_next[j][update_index] = 1'b0;
+    end
+
+    if (insert) begin
+      valid_next[insert_index] = 1'b1;
+      awake_next[insert_index] = awake || released(blocker, releases);
+      inflight_next[insert_index] = 1'b0;
+      for (int j = 0; j < REPLAY_ENTRIES; j++) begin
+        older_next[j][insert_index] = entry_valid[j] && !(free_valid && update_index == REPLAY_W'(j));
+        older_next[insert_index][j] = 1'b0;
       end
     end
-    pick_req = request[pick_index];
   end
-
-  always_comb begin
-    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-      entry_line[i] = request[i].addr[ADDR_W-1:OFFSET_W];
-      step_wait[i]  = entry_valid[i] && !entry_awake[i] && wait_on[i].kind == BLOCK_STEP;
-    end
-  end
-
-  assign free_event_valid = free_valid;
-  assign free_event_index = update_index;
 
   // STATE
   always_ff @(posedge clk) begin
@@ -97,49 +132,67 @@ module bt_bank_replay
       inflight <= '0;
       older <= '0;
     end else begin
-      for (int i = 0; i < REPLAY_ENTRIES; i++) begin
-        if (entry_valid[i] && !entry_awake[i]) begin
-          if (released(
-                  wait_on[i], releases
-              ) || (wait_on[i].kind == BLOCK_WRITE && write_done(
-                  wait_on[i].id, write_done_count
-              ))) begin
-            entry_awake[i] <= 1'b1;
-          end
-        end
-      end
-
-      if (pick_take) inflight[pick_index] <= 1'b1;
-
-      if (update_valid) begin
-        inflight[update_index] <= 1'b0;
-        entry_awake[update_index] <= awake || released(blocker, releases);
-      end
-
-      if (free_valid) begin
-        entry_valid[update_index] <= 1'b0;
-        inflight[update_index] <= 1'b0;
-        for (int j = 0; j < REPLAY_ENTRIES; j++) older[j][update_index] <= 1'b0;
-      end
-
-      if (insert_valid && insert_found) begin
-        entry_valid[insert_index] <= 1'b1;
-        entry_awake[insert_index] <= awake || released(blocker, releases);
-        inflight[insert_index] <= 1'b0;
-        for (int j = 0; j < REPLAY_ENTRIES; j++) begin
-          older[j][insert_index] <= entry_valid[j] && !(free_valid && update_index == REPLAY_W'(j));
-          older[insert_index][j] <= 1'b0;
-        end
-      end
+      entry_valid <= valid_next;
+      entry_awake <= awake_next;
+      inflight <= inflight_next;
+      older <= older_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (update_valid) wait_on[update_index] <= blocker;
-    if (insert_valid && insert_found) begin
-      request[insert_index] <= insert_req;
+    if (insert) begin
       wait_on[insert_index] <= blocker;
+      line_q[insert_index]  <= insert_req.addr[ADDR_W-1:OFFSET_W];
     end
   end
+
+  // PICK
+  assign {pick_valid, pick_index} = oldest_ready(entry_valid & entry_awake & ~inflight, older);
+
+  always_comb begin
+    for (int i = 0; i < REPLAY_ENTRIES; i++) begin
+      step_wait[i] = entry_valid[i] && !entry_awake[i] && wait_on[i].kind == BLOCK_STEP;
+    end
+  end
+
+  assign entry_line = line_q;
+  assign free_event_valid = free_valid;
+  assign free_event_index = update_index;
+
+  // REQUEST RAM
+  // The picked request must be there in the cycle of its pick, so the RAM reads the entry that
+  // the next state will pick. A request inserted in the cycle that reads it is not in the RAM
+  // yet, and is taken from a bypass register instead.
+  logic [REPLAY_W:0] next_pick;
+  logic bypass;
+  logic bypass_q;
+  logic ram_read;
+  bank_req_t bypass_req_q;
+  bank_req_t ram_req;
+
+  assign next_pick = oldest_ready(valid_next & awake_next & ~inflight_next, older_next);
+  assign bypass = insert && next_pick == {1'b1, insert_index};
+  assign ram_read = next_pick[REPLAY_W] && !bypass;
+
+  always_ff @(posedge clk) begin
+    bypass_q <= bypass;
+    if (bypass) bypass_req_q <= insert_req;
+  end
+
+  bt_ram_1r1w #(
+      .DEPTH(REPLAY_ENTRIES),
+      .WIDTH($bits(bank_req_t))
+  ) u_request (
+      .clk      (clk),
+      .rd_en_i  (ram_read),
+      .rd_addr_i(next_pick[REPLAY_W-1:0]),
+      .rd_data_o(ram_req),
+      .wr_en_i  (insert),
+      .wr_addr_i(insert_index),
+      .wr_data_i(insert_req)
+  );
+
+  assign pick_req = bypass_q ? bypass_req_q : ram_req;
 
 endmodule

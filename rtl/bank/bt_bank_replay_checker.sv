@@ -4,15 +4,22 @@ module bt_bank_replay_checker
   import bt_pkg::*;
   import bt_bank_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic [REPLAY_ENTRIES-1:0]                     entry_valid,
-    input logic [REPLAY_ENTRIES-1:0]                     entry_awake,
-    input logic [REPLAY_ENTRIES-1:0]                     inflight,
-    input logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older,
-    input logic                                          pick_valid,
-    input logic [      REPLAY_W-1:0]                     pick_index,
-    input logic                                          pick_take
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic      [REPLAY_ENTRIES-1:0]                     entry_valid,
+    input logic      [REPLAY_ENTRIES-1:0]                     entry_awake,
+    input logic      [REPLAY_ENTRIES-1:0]                     inflight,
+    input logic      [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older,
+    input logic                                               pick_valid,
+    input logic      [      REPLAY_W-1:0]                     pick_index,
+    input logic                                               pick_take,
+    input bank_req_t                                          pick_req,
+    input logic                                               insert,
+    input logic      [      REPLAY_W-1:0]                     insert_index,
+    input bank_req_t                                          insert_req,
+    input logic      [REPLAY_ENTRIES-1:0][   LINE_ADDR_W-1:0] entry_line,
+    input logic                                               ram_read,
+    input logic      [      REPLAY_W-1:0]                     ram_read_row
 );
 
   default clocking @(posedge clk);
@@ -69,6 +76,29 @@ module bt_bank_replay_checker
   a_take_offered :
   assert property (pick_take |-> pick_valid)
   else $error("replay: replay taken while none was offered");
+
+  // REQUESTS
+  // A flip-flop copy of every inserted request, against the RAM read and its bypass.
+  bank_req_t [REPLAY_ENTRIES-1:0] copy;
+
+  always_ff @(posedge clk) begin
+    if (insert) copy[insert_index] <= insert_req;
+  end
+
+  a_pick_request :
+  assert property (pick_valid |-> pick_req == copy[pick_index])
+  else $error("replay: offered entry %0d does not carry its inserted request", pick_index);
+
+  for (genvar i = 0; i < REPLAY_ENTRIES; i++) begin : g_line
+    a_entry_line :
+    assert property (entry_valid[i] |-> entry_line[i] == copy[i].addr[ADDR_W-1:OFFSET_W])
+    else $error("replay: entry %0d line does not match its request", i);
+  end
+
+  // The register-file macros leave a read and a write of one row in one cycle undefined.
+  a_ram_rows :
+  assert property (ram_read && insert |-> ram_read_row != insert_index)
+  else $error("replay: request row %0d read and written in one cycle", insert_index);
 
 endmodule
 `endif
