@@ -1130,8 +1130,10 @@ The fakeram macros return the old row on a write, so in the synthesis view a wri
 of the last read changes ``rdata_o``. Read data is therefore only defined from the cycle after
 its read until the next access, which is how the bank arrays and the AXI store take it. The
 register files are not specified for a read and a write of one row in the same cycle, so
-read-first holds only in the model and in the flip-flop view. The one 1R1W array of the design
-(the decision copy) is in flip-flops, so no design array depends on it.
+read-first holds only in the model and in the flip-flop view. The two 1R1W arrays in macros
+(input queue and replay requests) never read and write one row in the same cycle, which their
+bound checkers assert (``a_ram_rows`` in ``bt_bank_inq_checker`` and
+``bt_bank_replay_checker``).
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
 model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
@@ -1214,14 +1216,27 @@ not counted from an elaborated design.
      - 1 x 12 fakeram_64x22
 
 The way states, ages and snoop-filter rows are interleaved over four single-port RAMs by the
-two low bits of the set (``bt_bank_rows``). The decision copy is the one 1R1W array left, and it
-is small enough for flip-flops.
+two low bits of the set (``bt_bank_rows``). The decision copy is small enough for flip-flops.
+
+The input queue of a core keeps its two oldest requests in a head and a next register, so P0
+sees every core's head in every cycle, and an arriving request still goes straight to P0 when
+its queue is empty. Later requests are written once into the core's ring of four rows in the
+queue RAM, at most two of them at a time, so the row read and the row written in one cycle
+always differ. When a head leaves with more than two requests queued, the oldest RAM row is
+read, and in the next cycle its request serves as the next entry from the read port. At most
+one head leaves per cycle, so one read port serves all four cores.
+
+The replay buffer must offer its picked request in the cycle of the pick. It computes the pick
+of the next cycle from the next state of its entries and reads that row one cycle ahead. A
+request that is inserted in the cycle in which it becomes the next pick is not yet in the RAM,
+so it is taken from a one-entry bypass register. The line of every entry is kept in flip-flops
+as well, for the P1 matches.
 
 Flip-flop arrays
 ~~~~~~~~~~~~~~~~
 
-These registers hold more than 4,096 bits and stay in flip-flops. Sizes are per instance and
-there is one instance per bank.
+These registers hold more than 4,096 bits and stay in flip-flops. Sizes are per instance, and
+there is one instance per bank unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1229,14 +1244,16 @@ there is one instance per bank.
    * - array
      - size
      - why flip-flops
-   * - input queues (``bt_bank_inq``, ``queue``)
-     - 4 cores x 4 x 583 = 9,328
-     - each core's queue is its own FIFO of 2,332 bits, and all four heads are read in every
-       cycle for the round-robin request choice
    * - egress streams (``bt_bank_egress``, ``entry``)
      - 4 cores x 4 x 565 = 9,040
      - each core's stream is 2,260 bits, all four heads are read in every cycle, and MRAM data
        fills the data field of a slot after the entry was written
+   * - ingress staging (``bt_ingress_egress``, four ``bt_flop_fifo``), one instance per core
+     - 4 banks x 2 x 565 = 4,520
+     - all four banks can push a message to the core in the same cycle, and a register-file
+       RAM has one write port, so a RAM would take one bank's message per cycle. Each bank's
+       part is 1,130 bits. 25,337 to 26,445 cells per core with the response line register
+       (``make synth-flow SYNTH_TOP=bt_ingress``)
    * - MRAM write queue data (``bt_mramc``, ``wq_data_q``)
      - 16 x 533 = 8,528
      - read in one cycle for the issue head, a read hit and a retirement, and merged by later
@@ -1245,10 +1262,11 @@ there is one instance per bank.
      - 16 x 533 = 8,528
      - written from the write queue or the array and read for the decoder and for forwarding in
        the same cycle
-   * - replay buffer (``bt_bank_replay``, ``request``)
-     - 8 x 583 = 4,664
-     - the picked entry is read combinationally in the cycle of its pick. The line data part
-       alone is 4,096 bits.
+
+The input queues and the replay requests have moved into register-file macros (see above).
+What stays of them in flip-flops is split by reader: the head and next registers of each core
+(2 x 583 bits, read by P0 and by the core's own queue), the snoop-response queue (2 x 521), the
+replay bypass register (583) and the kept lines of the replay entries (8 x 34).
 
 The MSHR line buffers (``bt_bank``, 8 x 512), the eviction buffers (``bt_mshr``, 8 x 512) and
 the AXI write line buffers (``bt_axi_write``, 4 banks x 2 x 512) hold exactly 4,096 bits each
@@ -1327,10 +1345,16 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - -57.3 ps as synthesized, buffered not measured
      - an MSHR entry to the P0 pass ``p0``, port to port
    * - ``bt_bank_inq``
-     - 55,656
-     - 7,829.3
-     - +643.1 ps, +643.1 ps (+632.8 ps before the entry write stopped waiting for the pop)
-     - ``req`` to ``head_valid``
+     - 39,788, was 55,656
+     - 6,131.9, was 7,829.3
+     - +342.4 ps, +342.4 ps (+643.1 ps with the whole queue in flip-flops)
+     - ``req`` to ``head``, port to port. Hold -41.1 ps at the RAM tiles
+   * - ``bt_bank_replay``
+     - 6,026, was 22,326
+     - 1,894.7, was 3,384.3
+     - -68.8 ps, +44.2 ps
+     - ``releases`` through the next-state pick to the address of every RAM tile. Hold
+       -42.2 ps at the RAM tiles
 
 The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
 P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
@@ -1340,10 +1364,15 @@ twice, for both values of the filter presence bit, and picked the result late. I
 slack worse (-1,371.8 ps, from a way match through the doubled victim choice to
 ``sram_valid``) and was taken out again. That run also carried the registered error-log tag,
 whose worst path was then -796.9 ps. ``bt_bank_inq`` writes an arriving request
-at the write pointer whether or not P0 takes it in the same cycle, so the late pop from P0
-selection no longer reaches the 9,328 bits of queue entries. The tag SECDED decode in
-``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed together, because
-the ``bt_bank_pipe`` run that holds both did not finish.
+into its RAM ring whether or not P0 takes it in the same cycle, so the late pop from P0
+selection reaches only the pointers, the head and next registers and the RAM read. The replay
+buffer reads its RAM at the pick of the next cycle, so the releases and the P4 result reach the
+RAM address through the whole pick (17 levels as synthesized). The figures for
+``bt_bank_inq`` and ``bt_bank_replay`` with their RAMs come from ``make synth
+SYNTH_TOP=bt_bank_inq`` and ``make synth SYNTH_TOP=bt_bank_replay`` on the tree of the change.
+The earlier replay buffer had a cell count (``make synth-flow``) and no timing run. The tag
+SECDED decode in ``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed
+together, because the ``bt_bank_pipe`` run that holds both did not finish.
 
 The units outside the bank and the RAM views were synthesized on their own
 (``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
@@ -1477,15 +1506,63 @@ Inside a bank, the unit runs give the following.
      - 57,932
      - the tile row gating of the tag and SRAM data RAM views and the SECDED decoders
    * - ``bt_bank_inq``
-     - 55,656
-     - the four input queues (9,328 bits of flip-flops) and their head multiplexers
+     - 39,788, was 55,656
+     - the head and next registers of the four cores (4,664 bits) with their input multiplexers
+       and the arrival bypass, the snoop-response queue and a RAM of 13 register-file tiles
+   * - ``bt_bank_replay``
+     - 6,026, was 22,326
+     - the age matrix and pick, the blockers, the kept lines, the bypass register and a RAM of
+       13 register-file tiles
    * - ``bt_bank_select``, ``bt_migrate``, ``bt_bank_match``
      - 17,556, 15,932 and 10,400
      - P0 selection, the migration engine, the P1 matches and P2 compares
    * - the rest
-     - about 190,000
-     - egress streams, MSHRs and eviction buffers, replay buffer, refetch, snoop filter, stage
-       registers, reports and the joins, without unit figures yet
+     - about 168,000
+     - egress streams, MSHRs and eviction buffers, refetch, snoop filter, stage registers,
+       reports and the joins, without unit figures yet
+
+The unit run of the ingress (``make synth-flow SYNTH_TOP=bt_ingress``) gives 226,643 cells,
+split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the ingress
+     - cells
+     - what takes the cells
+   * - ``bt_ingress_egress``, four
+     - 25,337 to 26,445 each, 103,938 in all
+     - per core, the staging queues (two messages of 565 bits for each bank), the response
+       line register and the two bank arbiters, 5,116 flip-flops each
+   * - ``bt_ingress`` itself
+     - 56,298
+     - the request crossbar (eight request slots and four prefetches into each bank's 583-bit
+       request register), the snoop-response crossbar (four queue heads into each bank's
+       521-bit register), credits and arbiters, 4,500 flip-flops
+   * - ``bt_ingress_srsp_port``, four
+     - 7,107 or 7,108 each, 28,430 in all
+     - beat collection and a two-entry queue of 523 bits
+   * - ``bt_ingress_req_port``, four
+     - 5,862 or 5,863 each, 23,451 in all
+     - beat collection and two request slots of 585 bits
+   * - ``bt_ingress_prefetch``, four
+     - 3,564 to 3,654 each, 14,526 in all
+     - stream tables and the trigger and update stages
+
+No register array of the ingress holds more than 4,096 bits behind one write port, so none of it
+moves into a RAM. The largest is the staging of ``bt_ingress_egress`` (4,520 bits per core),
+which stays in flip-flops for the reason given in "Flip-flop arrays". The request crossbar holds
+no array. ``head_req`` (4,664 bits) is the view of the four cores' slot registers of 1,170 bits
+each, and its cells are the multiplexers into the four bank registers. A sent slot is not
+rewritten before the end of the next cycle, so registering only the grant and reading the slot
+in the next cycle would save the bank registers and their hold multiplexers (about 7,000
+cells). It would put an eight-way multiplexer in front of the bank's arrival bypass into P0
+selection, whose unit run already has -57.3 ps, and it was not done.
+
+The bank figure of 764,135 cells comes from the full-size run, made before the input queues and
+the replay requests moved into register-file RAMs. By the unit runs above, the two take
+32,168 cells fewer per bank (15,868 and 16,300), about 128,700 in the block, for 26 macros per
+bank.
 
 The MRAM controllers and the tag-shadow engines hold half of the block's cells, far more than
 their function needs. Both keep arrays of a few thousand bits in flip-flops, and each such array
@@ -1493,8 +1570,8 @@ is read through several wide multiplexers in the same cycle. They are the first 
 a cut. The check bits of a tag-shadow slot (4,053 bits) now sit in macros like its data words,
 which took ``bt_pwr_shadow`` from 158,372 to 73,770 cells in unit synthesis (``make synth-flow
 SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The write queue data can move
-to a single-port RAM with a one-entry bypass for the head, which is not done yet. The input queues and egress streams keep their flip-flops for the reasons given in
-"Flip-flop arrays".
+to a single-port RAM with a one-entry bypass for the head, which is not done yet. The egress
+streams keep their flip-flops for the reason given in "Flip-flop arrays".
 
 Boundary timing
 ---------------

@@ -840,7 +840,9 @@ with four rows.
      - ``bt_bank_replay``
      - entries are counted in and out, the age order is strict and total, an awake entry is
        always offered and only older entries pass it, and no entry becomes older than a
-       waiting one
+       waiting one. The request of the pick comes from the RAM row read in the cycle before,
+       or from the bypass register when its row was written in that cycle, and no row is read
+       and written in one cycle
      - k-induction, k = 2
      - 300 s
    * - ``bank_egress_order``
@@ -907,7 +909,10 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
 * The egress harnesses number the messages in their ID and line fields, which the units only
   copy, and hold the line data at zero.
 * ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
-  a replayed pass once.
+  a replayed pass once. The harness replaces the register-file wrapper with a flip-flop array
+  of the same port timing, and the request data is held at zero. The proof covers which row
+  feeds the pick, not the data, because it did not finish in 300 s with the 583-bit requests
+  in it. The data is compared in simulation by ``a_pick_request``.
 * The MRAM proofs replace the macro with a timing model (one read every two cycles, a
   13-cycle read, a 40-cycle write) whose read data and verify result are free. The read side
   issues only to a free macro and counts at most 16 reads ahead of an aged command. Once the
@@ -961,7 +966,10 @@ carries them:
   ``bt_bank_checker``;
 * the bank order of both channels and the grant bound of their two arbiters in
   ``bt_ingress_egress_checker``;
-* the replay age order and the pick in ``bt_bank_replay_checker``;
+* the replay age order, the pick, the request it offers and the RAM row rule in
+  ``bt_bank_replay_checker``;
+* the order of the input queues against a flip-flop copy of every queue, and the RAM row rule,
+  in ``bt_bank_inq_checker``;
 * the MSHR read hazard in ``bt_mshr_checker``;
 * the write-once properties and the write bound of each sub-array engine in
   ``bt_mramc_subarray_write_checker``;
@@ -1030,7 +1038,10 @@ A fault that is not caught, or whose run ends in an error or a time-out, fails t
 All eleven faults were caught in 270 s on the same machine. ``F9`` (a command that never ages)
 is caught by the helper assertion that bounds the command's age, within 30 cycles, and ``F11``
 (a command that does not age while reads wait) by the budget assertion of the write bound.
-``F10`` is mutant M14.
+``F10`` is mutant M14. ``F12`` (a replay bypass that is never taken) came with the replay
+RAM, after that run. ``make formal-faults PROOFS=bank_replay`` caught ``F6`` and ``F12`` in
+4 s, and ``make formal PROOFS=bank_replay`` passed in 29 s. The other proofs and faults were
+not rerun.
 
 Each new simulation assertion should be shown to fire against a deliberate test bug planted in
 a copy of the tree, never in the product, with one test run on the copy. The table gives the
@@ -1074,6 +1085,48 @@ The two bank faults were not run, because a bank testbench build took 63 minutes
 shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
 fire. The other assertions of the new checkers have no planted fault of their own. The copies
 were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
+
+The input queue and replay checkers were shown to fire with small throwaway testbenches
+instead, which are not part of the tree. Each drove one copy of the unit alone for 20,000 or
+30,000 cycles of random traffic under the unit's contract (credits of four per core and at
+most one pop per cycle for ``bt_bank_inq``, the P0 and P4 rules of the ``bank_replay``
+harness for ``bt_bank_replay``), with the checker bound. The unchanged units ran without an
+assertion failing. Two faults were planted in the driver rather than the unit, because the
+properties they test are about the unit's neighbours.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - planted fault
+     - result
+   * - ``bt_bank_inq_checker.a_head``
+     - the request read from the RAM is never marked as the next entry
+     - fired (core 3)
+   * - ``bt_bank_inq_checker.a_head_valid``
+     - ``head_valid`` ignores an arriving request
+     - fired (core 0)
+   * - ``bt_bank_inq_checker.a_ram_rows``
+     - a refill reads the row at the core's write pointer
+     - fired 8 times, beside ``a_head``
+   * - ``bt_bank_inq_checker.a_no_overflow``
+     - the driver sends without a credit
+     - fired
+   * - ``bt_bank_inq_checker.a_pop_valid``
+     - the driver pops an empty queue
+     - fired
+   * - ``bt_bank_replay_checker.a_pick_request``
+     - the offered request always comes from the RAM port, never from the bypass register
+     - fired (entry 0)
+   * - ``bt_bank_replay_checker.a_pick_request``
+     - the RAM reads the row of the current pick rather than the next
+     - fired
+   * - ``bt_bank_replay_checker.a_ram_rows``
+     - the bypass is never taken (formal fault ``F12``)
+     - fired, beside ``a_pick_request``
+   * - ``bt_bank_replay_checker.a_entry_line``
+     - the kept line of an entry is taken one address bit too low
+     - fired (entry 0)
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the

@@ -137,19 +137,22 @@ The energy figures come from `make test TESTS="energy_read_heavy energy_write_he
 
 ### Synthesis
 
-Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on ASAP7 at 2,083 ps, setup at the slow corner and hold at the fast corner, before placement, with 30% of the period on every port. `repair_design` added no cells in any unit run, so the slack after buffering equals the slack as synthesized. The tree column is the commit each run was made on.
+Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on ASAP7 at 2,083 ps, setup at the slow corner and hold at the fast corner, before placement, with 30% of the period on every port. `repair_design` added no cells in any unit run. The slack after buffering equals the slack as synthesized except for `bt_bank_replay`. The tree column is the commit each run was made on.
 
 | Unit | Cells | Area (um2) | Worst setup slack | Worst hold slack | Tree |
 | --- | --- | --- | --- | --- | --- |
 | `bt_bank_decision` (P3) | 72,075 | 8,334.8 | -1,215.4 ps | not reported | 495dc29 |
 | `bt_bank_match` (P1, P2) | 10,400 | 1,325.6 | -183.7 ps | -12.2 ps | 495dc29 |
 | `bt_bank_arrays` | 57,932 | 146,644.4 | +52.0 ps | -23.6 ps | 495dc29 |
-| `bt_bank_inq` | 55,656 | 7,829.3 | +643.1 ps | not reported | 495dc29 |
+| `bt_bank_inq`, queue RAM | 39,788 | 6,131.9 | +342.4 ps | -41.1 ps | 97a0bee |
+| `bt_bank_inq`, whole queue in flip-flops | 55,656 | 7,829.3 | +643.1 ps | not reported | 495dc29 |
+| `bt_bank_replay`, request RAM | 6,026 | 1,894.7 | -68.8 ps, +44.2 ps after `repair_design` (no cells added) | -42.2 ps | 172ea45 |
+| `bt_bank_replay`, requests in flip-flops | 22,326 | 3,384.3 | not timed (`make synth-flow` only) | not timed | 97a0bee |
 | `bt_bank_select` (P0) | 17,556 | 1,786.2 | -57.3 ps (buffered run not made) | not reported | 31c69b6 |
 | `bt_mramc` | 343,959 | 315,302.2 | +313.6 ps | +15.6 ps | 4771a0d |
 | `bt_pwr_shadow` | 158,372 | 44,990.9 | +803.5 ps | -2.0 ps | 4771a0d |
 | `bt_pwr_shadow`, check bits in macros | 73,770 | 34,426.1 | not timed (`make synth-flow` only) | not timed | c6de24a |
-| `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d |
+| `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d, cells again on 97a0bee |
 | `bt_axi` | 37,000 | 6,223.1 | +533.8 ps | -42.2 ps | 4771a0d |
 | `bt_migrate` | 15,932 | 2,095.5 | +342.5 ps | +10.2 ps | 4771a0d |
 | `bt_place` | 32,342 | 7,475.8 | +156.8 ps | -5.5 ps | 4771a0d |
@@ -174,12 +177,12 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `mshr_evictions` | `bt_mshr` | eviction and awaiting-write entries are neither lost nor duplicated, a watched eviction is written and answered once | k-induction, k = 3 |
 | `mshr_read_hazard` | `bt_mshr`, both halves at full size | the read hazard is set exactly when a valid eviction or awaiting-write entry holds the read candidate's line, and a memory read starts only for that candidate with no such entry | k-induction, k = 4 |
 | `bank_filter_exclusive` | `bt_bank_decide`, 16 sets | the filter row written by a P3 decision gives an exclusive entry at most one holder, and E goes only to the sole holder | k-induction with Bitwuzla, k = 1 |
-| `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it | k-induction, k = 2 |
+| `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it, and the pick is fed by the RAM row read one cycle ahead or by the bypass register | k-induction, k = 2 |
 | `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
 | `mramc_write` | `bt_mramc_subarray`, four rows, macro timing model | an entry starts only when the engine is free and finishes once, and is freed only after one verified write or a compare that found no changed word | pdr |
 | `mramc_write_bound` | the same | with no restart and no verify failure, an attempt started at any time leaves within 154 cycles of its start under a read stream to its sub-array, and the finishing entry is the one that started | k-induction, k = 2 |
 
-`make formal` passed all ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal-faults` plants eleven deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units, and each was found (270 s). The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
+`make formal` passed all ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal-faults` plants twelve deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units. The first eleven were each found (270 s), and `F12`, added with the replay RAM, was found with `F6` in a run of the `bank_replay` faults alone. The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
 
 ### Coverage
 
@@ -256,10 +259,10 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_place` | `bt_flop_fifo`, `bt_place`, `bt_place_slice`, `bt_place_terms`, `bt_place_update`, `bt_place_xbar`, `bt_ram_sp`, `bt_ram_sp_macro`, `bt_rr_arbiter` |
 | `bt_pwr` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_flop_fifo`, `bt_mram_macro`, `bt_mram_sram`, `bt_pwr`, `bt_pwr_crc32`, `bt_pwr_gate`, `bt_pwr_pair`, `bt_pwr_shadow`, `bt_pwr_shadow_checkpoint`, `bt_pwr_shadow_restore`, `bt_pwr_slot`, `bt_pwr_walk`, `bt_ram_sp` |
 | `bt_bank_glue` | `bt_bank`, `bt_bank_activity` |
-| `bt_bank_inq` | `bt_bank_inq` |
+| `bt_bank_inq` | `bt_bank_inq`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_reports` | `bt_bank_errors`, `bt_bank_reports`, `bt_ecc_scrub` |
 | `bt_bank_power` | `bt_bank_power` |
-| `bt_bank_replay` | `bt_bank_replay` |
+| `bt_bank_replay` | `bt_bank_replay`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_select` | `bt_bank_select` |
 | `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_sp` |
 | `bt_bank_data_glue` | `bt_bank_data` |
@@ -308,8 +311,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - A core's request port stops accepting when both of its request slots wait for credits.
 - In the predictor, events to different entries of one parity in one slice train at half rate (one event every two cycles), and a PRED_INDEX write pauses event issue for a few cycles.
 - With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line.
-- Five arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the input queues (9,328 bits), the egress entries (9,040), the MRAM write-queue data (8,528), the MRAM read-slot data (8,528) and the replay requests (4,664). `doc/architecture.rst` gives the reasons.
-- The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the only 1R1W array of the design is in flip-flops, where read-first holds), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
+- Three arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the egress entries (9,040 bits), the MRAM write-queue data (8,528) and the MRAM read-slot data (8,528). The ingress staging of each core (4,520 bits) stays in flip-flops because four banks can write it in one cycle. `doc/architecture.rst` gives the reasons. The input queues and the replay requests are in register-file RAMs.
+- The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the input queue and replay RAMs never read and write one row in the same cycle, which their checkers assert), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration. The scrub against dirty back-invalidation answers runs with two requesters, but the model returns MRAM reads as of their service, so it shows that race for the SRAM way only, and the two-requester back-invalidation run leaves out dirty answers, because its liveness check did not finish within five minutes with them. `make model` has not run whole on these models.
 - A name declared in an included bank test file can still hide one of the names `tb_bank` imports from its package without a build error. Verilator `-Wall` and slang report it, but `make lint` lints only the shipped build. The memory model's controls are written with the package name and can no longer be hidden.
