@@ -1079,15 +1079,30 @@ faults and what the run on the copy showed.
    * - ``a_pick_oldest``
      - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
      - ``bank_random16_seed11``
-     - not run
+     - fired first, at time 10730 (entry 2)
+   * - ``a_pick_request``
+     - ``bt_bank_replay`` never takes the offered request from its bypass register
+     - ``bank_random16_seed11``
+     - fired first, at time 11810 (entry 1)
+   * - ``bt_bank_inq_checker.a_head``
+     - ``bt_bank_inq`` never marks the request read from its RAM as the next entry
+     - ``bank_random16_seed11``
+     - fired first, at time 10560 (core 0)
+   * - ``bt_bank_inq_checker.a_ram_rows``
+     - a refill of ``bt_bank_inq`` reads the row at the core's write pointer
+     - ``bank_random16_seed11``
+     - not fired. ``a_head`` fired first, at time 10560, and a rerun with the error limit
+       raised ended at the testbench's own check before ``a_ram_rows`` fired
 
-The two bank faults were not run, because a bank testbench build took 63 minutes on the
-shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
-fire. The other assertions of the new checkers have no planted fault of their own. The copies
+The MSHR fault was not run, because a bank testbench build took 63 minutes on the shared
+machine at the time, so ``bt_mshr_checker`` is not yet shown to fire. The replay and input
+queue faults were run later, when a build took under two minutes from the compiler cache. The
+other assertions of the new checkers have no planted fault of their own in the bank
+testbench. The copies
 were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
 
-The input queue and replay checkers were shown to fire with small throwaway testbenches
-instead, which are not part of the tree. Each drove one copy of the unit alone for 20,000 or
+Every assertion of the input queue and replay checkers was also shown to fire with small
+throwaway testbenches, which are not part of the tree. Each drove one copy of the unit alone for 20,000 or
 30,000 cycles of random traffic under the unit's contract (credits of four per core and at
 most one pop per cycle for ``bt_bank_inq``, the P0 and P4 rules of the ``bank_replay``
 harness for ``bt_bank_replay``), with the checker bound. The unchanged units ran without an
