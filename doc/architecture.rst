@@ -1232,6 +1232,11 @@ request that is inserted in the cycle in which it becomes the next pick is not y
 so it is taken from a one-entry bypass register. The line of every entry is kept in flip-flops
 as well, for the P1 matches.
 
+Both units offer the same heads and the same pick in every cycle as the flip-flop versions
+before them. ``top_latency``, ``top_bandwidth_misses``, ``top_bandwidth_rmw`` and
+``top_bandwidth_misses_dirty`` (``make test``) print the same log, cycle counts and bandwidth
+figures included, on the tree before the change (c16c9f3) and with both RAMs.
+
 Flip-flop arrays
 ~~~~~~~~~~~~~~~~
 
