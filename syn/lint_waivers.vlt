@@ -16,3 +16,8 @@ lint_off -rule PROCASSINIT -file "*dv/models/bt_mram_inject_pkg.sv"
 
 // Units linted alone through a flat wrapper do not use the MRAM model's injection controls.
 lint_off -rule UNUSEDSIGNAL -file "*dv/models/bt_mram_inject_pkg.sv"
+
+// The bank and three of its submodules each define their own set helpers. Verilator inlines the
+// submodules into the one bank module that bt_l2 instantiates four times, and then reports the
+// helpers as hidden by each other.
+lint_off -rule VARHIDDEN -file "*rtl/bank/bt_bank_*.sv" -match "*set_of'"

@@ -86,12 +86,12 @@ module tb_bank #(
   end
 
   bt_bank #(
-      .BANK(BANK),
       .SETS(SETS)
   ) dut (
       .clk     (bank_clk),
       .clk_free(clk),
       .rst_n   (rst_n),
+      .bank_id (BANK_W'(BANK)),
       .port_if (port_if.bank),
       .mem_if  (mem_if.bank),
       .place_if(place_if.bank),

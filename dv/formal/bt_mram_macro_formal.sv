@@ -2,11 +2,11 @@
 module bt_mram_macro
   import bt_pkg::*;
 #(
-    parameter int ROWS = 3072,
-    parameter int INSTANCE = 0
+    parameter int ROWS = 3072
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic [             5:0] instance_id,  // unused by the proofs
     input  logic                    cmd_valid_i,
     input  logic                    cmd_write_i,
     input  logic [$clog2(ROWS)-1:0] cmd_row_i,

@@ -41,13 +41,13 @@ module bt_mramc_subarray_formal
   logic [3:0] active_entry;
 
   bt_mramc_subarray #(
-      .ROWS    (4),
-      .INSTANCE(0),
-      .ENTRY_W (4),
-      .SLOT_W  (4)
+      .ROWS   (4),
+      .ENTRY_W(4),
+      .SLOT_W (4)
   ) u_subarray (
       .clk            (clk),
       .rst_n          (rst_n),
+      .instance_id    ('0),
       .read_issue_i   (read_issue),
       .read_row_i     (read_row),
       .read_slot_i    (read_slot),

@@ -3,13 +3,13 @@ module bt_mram_array
   import bt_pkg::*;
 #(
     parameter int ROWS = 3072,
-    parameter int INSTANCE = 0,
     parameter int READ_LATENCY = 13,
     parameter int READ_INTERVAL = 2,
     parameter int WRITE_CYCLES = 40
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic [             5:0] instance_id,  // index of the test controls
     input  logic                    cmd_valid_i,
     input  logic                    cmd_write_i,
     input  logic [$clog2(ROWS)-1:0] cmd_row_i,
@@ -94,11 +94,12 @@ module bt_mram_array
     fail = 1'b0;
     read_flip = '0;
 `ifndef SYNTHESIS
-    if (flip_row_request[INSTANCE]) begin
-      memory[flip_row_index[INSTANCE]] = memory[flip_row_index[INSTANCE]] ^ flip_row_mask[INSTANCE];
-      flip_row_request[INSTANCE] = 1'b0;
+    if (flip_row_request[instance_id]) begin
+      memory[flip_row_index[instance_id]] =
+          memory[flip_row_index[instance_id]] ^ flip_row_mask[instance_id];
+      flip_row_request[instance_id] = 1'b0;
     end
-    read_flip = flip_read_mask[INSTANCE];
+    read_flip = flip_read_mask[instance_id];
 `endif
 
     if (!rst_n) begin
@@ -116,8 +117,8 @@ module bt_mram_array
       wr_fail_o <= 1'b0;
     end else begin
 `ifndef SYNTHESIS
-      injected_busy_q <= busy_cycles[INSTANCE] != 0;
-      if (busy_cycles[INSTANCE] != 0) busy_cycles[INSTANCE]--;
+      injected_busy_q <= busy_cycles[instance_id] != 0;
+      if (busy_cycles[instance_id] != 0) busy_cycles[instance_id]--;
 `else
       injected_busy_q <= 1'b0;
 `endif
@@ -128,8 +129,8 @@ module bt_mram_array
       if (accept && !cmd_write_i) begin
         read_data_q[0] <= memory[cmd_row_i] ^ read_flip;
 `ifndef SYNTHESIS
-        flip_read_mask[INSTANCE] = '0;
-        reads_done[INSTANCE]++;
+        flip_read_mask[instance_id] = '0;
+        reads_done[instance_id]++;
 `endif
       end
       if (accept && !cmd_write_i && READ_INTERVAL > 1) begin
@@ -149,17 +150,17 @@ module bt_mram_array
       end else if (write_count_q == COUNT_W'(1)) begin
         memory[write_row_q] = merge_row(memory[write_row_q], write_data_q, write_wen_q);
 `ifndef SYNTHESIS
-        if (fail_writes[INSTANCE] != 0) begin
+        if (fail_writes[instance_id] != 0) begin
           fail = 1'b1;
-          fail_writes[INSTANCE]--;
+          fail_writes[instance_id]--;
         end
-        if (fail_row_enable[INSTANCE] && fail_row[INSTANCE] == 32'(write_row_q)) fail = 1'b1;
+        if (fail_row_enable[instance_id] && fail_row[instance_id] == 32'(write_row_q)) fail = 1'b1;
         if (fail) begin
           memory[write_row_q] = damage_row(memory[write_row_q], write_wen_q);
-          write_fails[INSTANCE]++;
+          write_fails[instance_id]++;
         end
-        writes_done[INSTANCE]++;
-        words_written[INSTANCE] += longint'($countones(write_wen_q[WORDS_PER_LINE-1:0]));
+        writes_done[instance_id]++;
+        words_written[instance_id] += longint'($countones(write_wen_q[WORDS_PER_LINE-1:0]));
 `endif
         write_count_q <= '0;
         wr_done_o <= 1'b1;
@@ -174,9 +175,6 @@ module bt_mram_array
 `ifndef SYNTHESIS
   // MODEL CHECKS
   initial begin
-    if (INSTANCE < 0 || INSTANCE >= MAX_INSTANCES) begin
-      $fatal(1, "bt_mram_array: INSTANCE out of range");
-    end
     if (READ_LATENCY < 2 || READ_INTERVAL < 1 || WRITE_CYCLES < 2) begin
       $fatal(1, "bt_mram_array: timing parameters out of range");
     end
@@ -184,7 +182,7 @@ module bt_mram_array
 
   always @(posedge clk) begin
     if (rst_n && accept && int'(cmd_row_i) >= ROWS) begin
-      $fatal(1, "bt_mram_array %0d: row %0d out of range", INSTANCE, cmd_row_i);
+      $fatal(1, "bt_mram_array %0d: row %0d out of range", instance_id, cmd_row_i);
     end
   end
 `endif

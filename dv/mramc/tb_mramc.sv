@@ -38,12 +38,12 @@ module tb_mramc #(
   logic                      evt_uncorrectable;
 
   bt_mramc #(
-      .BANK (BANK),
       .SETS (SETS),
       .TAG_W(TAG_W)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .bank_id            (BANK_W'(BANK)),
       .mram_if            (mram_if.ctrl),
       .evt_write_o        (evt_write),
       .evt_skip_o         (evt_skip),

@@ -34,11 +34,11 @@ module tb_ramsyn_mram
   logic                  model_wr_fail;
 
   bt_mram_macro #(
-      .ROWS    (ROWS),
-      .INSTANCE(0)
+      .ROWS(ROWS)
   ) u_view (
       .clk        (clk),
       .rst_n      (rst_n),
+      .instance_id('0),
       .cmd_valid_i(cmd_valid),
       .cmd_write_i(cmd_write),
       .cmd_row_i  (cmd_row),
@@ -53,13 +53,13 @@ module tb_ramsyn_mram
 
   bt_mram_array #(
       .ROWS         (ROWS),
-      .INSTANCE     (0),
       .READ_LATENCY (ReadLatency),
       .READ_INTERVAL(ReadInterval),
       .WRITE_CYCLES (WriteCycles)
   ) u_model (
       .clk        (clk),
       .rst_n      (rst_n),
+      .instance_id('0),
       .cmd_valid_i(cmd_valid),
       .cmd_write_i(cmd_write),
       .cmd_row_i  (cmd_row),

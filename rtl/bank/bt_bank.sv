@@ -3,12 +3,12 @@ module bt_bank
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024
 ) (
     input  logic                clk,
     input  logic                clk_free,    // ungated clock, for the scrub interval
     input  logic                rst_n,
+    input  logic   [BANK_W-1:0] bank_id,     // tied to the bank's index in bt_l2
            bt_bank_port_if.bank port_if,
            bt_mem_if.bank       mem_if,
            bt_place_if.bank     place_if,
@@ -131,12 +131,12 @@ module bt_bank
   logic sram_write;
 
   bt_mramc #(
-      .BANK (BANK),
       .SETS (SETS),
       .TAG_W(MRAM_TAG_W)
   ) u_mramc (
       .clk                (clk),
       .rst_n              (rst_n),
+      .bank_id            (bank_id),
       .mram_if            (mram_if.ctrl),
       .evt_write_o        (mram_event_write),
       .evt_skip_o         (mram_event_skip),
@@ -316,11 +316,11 @@ module bt_bank
   assign p4_tag_write = |q_tag_write;
 
   bt_bank_pipe #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .bank_id                (bank_id),
       .walking                (walking),
       .walk_index             (walk_index),
       .p0                     (p0),

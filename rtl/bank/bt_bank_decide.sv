@@ -3,13 +3,13 @@ module bt_bank_decide
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int SF_SET_W = SET_W - 2,
     localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W
 ) (
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
     // Records arrive whole, and each flow reads only its own fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t                      pass,
@@ -295,9 +295,9 @@ module bt_bank_decide
 
   // REQUESTS
   bt_bank_request #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_request (
+      .bank_id              (bank_id),
       .pass                 (pass),
       .match_entry          (match_entry),
       .core_bit             (core_bit),
@@ -389,9 +389,9 @@ module bt_bank_decide
 
   // POWER AND MAINTENANCE PASSES
   bt_bank_step #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_step (
+      .bank_id         (bank_id),
       .pass            (pass),
       .tag             (tag),
       .sig             (sig),
@@ -432,9 +432,9 @@ module bt_bank_decide
 
   // MIGRATION STEPS
   bt_bank_migration #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_migration (
+      .bank_id         (bank_id),
       .pass            (pass),
       .cfg             (cfg),
       .pair_off        (pair_off),
@@ -477,9 +477,9 @@ module bt_bank_decide
 
   // OUTCOME
   bt_bank_outcome #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_outcome (
+      .bank_id              (bank_id),
       .pass                 (pass),
       .cfg                  (cfg),
       .current              (current),

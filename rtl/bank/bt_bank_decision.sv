@@ -3,7 +3,6 @@ module bt_bank_decision
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
@@ -12,6 +11,7 @@ module bt_bank_decision
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // P3 pass and its lookups
     input pass_t                                                    pass,
@@ -168,9 +168,9 @@ module bt_bank_decision
   end
 
   bt_bank_decide #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_decide (
+      .bank_id              (bank_id),
       .pass                 (pass),
       .cfg                  (cfg),
       .over_threshold       (over_threshold),
@@ -275,7 +275,7 @@ module bt_bank_decision
   logic [TAG_W-1:0] q_mram_row_tag;
   logic [SET_W-1:0] q_mram_set;
 
-  assign q_mram_line = line_of({q_mram_row_tag, q_mram_set}, BANK_W'(BANK));
+  assign q_mram_line = line_of({q_mram_row_tag, q_mram_set}, bank_id);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

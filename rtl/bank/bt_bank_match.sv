@@ -3,13 +3,13 @@ module bt_bank_match
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int SF_SET_W = SET_W - 2
 ) (
     input logic clk,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // Passes arrive whole, and only their line, source and index are compared.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -138,7 +138,7 @@ module bt_bank_match
   assign is_scrub = p2_pass.source == SOURCE_SCRUB;
   assign line_way = is_scrub ? d_scrub_way : step_way;
   assign step_line = by_address ? p2_pass.line : line_of(
-      {lookup_tag[line_way], set}, BANK_W'(BANK)
+      {lookup_tag[line_way], set}, bank_id
   );
 
   always_comb begin

@@ -4,7 +4,6 @@ module bt_bank_migrate
   import bt_bank_pkg::*;
   import bt_migrate_pkg::*;
 #(
-    parameter  int BANK  = 0,
     parameter  int SETS  = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
@@ -12,6 +11,7 @@ module bt_bank_migrate
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // MRAM controller
     input logic                         over_threshold,
@@ -99,11 +99,11 @@ module bt_bank_migrate
     step.mram_way = mig_if.step_mram_way;
     step.sram_way = mig_if.step_sram_way;
     step.cold_valid = mig_if.step_cold_valid;
-    step.cold_line = line_of({mig_if.step_cold_tag, mig_if.step_set}, BANK_W'(BANK));
+    step.cold_line = line_of({mig_if.step_cold_tag, mig_if.step_set}, bank_id);
     step.cold_sig = mig_if.step_cold_sig;
     step.cold_state = mig_if.step_cold_state;
     if (mig_if.step_kind == 2'(STEP_READ) || mig_if.step_kind == 2'(STEP_SWAP)) begin
-      step_line = line_of({mig_if.step_hot_tag, mig_if.step_set}, BANK_W'(BANK));
+      step_line = line_of({mig_if.step_hot_tag, mig_if.step_set}, bank_id);
     end else begin
       step_line = step.cold_line;
     end

@@ -4,11 +4,11 @@ module bt_bank_migration
   import bt_bank_pkg::*;
   import bt_migrate_pkg::*;
 #(
-    parameter  int BANK  = 0,
     parameter  int SETS  = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W
 ) (
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
     // Records arrive whole, and a step reads only its own fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t                      pass,
@@ -187,7 +187,7 @@ module bt_bank_migration
           end
           if (victim_dirty) begin
             evict_alloc.valid = 1'b1;
-            evict_alloc.line = line_of({tag[victim_way], set}, BANK_W'(BANK));
+            evict_alloc.line = line_of({tag[victim_way], set}, bank_id);
             evict_alloc.poison = state[victim_way].poison;
             evict_alloc.source = DATA_MRAM;
             mram_read = 1'b1;

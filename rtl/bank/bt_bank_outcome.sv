@@ -3,13 +3,13 @@ module bt_bank_outcome
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int SF_SET_W = SET_W - 2,
     localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W
 ) (
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
     // Records arrive whole, and the outcome reads only the fields it needs.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t                  pass,
@@ -222,7 +222,7 @@ module bt_bank_outcome
           if (way_valid[pass_way] && state[pass_way].dirty) begin
             evict_alloc.valid  = 1'b1;
             evict_alloc.source = DATA_NONE;
-            evict_alloc.line   = line_of({tag[pass_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            evict_alloc.line   = line_of({tag[pass_way], pass.line[2+:SET_W]}, bank_id);
             evict_alloc.poison = state[pass_way].poison;
           end
         end
@@ -245,7 +245,7 @@ module bt_bank_outcome
             mshr_cmd.index = mshr_index;
             mshr_cmd.entry.valid = 1'b1;
             mshr_cmd.entry.opcode = REQ_EVICT;
-            mshr_cmd.entry.line = line_of({tag[scrub_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            mshr_cmd.entry.line = line_of({tag[scrub_way], pass.line[2+:SET_W]}, bank_id);
             mshr_cmd.entry.hold_way = 1'b1;
             mshr_cmd.entry.way = scrub_way;
             mshr_cmd.entry.scrub = 1'b1;
@@ -358,7 +358,7 @@ module bt_bank_outcome
     migrate_req.mram_way = hit_way;
     migrate_req.sram_way = victim_way;
     migrate_req.cold_valid = victim_valid;
-    migrate_req.cold_line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+    migrate_req.cold_line = line_of({tag[victim_way], pass.line[2+:SET_W]}, bank_id);
     migrate_req.cold_sig = sig[victim_way];
     migrate_req.cold_state = row_state[victim_way];
     write_count = hit_state.write_count;

@@ -3,7 +3,6 @@ module bt_bank_pipe
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
@@ -14,6 +13,7 @@ module bt_bank_pipe
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // initialization walk
     input logic              walking,
@@ -232,11 +232,11 @@ module bt_bank_pipe
   logic [LINE_W-1:0] cold_data;
 
   bt_bank_migrate #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_migrate (
       .clk               (clk),
       .rst_n             (rst_n),
+      .bank_id           (bank_id),
       .over_threshold    (over_threshold),
       .mram_rsp_valid    (mram_rsp_valid),
       .mram_rsp_tag      (mram_rsp_tag),
@@ -293,10 +293,10 @@ module bt_bank_pipe
   logic [WAY_W-1:0] p3_scrub_way;
 
   bt_bank_match #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_match (
       .clk           (clk),
+      .bank_id       (bank_id),
       .p1_pass       (p1.pass),
       .p2_pass       (p2.pass),
       .lookup_tag    (lookup_tag),
@@ -503,11 +503,11 @@ module bt_bank_pipe
   // P3 DECISION AND ITS P4 REGISTERS
 
   bt_bank_decision #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_decision (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .bank_id             (bank_id),
       .pass                (p3.pass),
       .cfg                 (cfg),
       .over_threshold      (over_threshold),
@@ -602,11 +602,11 @@ module bt_bank_pipe
 
   // ERRORS FOR THE LOG
   bt_bank_read_errors #(
-      .BANK(BANK),
       .SETS(SETS)
   ) u_read_errors (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .bank_id                    (bank_id),
       .p3_valid                   (p3.pass.valid),
       .p3_line                    (p3.pass.line),
       .row_tag                    (row_tag),

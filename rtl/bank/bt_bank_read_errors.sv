@@ -3,7 +3,6 @@ module bt_bank_read_errors
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
@@ -12,6 +11,7 @@ module bt_bank_read_errors
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // P3 row read
     input logic                                 p3_valid,
@@ -72,7 +72,7 @@ module bt_bank_read_errors
 
   always_comb begin
     p3_row_error = '0;
-    p3_row_error.line = line_of({TAG_W'(0), set_of(p3_line)}, BANK_W'(BANK));
+    p3_row_error.line = line_of({TAG_W'(0), set_of(p3_line)}, bank_id);
     if (row_tag_uncorrectable != '0 || row_state_way_uncorrectable != '0) begin
       p3_row_error.valid = 1'b1;
       p3_row_error.kind  = ERR_FATAL;
@@ -109,7 +109,7 @@ module bt_bank_read_errors
       for (int w = NUM_WAYS - 1; w >= 0; w--) begin
         if (row_tag_corrected[w]) begin
           p3_row_error.way = WAY_W'(w);
-          p3_row_error.line = line_of({row_tag[w], set_of(p3_line)}, BANK_W'(BANK));
+          p3_row_error.line = line_of({row_tag[w], set_of(p3_line)}, bank_id);
           p3_row_error.syndrome = row_tag_syndrome[w];
         end
       end
@@ -130,7 +130,7 @@ module bt_bank_read_errors
       for (int w = SF_WAYS - 1; w >= 0; w--) begin
         if (sf_entry_corrected[w]) begin
           p3_row_error.way = WAY_W'(w);
-          p3_row_error.line = line_of({sf_tag[w], sf_set_of(p3_line)}, BANK_W'(BANK));
+          p3_row_error.line = line_of({sf_tag[w], sf_set_of(p3_line)}, bank_id);
           p3_row_error.syndrome = sf_entry_syndrome[w];
         end
       end

@@ -3,13 +3,13 @@ module bt_bank_request
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter int BANK = 0,
     parameter int SETS = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W,
     localparam int SF_SET_W = SET_W - 2,
     localparam int SF_TAG_W = LINE_ADDR_W - 2 - SF_SET_W
 ) (
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
     // Records arrive whole, and each flow reads only its own fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t pass,
@@ -539,7 +539,7 @@ module bt_bank_request
               blocker.kind = BLOCK_ANY_EVICT;
             end
             evict_alloc.valid = 1'b1;
-            evict_alloc.line = line_of({tag[victim_way], pass.line[2+:SET_W]}, BANK_W'(BANK));
+            evict_alloc.line = line_of({tag[victim_way], pass.line[2+:SET_W]}, bank_id);
             evict_alloc.poison = state[victim_way].poison;
             evict_alloc.source = victim_way >= WAY_W'(SRAM_WAYS) ? DATA_MRAM : DATA_SRAM;
             mram_tag = tag_evict(evict_next_index);
@@ -574,7 +574,7 @@ module bt_bank_request
           end
           backinv_alloc = 1'b1;
           backinv_alloc_line =
-              line_of({sf_tag[sf_victim_way], pass.line[2+:SF_SET_W]}, BANK_W'(BANK));
+              line_of({sf_tag[sf_victim_way], pass.line[2+:SF_SET_W]}, bank_id);
           backinv_alloc_pending = sf_presence[sf_victim_way];
           bi_mask = sf_presence[sf_victim_way];
           events.back_invalidation = 1'b1;

@@ -3,11 +3,11 @@ module bt_bank_step
   import bt_pkg::*;
   import bt_bank_pkg::*;
 #(
-    parameter  int BANK  = 0,
     parameter  int SETS  = 1024,
     localparam int SET_W = $clog2(SETS),
     localparam int TAG_W = LINE_ADDR_W - 2 - SET_W
 ) (
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
     // P3 pass and its row
     // The pass arrives whole, and a step reads only its set, way, operation and row data.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -70,7 +70,7 @@ module bt_bank_step
   assign by_address = pass.step_op == MAINT_CLEAN_ADDR || pass.step_op == MAINT_CLEAN_INV_ADDR;
   assign way = by_address ? hit_way : pass.index[WAY_W-1:0];
   assign set = pass.line[2+:SET_W];
-  assign line = by_address ? pass.line : line_of({tag[way], set}, BANK_W'(BANK));
+  assign line = by_address ? pass.line : line_of({tag[way], set}, bank_id);
   assign invalidate = pass.step_op != MAINT_CLEAN_SET_WAY && pass.step_op != MAINT_CLEAN_ADDR;
   assign write_back = pass.step_op != MAINT_INVALIDATE_SET_WAY;
   assign line_valid = by_address ? l2_hit : way_valid[way];

@@ -2,11 +2,11 @@
 module bt_mram_macro
   import bt_pkg::*;
 #(
-    parameter int ROWS = 3072,
-    parameter int INSTANCE = 0
+    parameter int ROWS = 3072
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
+    input  logic [             5:0] instance_id,  // model controls, simulation only
     input  logic                    cmd_valid_i,
     input  logic                    cmd_write_i,
     input  logic [$clog2(ROWS)-1:0] cmd_row_i,
@@ -53,13 +53,13 @@ module bt_mram_macro
   // BEHAVIORAL MODEL
   bt_mram_array #(
       .ROWS         (ROWS),
-      .INSTANCE     (INSTANCE),
       .READ_LATENCY (READ_LATENCY),
       .READ_INTERVAL(READ_INTERVAL),
       .WRITE_CYCLES (WRITE_CYCLES)
   ) u_array (
       .clk        (clk),
       .rst_n      (rst_n),
+      .instance_id(instance_id),
       .cmd_valid_i(cmd_valid_i),
       .cmd_write_i(cmd_write_i),
       .cmd_row_i  (cmd_row_i),

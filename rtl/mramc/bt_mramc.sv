@@ -3,12 +3,12 @@ module bt_mramc
   import bt_pkg::*;
   import bt_mramc_pkg::*;
 #(
-    parameter int BANK  = 0,
     parameter int SETS  = 1024,
     parameter int TAG_W = 6
 ) (
-    input logic           clk,
-    input logic           rst_n,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
           bt_mram_if.ctrl mram_if,
 
     // events, one-cycle pulses
@@ -177,13 +177,13 @@ module bt_mramc
         (sub_finish_kind[s] == FINISH_FREE && !sub_active_merge[s]));
 
     bt_mramc_subarray #(
-        .ROWS    (ROWS),
-        .INSTANCE(BANK * 8 + s),
-        .ENTRY_W (ENTRY_W),
-        .SLOT_W  (SLOT_W)
+        .ROWS   (ROWS),
+        .ENTRY_W(ENTRY_W),
+        .SLOT_W (SLOT_W)
     ) u_subarray (
         .clk            (clk),
         .rst_n          (rst_n),
+        .instance_id    (6'(bank_id) * 6'd8 + 6'(s)),
         .read_issue_i   (sub_read_issue[s]),
         .read_row_i     (sub_read_row[s]),
         .read_slot_i    (sub_read_slot[s]),

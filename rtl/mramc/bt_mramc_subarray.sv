@@ -4,12 +4,12 @@ module bt_mramc_subarray
   import bt_mramc_pkg::*;
 #(
     parameter int ROWS = 3072,
-    parameter int INSTANCE = 0,
     parameter int ENTRY_W = 4,
     parameter int SLOT_W = 4
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic       clk,
+    input logic       rst_n,
+    input logic [5:0] instance_id,  // MRAM model number
 
     // user reads
     input  logic                    read_issue_i,
@@ -108,11 +108,11 @@ module bt_mramc_subarray
   assign cmd_row   = read_issue_i ? read_row_i : active_row_q;
 
   bt_mram_macro #(
-      .ROWS    (ROWS),
-      .INSTANCE(INSTANCE)
+      .ROWS(ROWS)
   ) u_macro (
       .clk        (clk),
       .rst_n      (rst_n),
+      .instance_id(instance_id),
       .cmd_valid_i(cmd_valid),
       .cmd_write_i(cmd_write),
       .cmd_row_i  (cmd_row),

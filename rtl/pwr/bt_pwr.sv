@@ -302,13 +302,13 @@ module bt_pwr
 
     // TAG SHADOW
     bt_pwr_shadow #(
-        .BANK (b),
         .SETS (SETS_PER_BANK),
         .SET_W(SetW),
         .TAG_W(TagW)
     ) u_shadow (
         .clk               (clk),
         .rst_n             (rst_n),
+        .bank_id           (BANK_W'(b)),
         .retry_limit       (retry_limit),
         .checkpoint_start  (checkpoint_start),
         .abort             (abort),

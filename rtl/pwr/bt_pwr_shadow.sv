@@ -2,14 +2,14 @@
 module bt_pwr_shadow
   import bt_pkg::*;
 #(
-    parameter int BANK  = 0,
     parameter int SETS  = 1024,
     parameter int SET_W = 10,
     parameter int TAG_W = 22
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [2:0] retry_limit,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_pwr
+    input logic [       2:0] retry_limit,
 
     // CLUSTER SEQUENCER
     input  logic checkpoint_start,
@@ -123,12 +123,12 @@ module bt_pwr_shadow
 
   for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_slot
     bt_pwr_slot #(
-        .ROWS    (Rows),
-        .INSTANCE(SHADOW_INSTANCE_BASE + BANK * MRAM_SUBARRAYS + s),
-        .SET_W   (SET_W)
+        .ROWS (Rows),
+        .SET_W(SET_W)
     ) u_slot (
         .clk           (clk),
         .rst_n         (rst_n),
+        .instance_id   (6'(SHADOW_INSTANCE_BASE) + 6'(bank_id) * 6'(MRAM_SUBARRAYS) + 6'(s)),
         .retry_limit   (retry_limit),
         .stop          (state_q == SH_DRAIN),
         .load_valid    (load_valid[s]),

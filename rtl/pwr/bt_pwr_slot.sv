@@ -3,12 +3,12 @@ module bt_pwr_slot
   import bt_pkg::*;
 #(
     parameter int ROWS = 193,
-    parameter int INSTANCE = 0,
     parameter int SET_W = 10,
     localparam int ROW_W = $clog2(ROWS)
 ) (
     input logic       clk,
     input logic       rst_n,
+    input logic [5:0] instance_id,  // MRAM model number
     input logic [2:0] retry_limit,
     input logic       stop,         // no further retries
 
@@ -116,11 +116,11 @@ module bt_pwr_slot
   assign cmd_row        = state_q == SLOT_ISSUE ? row_q : read_row;
 
   bt_mram_macro #(
-      .ROWS    (ROWS),
-      .INSTANCE(INSTANCE)
+      .ROWS(ROWS)
   ) u_macro (
       .clk        (clk),
       .rst_n      (rst_n),
+      .instance_id(instance_id),
       .cmd_valid_i(cmd_valid),
       .cmd_write_i(cmd_write),
       .cmd_row_i  (cmd_row),

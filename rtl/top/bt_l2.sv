@@ -198,12 +198,12 @@ module bt_l2
     );
 
     bt_bank #(
-        .BANK(bank),
         .SETS(SETS_PER_BANK)
     ) u_bank (
         .clk     (bank_clk[bank]),
         .clk_free(clk),
         .rst_n   (rst_n),
+        .bank_id (BANK_W'(bank)),
         .port_if (port_if[bank]),
         .mem_if  (mem_if[bank]),
         .place_if(place_if[bank]),
