@@ -1461,12 +1461,65 @@ are inflated and vary by about 12% between runs. The "before" compile figures ar
 of ``tb_bank`` and the last CI run for ``tb_top``. On a quiet machine without the compiler cache
 ``tb_bank`` took 13.9 CPU s in Verilator and 281.9 CPU s to compile.
 
-What is left is the design. About 123 MB of each top-level build is the C++ of the four banks,
-each its own parameterization (``BANK``), so Verilator shares no code between them. The largest
-files are a bank's pipeline (about 13.5 MB), its MRAM controller (about 8 MB) and the tag-shadow
-engine (about 6.4 MB). A control file that keeps ``bt_mramc``, ``bt_bank_pipe`` and
+What is left is the design, about 123 MB of each top-level build, most of it the four banks.
+The largest parts are a bank's pipeline (about 13.5 MB), its MRAM controller (about 8 MB) and the
+tag-shadow engine (about 6.4 MB). A control file that keeps ``bt_mramc``, ``bt_bank_pipe`` and
 ``bt_pwr_shadow`` as separate classes took the small build to 105 MB of C++, but its compile was
 not measured and it is not used.
+
+Bank copies
+~~~~~~~~~~~
+
+The bank index used to be a parameter (``BANK``) of ``bt_bank`` and of every bank module that
+builds a line address, and the MRAM model numbers were parameters of the macro wrapper, so the
+four banks were four parameterizations. The index is now the static port ``bank_id``, tied off
+in ``bt_l2``, and the model numbers are the port ``instance_id``. The banks are one module, but
+this did not shrink the testbench builds. Verilator 5.052 inlines the whole design into the root
+class and writes the scheduled code of every instance on its own, so it emits one copy of the
+bank per instance whether the instances share a module or not. The generated C++ kept its size
+to the byte, because Verilator propagates the tied-off ports as constants. In the bank
+testbench it differs from the old C++ only in the order of some members and in the source line
+of one model check.
+
+We measured both builds with ``make test JOBS=2 TESTS="top_flows_small bank_smoke"`` from an
+empty build folder, on the tree before the change and on the tree after it, at a machine load
+of about 30 on 8 cores. C++ is the bytes of the generated ``.cpp`` and ``.h`` files, Verilator CPU
+s are those Verilator reports, and the compile is the build's CPU s less the Verilator run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - C++ before and after
+     - Verilator CPU s, before and after
+     - C++ compile CPU s, before and after
+   * - ``tb_top``, ``dv/top/tb_small.f``
+     - 139,286,346 bytes, both
+     - 51.6 and 39.7
+     - 833 and 596
+   * - ``tb_bank``
+     - 23,619,410 bytes, both
+     - 10.1 and 8.5
+     - 284 and 166
+
+The "before" builds started from an empty compiler cache, and the top-level build took the four
+Verilator runtime files from the bank build beside it. The "after" builds ran on the cache of
+the "before" builds and took from it only the runtime files and three small files of each
+testbench (7 files of 134 and 7 of 78), because the reordered class headers change every other
+file. The bank figures therefore differ by the runtime files. The top-level builds compiled the
+same C++ apart from three small files, so their 28% gap is the load of the machine, and the
+change itself saves nothing.
+
+A control file with ``no_inline -module "bt_bank"`` keeps the bank as its own class, and it does
+not share the code either. It took the small build to 118 MB of C++, 78 MB of it in the bank
+class, because every instance still gets its own functions. They differ in the instance path
+that each assertion message names and in the order of their statements, so Verilator merges none
+of them. We did not compile that build.
+
+Synthesis keeps one bank body. ``read_slang`` still elaborates each bank instance as a module of
+its own, and ``syn/share_bank.tcl`` gives all four the body of bank 0. Because the index is now a
+port of that body, the shared netlist is exact for every bank, where it used to carry the line
+addresses of bank 0 in all four.
 
 Mutants
 -------
