@@ -1516,6 +1516,41 @@ class, because every instance still gets its own functions. They differ in the i
 that each assertion message names and in the order of their statements, so Verilator merges none
 of them. We did not compile that build.
 
+We also tried two Verilator options on the small top-level build of the new tree. Each
+variant's C++ was compiled from scratch with ``make -j1`` at the C++ flags of ``make test``, the
+three side by side on the same loaded machine, and ``top_flows_small`` was run on each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verilator options
+     - C++
+     - Verilator CPU s
+     - C++ compile CPU s
+     - ``top_flows_small`` CPU s
+   * - ``-O3``, as in ``make test``
+     - 139.3 MB
+     - 51.1
+     - 524
+     - 2.16
+   * - ``-O3 --output-split-cfuncs 2000``
+     - 139.6 MB
+     - 45.7
+     - 598
+     - 2.55
+   * - without ``-O3``
+     - 118.1 MB
+     - 46.3
+     - 476
+     - 2.53
+
+Splitting the functions (the largest had 38,738 lines, and 8,027 after the split) made both the
+compile and the test slower. Without ``-O3`` Verilator no longer inlines every module, so the bank
+stays its own class as with the control file above. The C++ is 15% smaller, but the compile gain of
+9% is within the load noise, the test runs 17% slower, and the random initial values are drawn in
+another order, so the test traces change (``top_flows_small`` passed in 12,620 cycles instead of
+12,606). We kept ``-O3``, and ``make test`` builds as before.
+
 Synthesis keeps one bank body. ``read_slang`` still elaborates each bank instance as a module of
 its own, and ``syn/share_bank.tcl`` gives all four the body of bank 0. Because the index is now a
 port of that body, the shared netlist is exact for every bank, where it used to carry the line
