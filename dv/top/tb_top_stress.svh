@@ -167,11 +167,16 @@ function automatic cmd_t stress_cmd(input int core);
   return cmd;
 endfunction
 
+// A long run that is stopped from outside keeps its last progress line, so each one is flushed.
+localparam int STRESS_PROGRESS_OPS = 2000;
+
 task automatic stress_traffic(input int ops_per_core);
   /*verilator no_inline_task*/
   int remaining[NUM_CORES];
+  int issued;
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
+  issued = 0;
   do begin
     busy = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -180,6 +185,12 @@ task automatic stress_traffic(input int ops_per_core);
         if (cmd_q[c].size() < 4) begin
           void'(push_cmd(c, stress_cmd(c)));
           remaining[c]--;
+          issued++;
+          if (issued % STRESS_PROGRESS_OPS == 0) begin
+            $display("%s: %0d of %0d operations issued at cycle %0d", test_name, issued,
+                     NUM_CORES * ops_per_core, cycle);
+            $fflush();
+          end
         end
       end
     end
@@ -495,6 +506,7 @@ task automatic stress_run(input int ops, input bit deny_probes);
       stress_maint_started[3], stress_maint_started[4], stress_maint_flushes,
       stress_maint_busy_reads, stress_counter_reads, stress_mask_writes, stress_pair_writes,
       stress_injected, stress_denies);
+  $fflush();
 endtask
 
 // Counters 14 and 15 start just below a low-word wrap, so the reads under traffic cross it.
