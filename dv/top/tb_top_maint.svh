@@ -10,7 +10,17 @@ localparam int INT_ECC_FATAL = 2;
 localparam int INT_MAINT_DONE = 5;
 localparam int MAINT_TIMEOUT = 60_000;
 
+// A flush all makes one pass for every set and way of a bank, with the banks walking at once, so
+// its time-out grows with the set count. After the stress traffic it took about five cycles a pass.
+localparam int FLUSH_STEP_CYCLES = 16;
+
+function automatic longint flush_timeout();
+  /*verilator no_inline_task*/
+  return longint'(MAINT_TIMEOUT) + longint'(SETS_PER_BANK) * NUM_WAYS * FLUSH_STEP_CYCLES;
+endfunction
+
 bit maint_busy_seen;
+longint maint_cycles;  // length of the last operation that maint_wait saw end
 
 // Write MAINT_ADDR and start the operation, then poll MAINT_CMD.start and STATUS.maint_busy
 // until both read zero. Returns 0 when the operation did not finish within the time-out.
@@ -21,26 +31,33 @@ task automatic maint_run(input maint_op_e op, input bit flush_all, input logic [
   apb_write(MAINT_ADDR_LO_ADDR, addr_lo, error);
   apb_write(MAINT_ADDR_HI_ADDR, addr_hi, error);
   apb_write(MAINT_CMD_ADDR, 32'h8000_0000 | (32'(flush_all) << 3) | 32'(op), error);
-  maint_wait(what, finished);
+  maint_wait(what, finished, flush_all ? flush_timeout() : MAINT_TIMEOUT);
+  if (flush_all) begin
+    $display("%s: %s: flush all of %0d sets per bank ended after %0d cycles", test_name, what,
+             SETS_PER_BANK, maint_cycles);
+  end
 endtask
 
-task automatic maint_wait(input string what, output bit finished);
+task automatic maint_wait(input string what, output bit finished,
+                          input longint timeout = MAINT_TIMEOUT);
   /*verilator no_inline_task*/
   logic [31:0] command, status;
   bit error;
   longint started;
   started = cycle;
   finished = 0;
-  while (cycle - started < MAINT_TIMEOUT) begin
+  maint_cycles = -1;
+  while (cycle - started < timeout) begin
     apb_read(MAINT_CMD_ADDR, command, error);
     apb_read(STATUS_ADDR, status, error);
     if (command[31] || status[2]) maint_busy_seen = 1;
     if (!command[31] && !status[2] && cycle - started > 8) begin
       finished = 1;
+      maint_cycles = cycle - started;
       break;
     end
   end
-  soft_check(finished, $sformatf("%s: still busy %0d cycles after the start", what, MAINT_TIMEOUT));
+  soft_check(finished, $sformatf("%s: still busy %0d cycles after the start", what, timeout));
 endtask
 
 function automatic logic [31:0] set_way_lo(input line_t line, input int way);

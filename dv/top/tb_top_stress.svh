@@ -353,15 +353,17 @@ task automatic stress_maint_step();
   stress_maint_pending = 1;
 endtask
 
-// Waits for the running operation and checks its maint_done.
+// Waits for the running operation, which may be a flush all, and checks its maint_done.
 task automatic stress_maint_settle();
   /*verilator no_inline_task*/
   logic [31:0] command;
   bit error;
-  longint started;
+  longint started, limit;
   started = cycle;
-  do apb_read(MAINT_CMD_ADDR, command, error); while (command[31] && cycle - started < 100_000);
-  soft_check(!command[31], "maintenance operation still running 100,000 cycles after traffic");
+  limit   = (flush_timeout() > 100_000) ? flush_timeout() : 100_000;
+  do apb_read(MAINT_CMD_ADDR, command, error); while (command[31] && cycle - started < limit);
+  soft_check(!command[31], $sformatf(
+             "maintenance operation still running %0d cycles after traffic", limit));
   if (stress_maint_pending) stress_maint_close();
 endtask
 
