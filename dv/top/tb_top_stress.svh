@@ -167,11 +167,16 @@ function automatic cmd_t stress_cmd(input int core);
   return cmd;
 endfunction
 
+// A long run that is stopped from outside keeps its last progress line, so each one is flushed.
+localparam int STRESS_PROGRESS_OPS = 2000;
+
 task automatic stress_traffic(input int ops_per_core);
   /*verilator no_inline_task*/
   int remaining[NUM_CORES];
+  int issued;
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
+  issued = 0;
   do begin
     busy = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -180,6 +185,12 @@ task automatic stress_traffic(input int ops_per_core);
         if (cmd_q[c].size() < 4) begin
           void'(push_cmd(c, stress_cmd(c)));
           remaining[c]--;
+          issued++;
+          if (issued % STRESS_PROGRESS_OPS == 0) begin
+            $display("%s: %0d of %0d operations issued at cycle %0d", test_name, issued,
+                     NUM_CORES * ops_per_core, cycle);
+            $fflush();
+          end
         end
       end
     end
@@ -342,15 +353,17 @@ task automatic stress_maint_step();
   stress_maint_pending = 1;
 endtask
 
-// Waits for the running operation and checks its maint_done.
+// Waits for the running operation, which may be a flush all, and checks its maint_done.
 task automatic stress_maint_settle();
   /*verilator no_inline_task*/
   logic [31:0] command;
   bit error;
-  longint started;
+  longint started, limit;
   started = cycle;
-  do apb_read(MAINT_CMD_ADDR, command, error); while (command[31] && cycle - started < 100_000);
-  soft_check(!command[31], "maintenance operation still running 100,000 cycles after traffic");
+  limit   = (flush_timeout() > 100_000) ? flush_timeout() : 100_000;
+  do apb_read(MAINT_CMD_ADDR, command, error); while (command[31] && cycle - started < limit);
+  soft_check(!command[31], $sformatf(
+             "maintenance operation still running %0d cycles after traffic", limit));
   if (stress_maint_pending) stress_maint_close();
 endtask
 
@@ -495,6 +508,7 @@ task automatic stress_run(input int ops, input bit deny_probes);
       stress_maint_started[3], stress_maint_started[4], stress_maint_flushes,
       stress_maint_busy_reads, stress_counter_reads, stress_mask_writes, stress_pair_writes,
       stress_injected, stress_denies);
+  $fflush();
 endtask
 
 // Counters 14 and 15 start just below a low-word wrap, so the reads under traffic cross it.
