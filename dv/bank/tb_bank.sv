@@ -1003,6 +1003,7 @@ module tb_bank #(
   `include "tb_bank_migrate.svh"
   `include "tb_bank_scrub.svh"
   `include "tb_bank_races.svh"
+  `include "tb_bank_copies.svh"
   `include "tb_bank_cover.svh"
   `include "tb_bank_bounds.svh"
 

@@ -1020,6 +1020,18 @@
       "cover": test_cover();
       "scrub_gated": test_scrub_gated();
       "race_scrub_backinv": test_race_scrub_backinv();
+      "copies_scrub_snoop": test_copies_scrub_snoop();
+      "copies_scrub_step": test_copies_scrub_step();
+      "copies_scrub_fill": test_copies_scrub_fill();
+      "copies_atomic_store": test_copies_atomic_store();
+      "copies_atomic_snoop": test_copies_atomic_snoop();
+      "copies_atomic_maint": test_copies_atomic_maint();
+      "copies_mshr_snoop": test_copies_mshr_snoop();
+      "copies_mshr_maint": test_copies_mshr_maint();
+      "copies_evict_maint": test_copies_evict_maint();
+      "copies_evict_backinv": test_copies_evict_backinv();
+      "copies_mshr_backinv": test_copies_mshr_backinv();
+      "copies_scrub_demote": test_copies_scrub_demote();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
