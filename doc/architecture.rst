@@ -514,7 +514,7 @@ makes the pair happen and checks the outcome, even where the rule follows from t
      - answer to a request's snoop
      - hold: a scrub skips a line that an MSHR holds, and a request for the line waits, so no
        request snoops it
-     - no test
+     - ``bank_copies_scrub_snoop``
    * - scrub read
      - back-invalidation answer with dirty data
      - superseded mark: the answer is written into the way and the scrub writes nothing, neither
@@ -523,15 +523,15 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - scrub read
      - migration step
      - hold: the way is held, so no swap or demotion takes it
-     - no test
+     - ``bank_copies_scrub_demote`` (demotion only, no test for a swap)
    * - scrub read
      - set/way step, by-address operation, power step
      - refusal: the step finds the line held
-     - no test
+     - ``bank_copies_scrub_step``
    * - scrub read
      - fill
      - hold: only one MSHR holds a line, and victim choice skips the scrub's way
-     - no test
+     - ``bank_copies_scrub_fill``
    * - scrub read
      - retirement of the way
      - refusal: the retirement pass finds the way held
@@ -544,16 +544,16 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - atomic read of the L2 copy (MSHR)
      - store, WriteBack, atomic
      - hold
-     - no test
+     - ``bank_copies_atomic_store`` (store only)
    * - atomic read of the L2 copy
      - snoop or back-invalidation answer
      - every holder is snooped before the L2 copy is read, and no request for the line can
        make a new holder meanwhile
-     - no test
+     - ``bank_copies_atomic_snoop`` (snoop answers only)
    * - atomic read of the L2 copy
      - migration step, maintenance, retirement
      - hold for migration, refusal for the others
-     - no test
+     - ``bank_copies_atomic_maint`` (maintenance only)
    * - MSHR line buffer (fill, snoop data, WriteBack data)
      - store, WriteBack, atomic
      - hold
@@ -561,15 +561,15 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - MSHR line buffer
      - answer to the MSHR's own snoop
      - the answer loads the buffer, and the way if the L2 has the line, in the same pass
-     - no test
+     - ``bank_copies_mshr_snoop``
    * - MSHR line buffer
      - back-invalidation
      - hold: the MSHR holds its filter entry, which filter victim choice skips
-     - no test
+     - ``bank_copies_mshr_backinv``
    * - MSHR line buffer
      - migration step, maintenance
      - hold for migration, refusal for maintenance
-     - no test
+     - ``bank_copies_mshr_maint`` (maintenance only)
    * - refetch entry
      - store or WriteBack that dirties the line
      - the drop pass drops the line only while it is clean
@@ -607,11 +607,11 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - eviction entry
      - snoop or back-invalidation answer with dirty data for a line not in the L2
      - the answer takes a newer eviction entry, and the bank's writes complete in order
-     - no test
+     - ``bank_copies_evict_backinv`` (back-invalidation answer)
    * - eviction entry
      - set/way step, by-address operation
      - refusal
-     - no test
+     - ``bank_copies_evict_maint`` (by-address clean only)
    * - eviction entry (MRAM victim)
      - fill of the reserved way
      - the MRAM read returns the row as it was when the read was accepted
@@ -635,6 +635,13 @@ makes the pair happen and checks the outcome, even where the rule follows from t
        atomic, eviction entry, migration buffer) follows its own rule above
      - ``tb_mramc``
 
+The ``bank_copies_*`` tests (``dv/bank/tb_bank_copies.svh``) build each race step by step. A
+macro held busy keeps a scrub's or an atomic's MRAM read waiting, a fill latency of 1,500
+cycles keeps a miss open, and memory that takes no write keeps an eviction entry. While the copy
+is held, each test checks the rule itself (no snoop goes out, no step is accepted, the way
+keeps its line, the filter skips the entry), and afterwards the data against the testbench's
+reference model. The scrub against a retirement and both refetch pairs still have no test.
+
 The scrub against a back-invalidation answer was the only pair without a rule. Filter victim
 choice skips the entries held by a request MSHR and the lines in migration, but not a line that
 a scrub holds, so the back-invalidation could start. The core's dirty answer was written into
@@ -642,14 +649,63 @@ the way, and the scrub, whose read had a corrected error, then rewrote the whole
 older copy. The answer now marks the scrub MSHR of the line (``MSHR_CMD_SUPERSEDE``), and a
 superseded scrub frees its MSHR without writing.
 
-``bt_bank_copy_checker``, bound into every bank, checks the MSHR copies in every bank and top
-test. It keeps the stamp of the latest data write of each way (SRAM in P3, MRAM when the write
-enters the controller) and, for each MSHR, the stamp of the moment its buffer took the line
-(an MRAM read counts from its issue). A completion pass that writes a way from an MSHR whose
-copy is older than the way's latest write fails ``a_sram_copy_not_older`` or
-``a_mram_copy_not_older``, and one from an MSHR with no known copy fails ``a_copy_known``.
-The migration buffers, the eviction entries, the refetch entry and the write queue are not
-covered by it.
+Copy checker
+~~~~~~~~~~~~
+
+``bt_bank_copy_checker`` is bound into every bank, so it runs in every bank and top-level test.
+It sorts each data write into a way by where its data comes from. A core's WriteBack or store
+and a snoop answer carry new data. An MSHR completion writes its buffer (an atomic the ALU
+result of its buffer), a swap writes its hot buffer into SRAM and its cold buffer into MRAM, and
+a demotion writes its cold buffer into MRAM. A data write by any other pass fails
+``a_write_source_known``.
+
+For each MSHR and each hot and cold migration buffer the checker keeps the line the buffer
+holds, its own copy of the data the buffer took and a superseded bit. A buffer takes its copy
+when it loads, except that an MRAM read counts from its issue, because the controller returns
+the row as it was then. A write of a line into any way sets the superseded bit of every other
+buffer that holds the line. A load in the same cycle clears it again, because it takes the
+written data. A write from a buffer is then checked as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - assertion
+     - fails when
+   * - ``a_copy_known``, ``a_migrate_copy_known``
+     - the buffer has taken no line
+   * - ``a_copy_not_superseded``
+     - the line was written into a way after the buffer took its copy
+   * - ``a_copy_data``
+     - the data written is not the data the buffer took (atomics are left out)
+   * - ``a_pass_copy_current``
+     - the buffer loaded again between the pass's P0, where the pass took the data, and P4
+   * - ``a_sram_copy_not_older``, ``a_mram_copy_not_older``
+     - the way an MSHR writes had a data write after the MSHR's buffer took its line, with each
+       way's latest write stamped in P3 for SRAM and at the controller port for MRAM
+
+The MRAM side is checked against the latest line the bank sent for each row, as the
+controller's accept stage takes it one cycle after the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - assertion
+     - fails when
+   * - ``a_mram_read_current``
+     - a read response without an uncorrectable error differs from the row when the read was
+       accepted
+   * - ``a_mram_array_current``
+     - a sub-array write command carries another line than the row's latest, and no newer write
+       has marked the entry for a restart
+   * - ``a_mram_retire_current``
+     - the line handed over at a retirement is not the row's latest
+
+The eviction entries and the refetch entry write no way. The MRAM data of an eviction entry is
+covered by ``a_mram_read_current``, but the order of the memory writes is not checked here, and
+the refetch entry keeps only the fact that its line was clean. Every comparison is made in an
+``always`` block and each property reads one bit, so that the simulator samples no array.
 
 Placement
 ---------
