@@ -705,7 +705,8 @@ controller's accept stage takes it one cycle after the port.
 The eviction entries and the refetch entry write no way. The MRAM data of an eviction entry is
 covered by ``a_mram_read_current``, but the order of the memory writes is not checked here, and
 the refetch entry keeps only the fact that its line was clean. Every comparison is made in an
-``always`` block and each property reads one bit, so that the simulator samples no array.
+``always`` block, and the properties read single bits and the eight MSHR entries, never a
+stamp, row or data array, which the simulator would otherwise sample every cycle.
 
 Placement
 ---------
