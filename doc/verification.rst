@@ -1069,11 +1069,46 @@ faults and what the run on the copy showed.
      - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
      - ``bank_random16_seed11``
      - not run
+   * - ``a_copy_not_superseded``
+     - a dirty back-invalidation answer no longer marks the scrub of its line superseded
+       (``bt_bank_complete``)
+     - ``bank_race_scrub_backinv``
+     - fired first, at time 23500 (the scrub's MSHR completion)
+   * - ``a_copy_data``
+     - ``bt_migrate`` keeps the cold buffer's old data when a swap's read step returns the
+       partner line
+     - ``bank_migrate_swap``, ``bank_random16_seed11``
+     - fired first, at times 13710 and 109430 (the swap commit's MRAM write)
+   * - ``a_mram_read_current``
+     - ``bt_mramc`` never forwards a read from the write queue
+     - ``bank_random16_seed11``, ``bank_migrate_verify``
+     - fired first, at times 17820 and 14670
+   * - ``a_mram_array_current``
+     - ``bt_mramc`` marks no restart when a write merges into an entry whose sub-array write
+       has started
+     - ``bank_random16_busy``, ``bank_migrate_verify``
+     - ``a_merge_restarts`` of the controller's checker fired first. Rerun with
+       ``+verilator+error+limit+20``, ``a_mram_array_current`` fired at times 16210 and 20640
 
 The two bank faults were not run, because a bank testbench build took 63 minutes on the
 shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
 fire. The other assertions of the new checkers have no planted fault of their own. The copies
 were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
+
+The four faults of ``bt_bank_copy_checker`` were each built in a copy of the tree under
+``build/plant`` and run with the tree's own ``scripts/run_tests.py`` and no known-issue list,
+one ``tb_bank`` build per fault. The checker in those copies differed from today's only in the
+order of its declarations and the names of one function's arguments. The checker's older
+assertions follow only the MSHRs, so they cannot see the stale cold buffer. The assertions
+``a_write_source_known``, ``a_copy_known``, ``a_migrate_copy_known``, ``a_pass_copy_current``,
+``a_mram_retire_current`` and the two way-stamp assertions have no planted fault of their own.
+
+The checker's cost was measured on ``bank_random16_seed11`` with three ``tb_bank`` builds of
+``make test``: one without the copy checker (its bind removed in a copy under ``build/plant``),
+one with the checker that followed only the MSHRs, and one with today's. Each ran the test ten
+times, in turn with the others, on the shared machine at a load average of about 15. The median
+wall times were 1.10 s, 1.10 s and 1.13 s, and the shortest 1.01 s, 0.97 s and 1.07 s, so the
+checker adds a few percent, which is within the spread of the runs.
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
