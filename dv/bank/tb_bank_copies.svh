@@ -746,3 +746,44 @@
     evict_all();
     read_back(live);
   endtask
+
+  // REFETCH ENTRY AGAINST A WRITE OF THE LINE TO MEMORY
+  // A power step cleans dirty X while memory takes no write, so X is clean in the L2 and its
+  // data waits in an eviction entry. A read of X then finds an uncorrectable error and starts a
+  // refetch, whose memory read must wait until memory has taken the write.
+  task automatic test_copies_refetch_write();
+    /*verilator no_inline_task*/
+    localparam string Name = "copies_refetch_write";
+    int unsigned set = 11;
+    line_t x = make_line(set, 6301);
+    int way;
+    int unsigned reads_before;
+    longint unsigned accepted;
+    send_percent = 100;
+    msg_ready_percent = 100;
+
+    mram_line(x, set, 1);
+    mram_way_of(x, set, way);
+    expect_that(way >= SRAM_WAYS, $sformatf("%s: %h is not in MRAM", Name, x));
+    tb_bank_pkg::wr_ready_percent = 0;
+    run_step(MAINT_CLEAN_SET_WAY, set, way, accepted);
+    tick(200);
+    expect_that(evicting(x), $sformatf("%s: the clean of %h left no eviction entry", Name, x));
+
+    reads_before = memory_reads(x);
+    flip_set_rows(set, random_flips(3));
+    push_kind(1, OP_LOAD, x);
+    tick(400);
+    expect_that(memory_reads(x) == reads_before, $sformatf(
+                "%s: %h was read from memory before memory took its write", Name, x));
+    expect_that(!core_idle(1), $sformatf("%s: the read of %h ended before the write", Name, x));
+
+    tb_bank_pkg::wr_ready_percent = 80;
+    wait_core(1);
+    wait_steps_idle();
+    expect_that(memory_reads(x) == reads_before + 1 && !last_poison[1], $sformatf(
+                "%s: %h was read %0d times from memory, poison %0d", Name, x,
+                memory_reads(x) - reads_before, last_poison[1]));
+    evict_all();
+    read_back('{x});
+  endtask

@@ -1032,6 +1032,7 @@
       "copies_evict_backinv": test_copies_evict_backinv();
       "copies_mshr_backinv": test_copies_mshr_backinv();
       "copies_scrub_demote": test_copies_scrub_demote();
+      "copies_refetch_write": test_copies_refetch_write();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
