@@ -578,7 +578,7 @@ makes the pair happen and checks the outcome, even where the rule follows from t
      - write of the line to memory
      - hold: the memory read waits for the eviction and awaiting-write-response entries of the
        line
-     - no test
+     - ``bank_copies_refetch_write``
    * - migration buffers
      - store, WriteBack, atomic
      - hold: the request waits for the buffer, and a ReadShared that needs no snoop is answered
@@ -640,7 +640,8 @@ macro held busy keeps a scrub's or an atomic's MRAM read waiting, a fill latency
 cycles keeps a miss open, and memory that takes no write keeps an eviction entry. While the copy
 is held, each test checks the rule itself (no snoop goes out, no step is accepted, the way
 keeps its line, the filter skips the entry), and afterwards the data against the testbench's
-reference model. The scrub against a retirement and both refetch pairs still have no test.
+reference model. The scrub against a retirement and the refetch entry against a store still
+have no test.
 
 The scrub against a back-invalidation answer was the only pair without a rule. Filter victim
 choice skips the entries held by a request MSHR and the lines in migration, but not a line that
