@@ -787,3 +787,37 @@
     evict_all();
     read_back('{x});
   endtask
+
+  // EVICTION ENTRY AGAINST A SET/WAY CLEAN
+  // A power step cleans dirty X while memory takes no write, so X stays clean in its way and its
+  // data waits in an eviction entry. A set/way clean of the same way from the maintenance port
+  // must not end before memory holds that data.
+  task automatic test_copies_evict_setway();
+    /*verilator no_inline_task*/
+    localparam string Name = "copies_evict_setway";
+    int unsigned set = 13;
+    line_t x = make_line(set, 6401);
+    int way;
+    longint unsigned accepted;
+    send_percent = 100;
+
+    mram_line(x, set, 1);
+    mram_way_of(x, set, way);
+    expect_that(way >= SRAM_WAYS, $sformatf("%s: %h is not in MRAM", Name, x));
+    tb_bank_pkg::wr_ready_percent = 0;
+    run_step(MAINT_CLEAN_SET_WAY, set, way, accepted);
+    tick(200);
+    expect_that(evicting(x), $sformatf("%s: the step's clean of %h left no eviction entry", Name,
+                                       x));
+
+    start_maint(MAINT_CLEAN_SET_WAY, set, way, '0);
+    tick(400);
+    expect_that(maint_done_cycle == 0 || maint_memory_clean, $sformatf(
+                "%s: the set/way clean ended while memory still held an older %h", Name, x));
+    tb_bank_pkg::wr_ready_percent = 80;
+    wait_background(Name);
+    wait_steps_idle();
+    expect_that(maint_memory_clean, $sformatf(
+                "%s: memory did not hold the latest data of %h at op_done", Name, x));
+    read_back('{x});
+  endtask

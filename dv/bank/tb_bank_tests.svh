@@ -1033,6 +1033,7 @@
       "copies_mshr_backinv": test_copies_mshr_backinv();
       "copies_scrub_demote": test_copies_scrub_demote();
       "copies_refetch_write": test_copies_refetch_write();
+      "copies_evict_setway": test_copies_evict_setway();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
