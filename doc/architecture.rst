@@ -611,7 +611,7 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - eviction entry
      - set/way step, by-address operation
      - refusal
-     - ``bank_copies_evict_maint`` (by-address clean only)
+     - ``bank_copies_evict_maint``, ``bank_copies_evict_setway``
    * - eviction entry (MRAM victim)
      - fill of the reserved way
      - the MRAM read returns the row as it was when the read was accepted
