@@ -523,7 +523,7 @@ makes the pair happen and checks the outcome, even where the rule follows from t
    * - scrub read
      - migration step
      - hold: the way is held, so no swap or demotion takes it
-     - ``bank_copies_scrub_demote`` (demotion only, no test for a swap)
+     - ``bank_copies_scrub_demote`` (demotion only)
    * - scrub read
      - set/way step, by-address operation, power step
      - refusal: the step finds the line held
