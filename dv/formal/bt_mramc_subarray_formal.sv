@@ -64,6 +64,7 @@ module bt_mramc_subarray_formal
       .head_full_i    (head_full),
       .restart_i      (restart),
       .retry_limit_i  (retry_limit),
+      .idle_o         (),
       .start_o        (start),
       .active_entry_o (active_entry),
       .finish_o       (finish),

@@ -3,6 +3,9 @@ rtl/ecc/bt_ecc_bch_tables_pkg.sv
 rtl/ecc/bt_ecc_bch_enc.sv
 rtl/ecc/bt_ecc_bch_dec.sv
 rtl/if/bt_mram_if.sv
+rtl/lib/bt_ram_1r1w.sv
+dv/models/bt_sram_inject_pkg.sv
+dv/models/bt_sram_1r1w_array.sv
 dv/models/bt_mram_inject_pkg.sv
 dv/models/bt_mram_array.sv
 rtl/lib/bt_mram_macro.sv
@@ -12,6 +15,7 @@ rtl/mramc/bt_mramc_subarray.sv
 rtl/mramc/bt_mramc_read.sv
 rtl/mramc/bt_mramc.sv
 rtl/mramc/bt_mramc_checker.sv
+rtl/mramc/bt_mramc_read_checker.sv
 rtl/mramc/bt_mramc_subarray_checker.sv
 rtl/mramc/bt_mramc_fifo_checker.sv
 rtl/mramc/bt_mramc_bind.sv

@@ -104,6 +104,48 @@ module tb_mramc #(
     end
   end
 
+  // ORDER CASES REACHED
+  // Read from the accept stage, only to show that a directed test met its case. Data is checked
+  // by the reference.
+  longint seen_forward_merge;  // forwarded read and merge of one entry in one cycle
+  longint seen_forward_stage;  // forwarded read of the entry the stage register writes
+  longint seen_start_merge;  // engine start and merge of one entry in one cycle
+  longint seen_retire_read_merge;  // retirement read and merge of its entry in one cycle
+  longint seen_retire_first_merge;  // merge in the first cycle of the retirement request
+  longint seen_retire_fire_merge;  // handshake with a merge of its entry in the accept stage
+
+  initial begin
+    seen_forward_merge = 0;
+    seen_forward_stage = 0;
+    seen_start_merge = 0;
+    seen_retire_read_merge = 0;
+    seen_retire_first_merge = 0;
+    seen_retire_fire_merge = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.line_forward && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.rd_hit_entry]) begin
+        seen_forward_merge++;
+      end
+      if (u_dut.line_forward && u_dut.line_bypass) seen_forward_stage++;
+      for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
+        if (u_dut.sub_start[s] && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.sub_head_entry[s]]) begin
+          seen_start_merge++;
+        end
+      end
+      if (u_dut.retire_load && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.retire_pick]) begin
+        seen_retire_read_merge++;
+      end
+      if (u_dut.retire_load_q && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.retire_entry_q]) begin
+        seen_retire_first_merge++;
+      end
+      if (u_dut.retire_fire && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.retire_entry_q]) begin
+        seen_retire_fire_merge++;
+      end
+    end
+  end
+
   // HELPERS
   int tests_passed;
   int next_tag;
@@ -586,6 +628,155 @@ module tb_mramc #(
     pass($sformatf("retirement at retry limit %0d", limit));
   endtask
 
+  // ORDER OF A FORWARDED READ AND A MERGE
+  // The read returns the entry as it was when the read was accepted: a merge accepted in the
+  // same cycle stays hidden, and a write accepted one cycle earlier, still in the stage register
+  // as the read takes the entry, is seen. The sub-array is held busy so that the entry stays.
+  task automatic test_forward_merge_order();
+    int tag;
+    int set;
+    int way;
+    int key;
+    longint merge_before;
+    longint stage_before;
+    set = 90;
+    way = 6;
+    key = key_of(set, way);
+    merge_before = seen_forward_merge;
+    stage_before = seen_forward_stage;
+    push_write(set, way, random_line(), 1'b1);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      force_busy(macro_of(set), 300);
+      ticks(2);
+      push_write(set, way, change_words(u_ref.line[key], 8'h0f), round[0]);
+      ticks(3 + round);
+
+      drive_read(set, way, tag);
+      drive_write(set, way, change_words(u_ref.line[key], 8'hf0), 1'b0);
+      tick();
+      release_ports();
+      ticks(round);
+
+      drive_write(set, way, change_words(u_ref.line[key], 8'h3c), 1'b0);
+      tick();
+      release_ports();
+      drive_read(set, way, tag);
+      drive_write(set, way, change_words(u_ref.line[key], 8'hc3), round[1]);
+      tick();
+      release_ports();
+
+      wait_reads();
+      force_busy(macro_of(set), 0);
+      wait_idle();
+      push_read(set, way, tag);
+      wait_reads();
+    end
+    if (seen_forward_merge - merge_before < 8 || seen_forward_stage - stage_before < 4) begin
+      $fatal(1, "forward order test met %0d merges and %0d staged writes",
+             seen_forward_merge - merge_before, seen_forward_stage - stage_before);
+    end
+    pass("forwarded read against a merge of its entry");
+  endtask
+
+  // ORDER OF AN ENGINE START AND A MERGE
+  // A merge accepted in the cycle its entry starts comes after the start. The engine writes the
+  // line it read, the merge marks the entry for a restart, and the next attempt writes the
+  // merged line.
+  task automatic test_start_merge_order();
+    int tag;
+    int set;
+    int way;
+    int key;
+    int macro;
+    longint starts_before;
+    longint writes_before;
+    set = 94;
+    way = 5;
+    key = key_of(set, way);
+    macro = macro_of(set);
+    starts_before = seen_start_merge;
+    push_write(set, way, random_line(), 1'b1);
+    wait_idle();
+    for (int round = 0; round < 4; round++) begin
+      writes_before = writes_done[macro];
+      drive_write(set, way, change_words(u_ref.line[key], 8'h55), round[0]);
+      tick();
+      release_ports();
+      drive_write(set, way, change_words(u_ref.line[key], 8'haa), round[1]);
+      tick();
+      release_ports();
+      wait_idle();
+      if (writes_done[macro] == writes_before) $fatal(1, "the merged line was not written");
+      push_read(set, way, tag);
+      wait_reads();
+    end
+    if (seen_start_merge - starts_before != 4) begin
+      $fatal(1, "start order test met %0d starts with a merge, expected 4",
+             seen_start_merge - starts_before);
+    end
+    pass("engine start against a merge of its entry");
+  endtask
+
+  // ORDER OF A RETIREMENT AND A MERGE
+  // A merge accepted before the handshake is part of the retired line, whether it meets the
+  // read of the entry as the request is raised, the first cycle of the request or the handshake.
+  task automatic test_retire_merge_order();
+    int set;
+    int way;
+    int key;
+    int macro;
+    int tag;
+    longint read_before;
+    longint first_before;
+    longint fire_before;
+    set = 57;
+    way = 10;
+    key = key_of(set, way);
+    macro = macro_of(set);
+    read_before = seen_retire_read_merge;
+    first_before = seen_retire_first_merge;
+    fire_before = seen_retire_fire_merge;
+    retire_auto = 1'b0;
+    mram_if.retry_limit = 3'd0;
+    push_write(set, way, random_line(), 1'b1);
+    wait_idle();
+
+    fail_every_write(macro, row_of(set, way));
+    push_write(set, way, change_words(u_ref.line[key], 8'h18), 1'b0);
+    while (!evt_retire[set%MRAM_SUBARRAYS]) tick();
+    // the entry is read for the request in the next cycle, which is this write's accept stage
+    drive_write(set, way, change_words(u_ref.line[key], 8'h81), 1'b0);
+    tick();
+    release_ports();
+    drive_write(set, way, change_words(u_ref.line[key], 8'h42), 1'b0);
+    tick();
+    release_ports();
+    if (!mram_if.retire_valid) $fatal(1, "no retirement request");
+    ticks(4);
+    drive_write(set, way, change_words(u_ref.line[key], 8'h24), 1'b0);
+    tick();
+    release_ports();
+    mram_if.retire_ready = 1'b1;
+    tick();
+    mram_if.retire_ready = 1'b0;
+    if (seen_retire_read_merge - read_before != 1 || seen_retire_first_merge - first_before != 1 ||
+        seen_retire_fire_merge - fire_before != 1) begin
+      $fatal(1, "retirement order test met %0d, %0d and %0d of its cases",
+             seen_retire_read_merge - read_before, seen_retire_first_merge - first_before,
+             seen_retire_fire_merge - fire_before);
+    end
+    stop_row_failures(macro);
+    wait_idle();
+    push_write(set, way, random_line(), 1'b1);
+    wait_idle();
+    push_read(set, way, tag);
+    wait_reads();
+    retire_auto = 1'b1;
+    mram_if.retry_limit = 3'd3;
+    pass("retirement against a merge of its entry");
+  endtask
+
   // Stored and transient bit flips are corrected up to two and reported at three.
   task automatic test_ecc();
     int macro;
@@ -923,6 +1114,9 @@ module tb_mramc #(
     test_retire(3);
     test_retire(0);
     test_retire(1);
+    test_forward_merge_order();
+    test_start_merge_order();
+    test_retire_merge_order();
     test_ecc();
     test_write_under_reads();
     test_random(1, 20_000, 16, 35, 3);

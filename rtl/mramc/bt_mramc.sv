@@ -97,7 +97,6 @@ module bt_mramc
   logic         [MRAM_WAY_W-1:0] wq_way_q     [ENTRIES];
   logic                          wq_full_q    [ENTRIES];  // write every word, no compare
   logic                          wq_restart_q [ENTRIES];  // newer data arrived after the start
-  logic         [MRAM_ROW_W-1:0] wq_data_q    [ENTRIES];  // {check, data}
 
   logic         [   ENTRIES-1:0] wr_hit;
   logic         [   ENTRIES-1:0] rd_hit;
@@ -105,6 +104,7 @@ module bt_mramc
   logic         [   ENTRY_W-1:0] alloc_entry;
   logic                          alloc_found;
   logic         [   ENTRY_W-1:0] rd_hit_entry;
+  logic         [   ENTRY_W-1:0] wr_hit_entry;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -119,14 +119,69 @@ module bt_mramc
     alloc_found  = 1'b0;
     alloc_entry  = '0;
     rd_hit_entry = '0;
+    wr_hit_entry = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!wq_valid_q[e]) begin
         alloc_found = 1'b1;
         alloc_entry = ENTRY_W'(unsigned'(e));
       end
       if (rd_hit[e]) rd_hit_entry = ENTRY_W'(unsigned'(e));
+      if (wr_hit[e]) wr_hit_entry = ENTRY_W'(unsigned'(e));
     end
   end
+
+  // QUEUE LINES
+  // Each accepted write goes to a stage register and reaches the RAM row of its entry in the
+  // next cycle, so a reader always finds the entry as it was before this cycle's accept stage.
+  // The RAM has one read port, shared in this order: a forwarded read, the retirement request,
+  // then one engine start. A read of the row being written takes the stage register instead,
+  // because the register-file macros leave a same-row read and write undefined.
+  logic                  write_stage_valid_q;
+  logic [   ENTRY_W-1:0] write_stage_entry_q;
+  logic [MRAM_ROW_W-1:0] write_stage_row_q;
+  logic                  line_forward;
+  logic                  line_read;
+  logic [   ENTRY_W-1:0] line_read_entry;
+  logic                  line_bypass;
+  logic                  line_bypass_q;
+  logic [MRAM_ROW_W-1:0] line_bypass_row_q;
+  logic [MRAM_ROW_W-1:0] line_ram_row;
+  logic [MRAM_ROW_W-1:0] line_read_row;  // the entry read last cycle
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_stage_valid_q <= 1'b0;
+      line_bypass_q       <= 1'b0;
+    end else begin
+      write_stage_valid_q <= wr_in_valid_q;
+      line_bypass_q       <= line_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_in_valid_q) begin
+      write_stage_entry_q <= wr_alloc ? alloc_entry : wr_hit_entry;
+      write_stage_row_q   <= {wr_in_check, wr_in_data_q};
+    end
+    if (line_bypass) line_bypass_row_q <= write_stage_row_q;
+  end
+
+  assign line_bypass = line_read && write_stage_valid_q && write_stage_entry_q == line_read_entry;
+
+  bt_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(MRAM_ROW_W)
+  ) u_queue_lines (
+      .clk      (clk),
+      .rd_en_i  (line_read && !line_bypass),
+      .rd_addr_i(line_read_entry),
+      .rd_data_o(line_ram_row),
+      .wr_en_i  (write_stage_valid_q),
+      .wr_addr_i(write_stage_entry_q),
+      .wr_data_i(write_stage_row_q)
+  );
+
+  assign line_read_row = line_bypass_q ? line_bypass_row_q : line_ram_row;
 
   // SUB-ARRAYS
   logic                     sub_busy         [MRAM_SUBARRAYS];
@@ -150,6 +205,9 @@ module bt_mramc
   logic                     sub_queue_empty  [MRAM_SUBARRAYS];
   logic                     sub_queue_pop    [MRAM_SUBARRAYS];
   logic                     sub_active_merge [MRAM_SUBARRAYS];
+  logic                     sub_idle         [MRAM_SUBARRAYS];
+  logic                     sub_head_queued  [MRAM_SUBARRAYS];
+  logic                     sub_start_grant  [MRAM_SUBARRAYS];
 
   // Entries join their sub-array's queue when allocated and leave it when freed or retired,
   // so every sub-array works on its entries in arrival order.
@@ -170,7 +228,8 @@ module bt_mramc
     );
 
     assign sub_head_entry[s] = head;
-    assign sub_head_valid[s] = !sub_queue_empty[s] && wq_state_q[head] == ENTRY_QUEUED;
+    assign sub_head_queued[s] = !sub_queue_empty[s] && wq_state_q[head] == ENTRY_QUEUED;
+    assign sub_head_valid[s] = sub_head_queued[s] && sub_start_grant[s];
     assign sub_restart[s] = wq_restart_q[sub_active_entry[s]];
     assign sub_active_merge[s] = wr_in_valid_q && wr_hit[sub_active_entry[s]];
     assign sub_queue_pop[s] = sub_finish[s] && (sub_finish_kind[s] == FINISH_RETIRE ||
@@ -196,10 +255,11 @@ module bt_mramc
         .head_valid_i   (sub_head_valid[s]),
         .head_entry_i   (head),
         .head_row_i     (row_of(wq_set_q[head], wq_way_q[head])),
-        .head_data_i    (wq_data_q[head]),
+        .head_data_i    (line_read_row),
         .head_full_i    (wq_full_q[head]),
         .restart_i      (sub_restart[s]),
         .retry_limit_i  (mram_if.retry_limit),
+        .idle_o         (sub_idle[s]),
         .start_o        (sub_start[s]),
         .active_entry_o (sub_active_entry[s]),
         .finish_o       (sub_finish[s]),
@@ -292,9 +352,8 @@ module bt_mramc
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if ((wr_alloc && alloc_entry == ENTRY_W'(unsigned'(e))) || (wr_in_valid_q && wr_hit[e])) begin
-        wq_set_q[e]  <= wr_in_set_q;
-        wq_way_q[e]  <= wr_in_way_q;
-        wq_data_q[e] <= {wr_in_check, wr_in_data_q};
+        wq_set_q[e] <= wr_in_set_q;
+        wq_way_q[e] <= wr_in_way_q;
       end
     end
   end
@@ -366,7 +425,7 @@ module bt_mramc
       .rd_in_sub_i        (rd_in_sub),
       .rd_in_row_i        (rd_in_row),
       .rd_in_hit_i        (read_hit),
-      .rd_in_entry_data_i (wq_data_q[rd_hit_entry]),
+      .forward_line_i     (line_read_row[LINE_W-1:0]),
       .sub_busy_i         (sub_busy),
       .sub_urgent_i       (sub_urgent),
       .sub_read_issue_o   (sub_read_issue),
@@ -398,6 +457,10 @@ module bt_mramc
   logic [ENTRIES-1:0] retire_waiting;
   logic               retire_any;
   logic [ENTRY_W-1:0] retire_pick;
+  logic               retire_load;
+  logic               retire_load_q;
+  logic [ LINE_W-1:0] retire_line;
+  logic [ LINE_W-1:0] retire_line_q;
 
   always_comb begin
     retire_any  = 1'b0;
@@ -411,25 +474,58 @@ module bt_mramc
     end
   end
 
+  assign retire_load = !retire_valid_q && retire_any && !line_forward;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid_q <= 1'b0;
+      retire_load_q  <= 1'b0;
       retire_entry_q <= '0;
-    end else if (retire_fire) begin
-      retire_valid_q <= 1'b0;
-    end else if (!retire_valid_q && retire_any) begin
-      retire_valid_q <= 1'b1;
-      retire_entry_q <= retire_pick;
+    end else begin
+      retire_load_q <= retire_load;
+      if (retire_fire) begin
+        retire_valid_q <= 1'b0;
+      end else if (retire_load) begin
+        retire_valid_q <= 1'b1;
+        retire_entry_q <= retire_pick;
+      end
     end
+  end
+
+  // The line is read from the RAM as the request is raised and kept in a copy after that. A
+  // write still in the accept stage is passed through, so the line handed over at the
+  // handshake includes every write accepted before it.
+  assign retire_line = !retire_load_q ? retire_line_q :
+      write_stage_valid_q && write_stage_entry_q == retire_entry_q ?
+      write_stage_row_q[LINE_W-1:0] : line_read_row[LINE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (retire_valid_q) retire_line_q <= mram_if.retire_data;
   end
 
   assign mram_if.retire_valid = retire_valid_q;
   assign mram_if.retire_set = wq_set_q[retire_entry_q];
   assign mram_if.retire_way = wq_way_q[retire_entry_q];
-  // A write still in the accept stage is passed through, so the line handed over at the
-  // handshake includes every write accepted before it.
   assign mram_if.retire_data = wr_in_valid_q && wr_hit[retire_entry_q] ? wr_in_data_q :
-      wq_data_q[retire_entry_q][LINE_W-1:0];
+      retire_line;
+
+  // LINE READ ARBITER
+  assign line_forward = rd_in_valid_q && read_hit;
+
+  always_comb begin
+    logic taken;
+    taken = line_forward || retire_load;
+    line_read = taken;
+    line_read_entry = line_forward ? rd_hit_entry : retire_pick;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
+      sub_start_grant[s] = !taken && sub_idle[s] && sub_head_queued[s];
+      if (sub_start_grant[s]) begin
+        taken = 1'b1;
+        line_read = 1'b1;
+        line_read_entry = sub_head_entry[s];
+      end
+    end
+  end
 
   // EVENTS
   assign evt_forward_o = rd_forward;

@@ -58,7 +58,35 @@ bind bt_mramc bt_mramc_checker #(
     .sub_active_entry(sub_active_entry),
     .sub_finish      (sub_finish),
     .sub_finish_kind (sub_finish_kind),
-    .sub_queue_pop   (sub_queue_pop)
+    .sub_queue_pop   (sub_queue_pop),
+    .wr_in_data_q    (wr_in_data_q),
+    .wr_in_check     (wr_in_check),
+    .line_forward    (line_forward),
+    .retire_load     (retire_load),
+    .line_read       (line_read),
+    .line_read_entry (line_read_entry),
+    .line_bypass     (line_bypass),
+    .write_stage_valid_q(write_stage_valid_q),
+    .write_stage_entry_q(write_stage_entry_q),
+    .line_read_row   (line_read_row)
+);
+
+bind bt_mramc_read bt_mramc_read_checker #(
+    .SLOT_W(SLOT_W)
+) u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .park_fetch        (park_fetch),
+    .park_fetch_slot   (park_fetch_slot),
+    .live_parked       (live_parked),
+    .live_slot         (live_slot),
+    .line_fetch        (line_fetch),
+    .line_fetch_slot   (line_fetch_slot),
+    .forward_park      (forward_park),
+    .forward_new_slot_q(forward_new_slot_q),
+    .line_fetch_valid_q(line_fetch_valid_q),
+    .forward_new_q     (forward_new_q),
+    .dec_out_valid     (dec_out_valid)
 );
 
 bind bt_mramc_subarray bt_mramc_subarray_checker u_checker (

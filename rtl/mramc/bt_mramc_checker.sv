@@ -62,7 +62,17 @@ module bt_mramc_checker
     input logic         [$clog2(ENTRIES)-1:0] sub_active_entry[MRAM_SUBARRAYS],
     input logic                               sub_finish      [MRAM_SUBARRAYS],
     input finish_e                            sub_finish_kind [MRAM_SUBARRAYS],
-    input logic                               sub_queue_pop   [MRAM_SUBARRAYS]
+    input logic                               sub_queue_pop   [MRAM_SUBARRAYS],
+    input logic         [         LINE_W-1:0] wr_in_data_q,
+    input logic         [   MRAM_CHECK_W-1:0] wr_in_check,
+    input logic                               line_forward,
+    input logic                               retire_load,
+    input logic                               line_read,
+    input logic         [$clog2(ENTRIES)-1:0] line_read_entry,
+    input logic                               line_bypass,
+    input logic                               write_stage_valid_q,
+    input logic         [$clog2(ENTRIES)-1:0] write_stage_entry_q,
+    input logic         [     MRAM_ROW_W-1:0] line_read_row
 );
 
   default clocking @(posedge clk);
@@ -298,6 +308,54 @@ module bt_mramc_checker
                      wq_valid_q[e] && wq_state_q[e] != ENTRY_ACTIVE)
     else $error("mramc: write merged into entry %0d as it finished was not queued again", e);
   end
+
+  // QUEUE LINE RAM
+  // One reader a cycle, no read of the row the stage register writes, and every reader gets
+  // the entry as it was before the accept stage of its read cycle. The checker keeps its own
+  // copy of the queue lines, written in the accept stage.
+  logic [MRAM_SUBARRAYS+1:0] line_readers;
+  logic [ENTRY_W-1:0] write_entry;
+  logic [MRAM_ROW_W-1:0] queue_line_q[ENTRIES];
+  logic [MRAM_ROW_W-1:0] line_expect_q;
+  logic line_expect_valid_q;
+  logic line_read_ok  /*verilator public_flat_rd*/;
+
+  always_comb begin
+    line_readers[0] = line_forward;
+    line_readers[1] = retire_load;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) line_readers[s+2] = sub_start[s];
+    write_entry = alloc_entry;
+    if (!wr_alloc) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (wr_hit[e]) write_entry = ENTRY_W'(unsigned'(e));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_expect_valid_q <= 1'b0;
+    end else begin
+      line_expect_valid_q <= line_read;
+      if (line_read) line_expect_q <= queue_line_q[line_read_entry];
+      if (wr_in_valid_q) queue_line_q[write_entry] <= {wr_in_check, wr_in_data_q};
+    end
+  end
+
+  assign line_read_ok = line_read_row == line_expect_q;
+
+  a_line_read_one :
+  assert property ($onehot0(line_readers))
+  else $error("mramc: two readers of the queue line RAM in one cycle");
+
+  a_line_ram_port :
+  assert property (line_read && !line_bypass && write_stage_valid_q |->
+                   line_read_entry != write_stage_entry_q)
+  else $error("mramc: queue line %0d read from the RAM as it was written", line_read_entry);
+
+  a_line_read_data :
+  assert property (line_expect_valid_q |-> line_read_ok)
+  else $error("mramc: queue line read differs from the entry at its read");
 
   // READ AND RETIREMENT DATA
   // A read returns the newest line accepted for its row in an earlier cycle, whether it is

@@ -17,8 +17,8 @@ module bt_mramc_read
     input logic [     TAG_W-1:0] rd_in_tag_i,
     input logic [     SUB_W-1:0] rd_in_sub_i,
     input logic [     ROW_W-1:0] rd_in_row_i,
-    input logic                  rd_in_hit_i,        // row held in the write queue
-    input logic [MRAM_ROW_W-1:0] rd_in_entry_data_i, // {check, data} of that entry
+    input logic                  rd_in_hit_i,      // row held in the write queue
+    input logic [    LINE_W-1:0] forward_line_i,   // that entry, one cycle later
 
     // sub-arrays
     input  logic                  sub_busy_i         [MRAM_SUBARRAYS],
@@ -57,7 +57,6 @@ module bt_mramc_read
   logic [     ROW_W-1:0] slot_row_q     [SLOTS];
   logic                  slot_stored_q  [SLOTS];  // raw row waiting for the decoder
   logic                  slot_forward_q [SLOTS];  // queue data waiting for the response port
-  logic [MRAM_ROW_W-1:0] slot_data_q    [SLOTS];
 
   logic [    SLOT_W-1:0] new_slot;
   logic                  new_slot_found;
@@ -75,8 +74,8 @@ module bt_mramc_read
     end
   end
 
-  // A read that finds its row queued copies the entry now, so later merges stay hidden. A
-  // read that misses reaches the array first, as a sub-array starts no write while a read waits.
+  // A read that finds its row queued reads the entry now, so later merges stay hidden. A read
+  // that misses reaches the array first, as a sub-array starts no write while a read waits.
   assign rd_forward  = rd_in_valid_i && rd_in_hit_i;
   assign rd_to_array = rd_in_valid_i && !rd_in_hit_i;
 
@@ -167,19 +166,24 @@ module bt_mramc_read
         !read_queue_empty[s] || (rd_to_array && rd_in_sub_i == SUB_W'(unsigned'(s)));
   end
 
-  // DECODE
-  // Rows parked in a slot go first. A live return goes straight in when nothing is
-  // parked and the decoder is ready, which gives the 15-cycle unloaded read.
+  // PARKED ROWS
+  // An array return that cannot enter the decoder is parked in the row RAM under its slot. A
+  // parked row is read one cycle before it goes to the decoder, and it goes ahead of a live
+  // return in that cycle. A live return enters straight when no parked row is on the RAM port,
+  // which gives the 15-cycle unloaded read.
   logic                  live_valid;
   logic [    SLOT_W-1:0] live_slot;
   logic [MRAM_ROW_W-1:0] live_data;
-  logic                  stored_any;
-  logic [    SLOT_W-1:0] stored_slot;
+  logic                  live_parked;
+  logic                  park_fetch;
+  logic [    SLOT_W-1:0] park_fetch_slot;
+  logic                  park_fetch_valid_q;
+  logic [    SLOT_W-1:0] park_fetch_slot_q;
+  logic [MRAM_ROW_W-1:0] parked_row;
   logic                  dec_in_valid;
   logic                  dec_in_ready;
   logic [    SLOT_W-1:0] dec_in_tag;
   logic [MRAM_ROW_W-1:0] dec_in_row;
-  logic                  live_parked;
   logic                  dec_out_valid;
   logic [    SLOT_W-1:0] dec_out_tag;
   logic [    LINE_W-1:0] dec_out_data;
@@ -198,20 +202,52 @@ module bt_mramc_read
         live_data  = sub_return_data_i[s];
       end
     end
-    stored_any  = 1'b0;
-    stored_slot = '0;
+  end
+
+  // The row on the RAM port this cycle is not fetched again once the decoder takes it.
+  always_comb begin
+    park_fetch = 1'b0;
+    park_fetch_slot = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (slot_stored_q[i]) begin
-        stored_any  = 1'b1;
-        stored_slot = SLOT_W'(unsigned'(i));
+      if (slot_stored_q[i] && !(park_fetch_valid_q && dec_in_ready &&
+                                park_fetch_slot_q == SLOT_W'(unsigned'(i)))) begin
+        park_fetch = 1'b1;
+        park_fetch_slot = SLOT_W'(unsigned'(i));
       end
     end
   end
 
-  assign dec_in_valid = stored_any || live_valid;
-  assign dec_in_tag   = stored_any ? stored_slot : live_slot;
-  assign dec_in_row   = stored_any ? slot_data_q[stored_slot] : live_data;
-  assign live_parked  = live_valid && (stored_any || !dec_in_ready);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_fetch_valid_q <= 1'b0;
+    end else begin
+      park_fetch_valid_q <= park_fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_fetch) park_fetch_slot_q <= park_fetch_slot;
+  end
+
+  assign live_parked = live_valid && (park_fetch_valid_q || !dec_in_ready);
+
+  bt_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(MRAM_ROW_W)
+  ) u_parked_rows (
+      .clk      (clk),
+      .rd_en_i  (park_fetch),
+      .rd_addr_i(park_fetch_slot),
+      .rd_data_o(parked_row),
+      .wr_en_i  (live_parked),
+      .wr_addr_i(live_slot),
+      .wr_data_i(live_data)
+  );
+
+  // DECODE
+  assign dec_in_valid = park_fetch_valid_q || live_valid;
+  assign dec_in_tag   = park_fetch_valid_q ? park_fetch_slot_q : live_slot;
+  assign dec_in_row   = park_fetch_valid_q ? parked_row : live_data;
 
   bt_ecc_bch_dec #(
       .TAG_W(SLOT_W)
@@ -231,32 +267,91 @@ module bt_mramc_read
       .out_syndrome_o(dec_out_syndrome)
   );
 
-  // RESPONSE
-  // The decoder has no back-pressure, so forwarded lines take the free cycles.
-  logic              forward_any;
-  logic [SLOT_W-1:0] forward_slot;
-  logic              forward_send;
-  logic [SLOT_W-1:0] rsp_slot;
-  logic              rsp_valid;
+  // FORWARDED LINES
+  // The queued line arrives one cycle after the accept and goes out at once unless the decoder
+  // holds the response port. Otherwise it waits in the line RAM under its slot. A waiting line
+  // is read only in a cycle with no decoder input, no correction in its last stage and no new
+  // forward, so the response port is free when the line leaves the RAM.
+  logic              forward_new_q;
+  logic [SLOT_W-1:0] forward_new_slot_q;
+  logic              forward_park;
+  logic              line_fetch;
+  logic [SLOT_W-1:0] line_fetch_slot;
+  logic              line_fetch_valid_q;
+  logic [SLOT_W-1:0] line_fetch_slot_q;
+  logic [LINE_W-1:0] waiting_line;
 
-  always_comb begin
-    forward_any  = 1'b0;
-    forward_slot = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (slot_forward_q[i]) begin
-        forward_any  = 1'b1;
-        forward_slot = SLOT_W'(unsigned'(i));
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_new_q <= 1'b0;
+    end else begin
+      forward_new_q <= rd_forward;
     end
   end
 
-  assign forward_send = forward_any && !dec_out_valid;
-  assign rsp_slot = dec_out_valid ? dec_out_tag : forward_slot;
-  assign rsp_valid = dec_out_valid || forward_any;
+  always_ff @(posedge clk) begin
+    if (rd_forward) forward_new_slot_q <= new_slot;
+  end
+
+  assign forward_park = forward_new_q && dec_out_valid;
+
+  always_comb begin
+    line_fetch = 1'b0;
+    line_fetch_slot = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (slot_forward_q[i] && !(line_fetch_valid_q &&
+                                 line_fetch_slot_q == SLOT_W'(unsigned'(i)))) begin
+        line_fetch = 1'b1;
+        line_fetch_slot = SLOT_W'(unsigned'(i));
+      end
+    end
+    line_fetch = line_fetch && !dec_in_valid && dec_in_ready && !rd_forward;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_fetch_valid_q <= 1'b0;
+    end else begin
+      line_fetch_valid_q <= line_fetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_fetch) line_fetch_slot_q <= line_fetch_slot;
+  end
+
+  bt_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(LINE_W)
+  ) u_waiting_lines (
+      .clk      (clk),
+      .rd_en_i  (line_fetch),
+      .rd_addr_i(line_fetch_slot),
+      .rd_data_o(waiting_line),
+      .wr_en_i  (forward_park),
+      .wr_addr_i(forward_new_slot_q),
+      .wr_data_i(forward_line_i)
+  );
+
+  // RESPONSE
+  logic              rsp_valid;
+  logic [SLOT_W-1:0] rsp_slot;
+
+  always_comb begin
+    rsp_valid  = dec_out_valid || line_fetch_valid_q || forward_new_q;
+    rsp_slot   = forward_new_slot_q;
+    rsp_data_o = forward_line_i;
+    if (dec_out_valid) begin
+      rsp_slot   = dec_out_tag;
+      rsp_data_o = dec_out_data;
+    end else if (line_fetch_valid_q) begin
+      rsp_slot   = line_fetch_slot_q;
+      rsp_data_o = waiting_line;
+    end
+  end
 
   assign rsp_valid_o = rsp_valid;
   assign rsp_tag_o = slot_tag_q[rsp_slot];
-  assign rsp_data_o = dec_out_valid ? dec_out_data : slot_data_q[forward_slot][LINE_W-1:0];
   assign rsp_status_o = dec_out_valid ? ecc_status_e'(dec_out_status) : ECC_CLEAN;
   assign rsp_syndrome_o = dec_out_valid ? dec_out_syndrome : '0;
   assign forward_o = rd_forward;
@@ -270,15 +365,19 @@ module bt_mramc_read
         slot_forward_q[i] <= 1'b0;
       end else begin
         if (rd_in_valid_i && new_slot == SLOT_W'(unsigned'(i))) begin
-          slot_valid_q[i]   <= 1'b1;
-          slot_forward_q[i] <= rd_forward;
-        end else begin
-          if (rsp_valid && rsp_slot == SLOT_W'(unsigned'(i))) slot_valid_q[i] <= 1'b0;
-          if (forward_send && forward_slot == SLOT_W'(unsigned'(i))) slot_forward_q[i] <= 1'b0;
+          slot_valid_q[i] <= 1'b1;
+        end else if (rsp_valid && rsp_slot == SLOT_W'(unsigned'(i))) begin
+          slot_valid_q[i] <= 1'b0;
+        end
+        if (forward_park && forward_new_slot_q == SLOT_W'(unsigned'(i))) begin
+          slot_forward_q[i] <= 1'b1;
+        end else if (line_fetch_valid_q && line_fetch_slot_q == SLOT_W'(unsigned'(i))) begin
+          slot_forward_q[i] <= 1'b0;
         end
         if (live_parked && live_slot == SLOT_W'(unsigned'(i))) begin
           slot_stored_q[i] <= 1'b1;
-        end else if (stored_any && dec_in_ready && stored_slot == SLOT_W'(unsigned'(i))) begin
+        end else if (park_fetch_valid_q && dec_in_ready &&
+                     park_fetch_slot_q == SLOT_W'(unsigned'(i))) begin
           slot_stored_q[i] <= 1'b0;
         end
       end
@@ -290,11 +389,6 @@ module bt_mramc_read
       if (rd_in_valid_i && new_slot == SLOT_W'(unsigned'(i))) begin
         slot_tag_q[i] <= rd_in_tag_i;
         slot_row_q[i] <= rd_in_row_i;
-      end
-      if (rd_forward && new_slot == SLOT_W'(unsigned'(i))) begin
-        slot_data_q[i] <= rd_in_entry_data_i;
-      end else if (live_parked && live_slot == SLOT_W'(unsigned'(i))) begin
-        slot_data_q[i] <= live_data;
       end
     end
   end

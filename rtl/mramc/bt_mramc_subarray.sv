@@ -26,10 +26,11 @@ module bt_mramc_subarray
     input  logic                       head_valid_i,
     input  logic    [     ENTRY_W-1:0] head_entry_i,
     input  logic    [$clog2(ROWS)-1:0] head_row_i,
-    input  logic    [  MRAM_ROW_W-1:0] head_data_i,
+    input  logic    [  MRAM_ROW_W-1:0] head_data_i,      // the cycle after the start
     input  logic                       head_full_i,
     input  logic                       restart_i,
     input  logic    [             2:0] retry_limit_i,
+    output logic                       idle_o,
     output logic                       start_o,
     output logic    [     ENTRY_W-1:0] active_entry_o,
     output logic                       finish_o,
@@ -71,6 +72,8 @@ module bt_mramc_subarray
   logic          [   ENTRY_W-1:0] active_entry_q;
   logic          [     ROW_W-1:0] active_row_q;
   logic          [MRAM_ROW_W-1:0] active_data_q;
+  logic                           load_q;  // head_data_i holds the line started last cycle
+  logic          [MRAM_ROW_W-1:0] active_data;
   logic          [MRAM_WEN_W-1:0] active_wen_q;
   logic          [           2:0] retries_q;
 
@@ -116,7 +119,7 @@ module bt_mramc_subarray
       .cmd_valid_i(cmd_valid),
       .cmd_write_i(cmd_write),
       .cmd_row_i  (cmd_row),
-      .cmd_data_i (active_data_q),
+      .cmd_data_i (active_data),
       .cmd_wen_i  (active_wen_q),
       .busy_o     (macro_busy),
       .rd_valid_o (macro_rd_valid),
@@ -164,6 +167,7 @@ module bt_mramc_subarray
   end
 
   // ENGINE
+  assign idle_o = state_q == ENGINE_IDLE;
   assign start_o = state_q == ENGINE_IDLE && head_valid_i;
   assign active_entry_o = active_entry_q;
 
@@ -241,12 +245,27 @@ module bt_mramc_subarray
   end
 
   // ACTIVE LINE
+  // The line comes from the write-queue RAM one cycle after the start. A fill can be issued in
+  // that cycle, so the macro takes the line from the RAM port until the copy is loaded.
+  assign active_data = load_q ? head_data_i : active_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= start_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_q) active_data_q <= head_data_i;
+  end
+
   // After a failed verify the row holds unknown words, so the retry writes all of them.
   always_ff @(posedge clk) begin
     if (start_o) begin
       active_entry_q <= head_entry_i;
       active_row_q   <= head_row_i;
-      active_data_q  <= head_data_i;
       active_wen_q   <= ALL_WORDS;
     end else if (state_q == ENGINE_COMPARE_WAIT && compare_return) begin
       active_wen_q <= {1'b1, changed};

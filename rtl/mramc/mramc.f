@@ -6,6 +6,7 @@ rtl/mramc/bt_mramc.sv
 rtl/mramc/bt_mramc_fifo_checker.sv
 rtl/mramc/bt_mramc_subarray_checker.sv
 rtl/mramc/bt_mramc_checker.sv
+rtl/mramc/bt_mramc_read_checker.sv
 rtl/mramc/bt_mramc_bind.sv
 rtl/mramc/bt_mramc_cover.sv
 rtl/mramc/bt_mramc_cover_bind.sv
