@@ -143,6 +143,7 @@ module bt_mramc
   logic                  line_read;
   logic [   ENTRY_W-1:0] line_read_entry;
   logic                  line_bypass;
+  logic                  line_ram_read;
   logic                  line_bypass_q;
   logic [MRAM_ROW_W-1:0] line_bypass_row_q;
   logic [MRAM_ROW_W-1:0] line_ram_row;
@@ -167,13 +168,14 @@ module bt_mramc
   end
 
   assign line_bypass = line_read && write_stage_valid_q && write_stage_entry_q == line_read_entry;
+  assign line_ram_read = line_read && !line_bypass;
 
   bt_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH(MRAM_ROW_W)
   ) u_queue_lines (
       .clk      (clk),
-      .rd_en_i  (line_read && !line_bypass),
+      .rd_en_i  (line_ram_read),
       .rd_addr_i(line_read_entry),
       .rd_data_o(line_ram_row),
       .wr_en_i  (write_stage_valid_q),

@@ -65,7 +65,7 @@ bind bt_mramc bt_mramc_checker #(
     .retire_load     (retire_load),
     .line_read       (line_read),
     .line_read_entry (line_read_entry),
-    .line_bypass     (line_bypass),
+    .line_ram_read   (line_ram_read),
     .write_stage_valid_q(write_stage_valid_q),
     .write_stage_entry_q(write_stage_entry_q),
     .line_read_row   (line_read_row)

@@ -69,7 +69,7 @@ module bt_mramc_checker
     input logic                               retire_load,
     input logic                               line_read,
     input logic         [$clog2(ENTRIES)-1:0] line_read_entry,
-    input logic                               line_bypass,
+    input logic                               line_ram_read,
     input logic                               write_stage_valid_q,
     input logic         [$clog2(ENTRIES)-1:0] write_stage_entry_q,
     input logic         [     MRAM_ROW_W-1:0] line_read_row
@@ -349,8 +349,7 @@ module bt_mramc_checker
   else $error("mramc: two readers of the queue line RAM in one cycle");
 
   a_line_ram_port :
-  assert property (line_read && !line_bypass && write_stage_valid_q |->
-                   line_read_entry != write_stage_entry_q)
+  assert property (line_ram_read && write_stage_valid_q |-> line_read_entry != write_stage_entry_q)
   else $error("mramc: queue line %0d read from the RAM as it was written", line_read_entry);
 
   a_line_read_data :
