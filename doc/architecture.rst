@@ -435,20 +435,84 @@ controller before this rule timed out with the write still queued after 80,000 c
 write command is aged the read path is unchanged, so the unloaded read still takes 15 cycles
 (``tb_mramc``, test "latency").
 
-Write-queue and read-slot data stay in flip-flops, 16 x 533 bits each per bank, which is above
-the 4,096-bit limit for flop arrays. We did not move them into ``bt_ram_sp``, because one port
-per cycle does not fit how they are used:
+Queue and slot storage
+~~~~~~~~~~~~~~~~~~~~~~
 
-* The queue can take a line from the bank in every cycle, and the interface has no back-pressure
-  to delay it.
-* Up to four sub-array engines can start in one cycle and each copies its entry's line.
-* A forwarded read copies its entry in the cycle it is accepted, so a merge accepted in the same
-  cycle stays hidden from it. Retirement and parked array returns also read and write the data.
+The lines of the write queue and of the read slots are kept in three ``bt_ram_1r1w`` RAMs per
+bank, each with one read port. The header of a queue entry (valid, state, set, way, full and
+restart bits) and the state of a slot stay in flip-flops, so each accepted line is written into
+one RAM row once and only its header changes afterwards.
 
-A single-port version needs a holding register for delayed queue writes, with a bypass into
-forwarding and engine start, and an extra start cycle. That reworks the merge and restart races
-that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
-known deviation from the RAM rule.
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - size
+     - written by
+     - read by
+   * - queue lines (``bt_mramc``, ``u_queue_lines``)
+     - 16 x 533
+     - every accepted write, from the stage register in the cycle after its accept stage
+     - a forwarded read, the retirement request and one engine start, in this order of priority
+   * - parked rows (``bt_mramc_read``, ``u_parked_rows``)
+     - 16 x 533
+     - an array return that cannot enter the decoder
+     - the decoder feed, one cycle before the row enters the decoder
+   * - waiting lines (``bt_mramc_read``, ``u_waiting_lines``)
+     - 16 x 512
+     - a forwarded line that finds the response port taken by the decoder
+     - the response port, in a cycle the decoder cannot use it
+
+An accepted write is held for one cycle in a stage register (533 bits, the line and its check
+bits) and is written into its entry's row in the next cycle. A reader of the queue lines
+therefore always finds the entry as it was before the current accept stage, which is what the
+flip-flop array gave. The register-file macros leave a read and a write of one row in the same
+cycle undefined, so a read of the row that the stage register is writing is not issued. Its line
+comes from a copy of the stage register taken in that cycle (the bypass, another 533 bits).
+Every reader gets its line in the cycle after the read:
+
+* A forwarded read leaves on the response port in that cycle unless the decoder holds the port,
+  so a forwarded read still answers two cycles after ``rd_valid``.
+* An engine start is granted in a cycle with no forwarded read and no retirement read, to one
+  sub-array per cycle, the lowest first. The engine copies the line in the next cycle, and a fill
+  that issues in that cycle takes it straight from the RAM port, so a start adds no cycle.
+* The retirement request reads its entry as it is raised and keeps the line in a 512-bit copy
+  until the handshake. The copy takes every merge while the request is up.
+
+A start waits up to three cycles for the starts of the other sub-arrays and one cycle for each
+forwarded read or retirement read that takes the port, and a retirement request is raised one
+cycle later for each forwarded read in its way. A forwarded read in every cycle would hold starts
+off, and this is not bounded. The bounds on a queued write given above count a start of one
+cycle and do not include these waits.
+
+The write queue orders a merge against the readers of its entry as follows, where a write is
+accepted in the cycle of ``wr_valid`` and merges in the next (its accept stage):
+
+* Forwarded read. The read returns the entry as it was when the read was accepted. A write
+  accepted in the same cycle as the read is not part of the line, even though it merges into the
+  entry in the cycle the entry is read. A write accepted one cycle before the read is part of it,
+  through the bypass.
+* Engine start. A merge whose accept stage is the cycle of the start comes after the start. The
+  engine takes the line without the merge, the merge marks the entry for a restart, and the next
+  attempt writes the merged line.
+* Retirement. Every write accepted before the handshake is part of the retired line. A merge in
+  the cycle that reads the entry for the request is taken from the stage register in the next
+  cycle, a merge while the request is up updates the copy, and a write in its accept stage at the
+  handshake is passed through to ``retire_data``.
+
+On the read side an array return goes straight into the decoder unless a parked row is on the
+RAM port or the decoder is busy with a correction, in which case it is parked under its slot. A
+parked row is read one cycle before it enters the decoder and goes ahead of a live return in that
+cycle. A live return that finds no parked row on the port enters at once, so the unloaded read
+still takes 15 cycles (``tb_mramc``, test "latency"). A waiting forwarded line is read only in a
+cycle with no decoder input, no correction in the decoder's last stage and no new forwarded read,
+which leaves the response port free in the next cycle. Under load a waiting line therefore leaves
+later than it did from flip-flops, and only after a cycle without decoder input.
+
+The bound checkers ``bt_mramc_checker`` and ``bt_mramc_read_checker`` assert that each RAM never
+sees a read and a write of one row in the same cycle, that at most one reader takes the queue
+lines in a cycle, that every line read from the queue equals the entry as the checker's own copy
+has it, and that a waiting line only leaves for a free response port.
 
 ECC and errors
 --------------
@@ -1130,8 +1194,9 @@ The fakeram macros return the old row on a write, so in the synthesis view a wri
 of the last read changes ``rdata_o``. Read data is therefore only defined from the cycle after
 its read until the next access, which is how the bank arrays and the AXI store take it. The
 register files are not specified for a read and a write of one row in the same cycle, so
-read-first holds only in the model and in the flip-flop view. The one 1R1W array of the design
-(the decision copy) is in flip-flops, so no design array depends on it.
+read-first holds only in the model and in the flip-flop view. The decision copy is in
+flip-flops, and the three MRAM controller RAMs that map onto register files never read and
+write one row in the same cycle (see "MRAM path"), so no design array depends on it.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
 model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
@@ -1196,6 +1261,14 @@ not counted from an elaborated design.
      - 4
      - 1,024 x 3
      - flip-flops
+   * - MRAM queue lines and parked rows (``bt_mramc``, ``bt_mramc_read``, 1R1W)
+     - 8
+     - 16 x 533
+     - 1 x 12 fakeregfile_32x46
+   * - MRAM waiting forwarded lines (``bt_mramc_read``, 1R1W)
+     - 4
+     - 16 x 512
+     - 1 x 12 fakeregfile_32x46
    * - predictor entries, two per slice (``bt_place_slice``)
      - 8
      - 128 x 75
@@ -1214,8 +1287,7 @@ not counted from an elaborated design.
      - 1 x 12 fakeram_64x22
 
 The way states, ages and snoop-filter rows are interleaved over four single-port RAMs by the
-two low bits of the set (``bt_bank_rows``). The decision copy is the one 1R1W array left, and it
-is small enough for flip-flops.
+two low bits of the set (``bt_bank_rows``). The decision copy is small enough for flip-flops.
 
 Flip-flop arrays
 ~~~~~~~~~~~~~~~~
@@ -1237,14 +1309,6 @@ there is one instance per bank.
      - 4 cores x 4 x 565 = 9,040
      - each core's stream is 2,260 bits, all four heads are read in every cycle, and MRAM data
        fills the data field of a slot after the entry was written
-   * - MRAM write queue data (``bt_mramc``, ``wq_data_q``)
-     - 16 x 533 = 8,528
-     - read in one cycle for the issue head, a read hit and a retirement, and merged by later
-       writes. Whether it moves to a single-port RAM is decided with the MRAM controller.
-   * - MRAM read slots (``bt_mramc_read``, ``slot_data_q``)
-     - 16 x 533 = 8,528
-     - written from the write queue or the array and read for the decoder and for forwarding in
-       the same cycle
    * - replay buffer (``bt_bank_replay``, ``request``)
      - 8 x 583 = 4,664
      - the picked entry is read combinationally in the cycle of its pick. The line data part

@@ -47,7 +47,9 @@ Testbenches
      - a row-content reference captured at read acceptance, read and write races of one row at
        offsets 0 to 20, merge races, a read waiting behind a busy sub-array while the row's new
        line is queued, busy injection, verify failures with retry and retirement,
-       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles
+       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles, and a
+       merge of an entry in the cycle of a forwarded read, of an engine start and of each step
+       of a retirement
    * - ``dv/bank/tb_bank.sv``
      - one ``bt_bank`` at 16, 64 and 1,024 sets
      - four L1 models, a line-value scoreboard, single writer or many readers, snoop-filter
@@ -57,8 +59,9 @@ Testbenches
        hooks (idle, pairs, quiesce, snoop-filter empty, steps, tag rows, set/way operations),
        maintenance by address (``bank_maint_addr``), one ``op_done`` per operation with
        operations back to back (``bank_maint_flush``), a refetch that waits for the busy entry
-       (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
-       request in replay (``bank_pwr_step_replay``)
+       (``bank_refetch_busy``), patrol scrub (``bank_scrub``), a drain step waiting for a
+       request in replay (``bank_pwr_step_replay``) and a demotion whose commit forwards a
+       queued WriteBack line and merges into its entry in one P4 (``bank_mramc_demote_merge``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -965,7 +968,8 @@ carries them:
 * the MSHR read hazard in ``bt_mshr_checker``;
 * the write-once properties and the write bound of each sub-array engine in
   ``bt_mramc_subarray_write_checker``;
-* the write queue of the MRAM controller in ``bt_mramc_checker``.
+* the write queue of the MRAM controller and its line RAM in ``bt_mramc_checker``, and the
+  slot RAMs and response port of its read side in ``bt_mramc_read_checker``.
 
 In simulation the write bound is 218 cycles rather than 154. Each of the up to 16 reads let
 ahead of an aged command can wait two more cycles while the other three sub-arrays take the
@@ -974,9 +978,10 @@ the round-robin issue of ``bt_mramc_read`` and is not proved.
 
 The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
 forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
-checked by the assertions below, which are written about entry control, entry identity and
+checked by the assertions below. Most are written about entry control, entry identity and
 order, and the data seen at the controller's ports, so they hold however the queue stores its
-lines.
+lines. The last three of ``bt_mramc_checker`` and those of ``bt_mramc_read_checker`` cover the
+RAMs that hold the queue lines and the read slots.
 
 .. list-table::
    :header-rows: 1
@@ -1007,6 +1012,18 @@ lines.
        row in an earlier cycle, whether forwarded from the queue or read from the array
    * - ``a_retire_data``
      - a retirement hands over the newest line accepted for its row
+   * - ``a_line_read_one``
+     - at most one reader (forwarded read, retirement request or engine start) takes the
+       queue-line RAM in a cycle
+   * - ``a_line_ram_port``
+     - the queue-line RAM is never read at the row that the stage register writes in that cycle
+   * - ``a_line_read_data``
+     - every line read from the queue equals its entry as it was before the accept stage of
+       the read cycle, as the checker's own copy of the accepted lines has it
+   * - ``a_parked_rows_port``, ``a_waiting_lines_port``
+     - the parked-row and waiting-line RAMs are never read and written at one row in a cycle
+   * - ``a_line_fetch_port_free``
+     - a waiting line read from its RAM finds the response port free in the next cycle
 
 ``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
 not retired since, and they key the outstanding reads by tag.
@@ -1061,6 +1078,31 @@ faults and what the run on the copy showed.
      - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
      - ``tb_mramc``
      - fired first, at time 459185 (sub-array 2, 219 cycles)
+   * - ``a_line_read_one``
+     - ``bt_mramc`` grants an engine start in a cycle whose line read is already taken
+     - ``tb_mramc_small``
+     - fired first, at time 1175
+   * - ``a_line_ram_port``
+     - ``bt_mramc`` reads the queue-line RAM also when the bypass supplies the line
+     - ``tb_mramc_small``
+     - fired first, at time 75 (entry 0)
+   * - ``a_line_read_data``
+     - ``bt_mramc`` takes the RAM output after a bypassed read instead of the bypass copy
+     - ``tb_mramc_small``
+     - fired first, at time 85
+   * - ``a_parked_rows_port``
+     - ``bt_mramc_read`` may fetch the slot that a live return is being parked in
+     - ``tb_mramc_small``
+     - fired first, at time 464035 (slot 3)
+   * - ``a_waiting_lines_port``
+     - ``bt_mramc_read`` may fetch the slot that a forwarded line is being written to
+     - ``tb_mramc_small``
+     - fired first, at time 51815 (slot 1)
+   * - ``a_line_fetch_port_free``
+     - ``bt_mramc_read`` fetches a waiting line in a cycle with decoder input (the fault of
+       mutant M05)
+     - ``tb_mramc_small``
+     - fired first, at time 489795
    * - ``a_read_hazard``
      - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
      - ``bank_random16_seed11``
@@ -1074,6 +1116,10 @@ The two bank faults were not run, because a bank testbench build took 63 minutes
 shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
 fire. The other assertions of the new checkers have no planted fault of their own. The copies
 were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
+
+The six faults of the MRAM controller's RAM storage sit in one copy, each behind its own plusarg
+of that copy. The copy was built once with ``make test TESTS=tb_mramc_small``, passed with no
+plusarg, and was then run once per plusarg.
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
@@ -1621,6 +1667,10 @@ drawn, so no row has been redrawn. The changes were these:
   ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
   some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
   back.
+* M05 removed the ``!`` of ``!dec_out_valid`` in the forward send of the read slots, which let
+  a forwarded line take a response port that the decoder held. When the read slots moved into
+  RAMs that statement went away, and the row now removes the ``!`` of ``!dec_in_valid`` in the
+  fetch of a waiting line, the statement that keeps a waiting line off a busy response port.
 * The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
