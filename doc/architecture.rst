@@ -1314,6 +1314,12 @@ there is one instance per bank.
      - the picked entry is read combinationally in the cycle of its pick. The line data part
        alone is 4,096 bits.
 
+The MRAM write-queue lines and read slots (16 x 533 bits each) are no longer flip-flop arrays.
+They moved into register-file RAMs (see "MRAM path"), which took ``bt_mramc`` from 343,959 cells
+(tree 4771a0d, arrays in flip-flops) to 161,975 cells in unit synthesis (``make synth-flow
+SYNTH_TOP=bt_mramc``). A run of the tree just before the move was stopped after 27 minutes on
+the loaded machine, so the earlier figure comes from the older tree.
+
 The MSHR line buffers (``bt_bank``, 8 x 512), the eviction buffers (``bt_mshr``, 8 x 512) and
 the AXI write line buffers (``bt_axi_write``, 4 banks x 2 x 512) hold exactly 4,096 bits each
 and stay in flip-flops. The list comes from ``syn/arrays.py`` on slang's elaborated design of
@@ -1529,11 +1535,13 @@ Inside a bank, the unit runs give the following.
      - cells
      - what takes the cells
    * - ``bt_mramc``
-     - 343,959
-     - four sub-array stand-ins with their per-group row and enable registers, the 16-entry
-       write queue and 16 read slots in flip-flops (8,528 bits each) with their read
-       multiplexers for the issue head, read hits, retirement and forwarding, and the BCH
-       encoder and decoder
+     - 161,975 (343,959 with the queue lines and read slots in flip-flops)
+     - four sub-array stand-ins, of which 86,080 cells are the tiling of their 36 RAM groups and
+       22,927 the engines with their row and enable registers, the BCH decoder (21,471) and
+       encoder (2,392), the write-queue control with its stage, bypass and retirement
+       registers (18,881), the read slots and response port (9,726), and the queue-line,
+       parked-row and waiting-line RAMs as 36 register-file macros. Measured with ``make
+       synth-flow SYNTH_TOP=bt_mramc``, which took 23 minutes
    * - ``bt_bank_decision``
      - 72,075
      - the P3 flows, victim choice over 16 ways and the P4 stage registers
@@ -1556,9 +1564,11 @@ their function needs. Both keep arrays of a few thousand bits in flip-flops, and
 is read through several wide multiplexers in the same cycle. They are the first candidates for
 a cut. The check bits of a tag-shadow slot (4,053 bits) now sit in macros like its data words,
 which took ``bt_pwr_shadow`` from 158,372 to 73,770 cells in unit synthesis (``make synth-flow
-SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The write queue data can move
-to a single-port RAM with a one-entry bypass for the head, which is not done yet. The input queues and egress streams keep their flip-flops for the reasons given in
-"Flip-flop arrays".
+SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The MRAM write-queue lines
+and read slots now sit in register-file RAMs, which took ``bt_mramc`` from 343,959 to 161,975
+cells (``make synth-flow SYNTH_TOP=bt_mramc``), about 728,000 cells less in the block. The
+stand-ins of the MRAM sub-arrays are now its largest part. The input queues and egress streams
+keep their flip-flops for the reasons given in "Flip-flop arrays".
 
 Boundary timing
 ---------------
