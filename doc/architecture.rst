@@ -509,6 +509,12 @@ cycle with no decoder input, no correction in the decoder's last stage and no ne
 which leaves the response port free in the next cycle. Under load a waiting line therefore leaves
 later than it did from flip-flops, and only after a cycle without decoder input.
 
+In unit synthesis (``make synth-flow`` and ``make synth-timing`` with ``SYNTH_TOP=bt_mramc``)
+the worst setup slack is +187.1 ps, against +313.6 ps with the flip-flop arrays. It is on the
+path from the accepted read's set through the queue match and the read arbiter to the address
+of the queue-line RAM. Hold before any repair is -1.7 ps, from the stage register to the data
+pins of the queue-line RAM.
+
 The bound checkers ``bt_mramc_checker`` and ``bt_mramc_read_checker`` assert that each RAM never
 sees a read and a write of one row in the same cycle, that at most one reader takes the queue
 lines in a cycle, that every line read from the queue equals the entry as the checker's own copy
