@@ -9,7 +9,8 @@ module bt_mramc_subarray_formal
     input logic [3:0] read_slot,
     input logic       reads_waiting,
     input logic [4:0] ahead_load,
-    input logic       head_valid,
+    input logic       head_queued,
+    input logic       head_grant,
     input logic [3:0] head_entry,
     input logic [1:0] head_row,
     input logic       head_full,
@@ -18,7 +19,8 @@ module bt_mramc_subarray_formal
 );
 
   localparam int SLOTS = 16;
-  localparam int WRITE_BOUND = 154;  // 158 less accept, start and hand-over
+  localparam int PORT_WAIT = 4;  // cycles an offered head waits for the queue line port
+  localparam int WRITE_BOUND = 158;  // 162 less accept, start and hand-over
 
   // RESET
   logic started = 1'b0;
@@ -29,6 +31,7 @@ module bt_mramc_subarray_formal
 
   // UNIT
   logic    busy;
+  logic    idle;
   logic    urgent;
   logic    start;
   logic    finish;
@@ -57,14 +60,14 @@ module bt_mramc_subarray_formal
       .return_valid_o (),
       .return_slot_o  (),
       .return_data_o  (),
-      .head_valid_i   (head_valid),
+      .head_valid_i   (head_queued && head_grant),
       .head_entry_i   (head_entry),
       .head_row_i     (head_row),
       .head_data_i    ('0),
       .head_full_i    (head_full),
       .restart_i      (restart),
       .retry_limit_i  (retry_limit),
-      .idle_o         (),
+      .idle_o         (idle),
       .start_o        (start),
       .active_entry_o (active_entry),
       .finish_o       (finish),
@@ -99,6 +102,20 @@ module bt_mramc_subarray_formal
     assume (!(urgent && ahead_q != '0 && !busy) || read_issue);
   end
 
+  // START GRANT
+  // The controller grants the queue line port to an idle engine whose head is queued within
+  // PORT_WAIT cycles. Each attempt is timed from the first cycle of that offer.
+  logic [2:0] offer_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !idle || !head_queued || start) offer_wait_q <= '0;
+    else offer_wait_q <= offer_wait_q + 1'b1;
+  end
+
+  always_comb begin
+    assume (!(idle && head_queued && offer_wait_q == 3'(PORT_WAIT)) || head_grant);
+  end
+
   // ATTEMPT TRACKING
   logic       active_q;
   logic [7:0] age_q;
@@ -119,7 +136,7 @@ module bt_mramc_subarray_formal
     end else if (start) begin
       active_q     <= 1'b1;
       entry_q      <= head_entry;
-      age_q        <= '0;
+      age_q        <= 8'(offer_wait_q);
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
       restarted_q  <= 1'b0;
@@ -238,6 +255,7 @@ module bt_mramc_subarray_formal
 `else
       // a write with no restart or verify failure leaves within the bound
       assert (!(active_q && !restarted_q && !failed_q) || age_q <= 8'(WRITE_BOUND));
+      assert (offer_wait_q <= 3'(PORT_WAIT));
       assert (!(active_q && !restarted_q && !failed_q) || 32'(age_q) + remaining <= WRITE_BOUND);
       assert (active_q == (engine_state != STATE_IDLE));
       // the finishing entry is the one that started

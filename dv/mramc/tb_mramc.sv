@@ -15,7 +15,10 @@ module tb_mramc #(
   localparam int UNLOADED_LATENCY = 15;  // issue 1, macro 13, zero-syndrome check 1
   localparam int WRITE_WAIT_LIMIT = 16;
   localparam int COMMAND_WAIT = WRITE_WAIT_LIMIT + 2 * MRAM_RQ_ENTRIES + 2;
-  localparam int WRITE_BOUND = 2 * COMMAND_WAIT + 58;  // head of its queue, verify passes
+  localparam int PORT_WAIT = MRAM_SUBARRAYS;  // a start behind the other readers of its line
+  localparam int WRITE_BOUND = 2 * COMMAND_WAIT + 58 + PORT_WAIT;  // head of its queue, verify passes
+  localparam int FORWARD_LATENCY = 2;  // accept stage 1, queue line 1
+  localparam int FILL_ISSUE = 3;  // accept stage, start, write command with the queue line
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int IDLE_TIMEOUT = 20_000;
 
@@ -128,7 +131,7 @@ module tb_mramc #(
       if (u_dut.line_forward && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.rd_hit_entry]) begin
         seen_forward_merge++;
       end
-      if (u_dut.line_forward && u_dut.line_bypass) seen_forward_stage++;
+      if (u_dut.forward_bypass) seen_forward_stage++;
       for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
         if (u_dut.sub_start[s] && u_dut.wr_in_valid_q && u_dut.wr_hit[u_dut.sub_head_entry[s]]) begin
           seen_start_merge++;
@@ -857,6 +860,76 @@ module tb_mramc #(
     pass("ECC corrected and uncorrectable reads");
   endtask
 
+  // START UNDER A FORWARDED READ STREAM
+  // A line of one sub-array stays queued behind a busy macro while it is read in every cycle,
+  // and a fill for another sub-array is pushed into that stream. The fill must reach its macro
+  // as fast as with no reads, within the port wait at most, and each forwarded read must still
+  // answer in two cycles.
+  task automatic test_start_under_forwards();
+    int read_set;
+    int write_set;
+    int way;
+    int sub;
+    int tags[$];
+    int issue_delay[2];
+    read_set = 120;
+    write_set = 121;
+    way = 7;
+    sub = write_set % MRAM_SUBARRAYS;
+    force_busy(macro_of(read_set), 2000);
+    push_write(read_set, way, random_line(), 1'b1);
+    ticks(4);
+    for (int loaded = 0; loaded < 2; loaded++) begin
+      longint start;
+      int reads;
+      bit issued;
+      tags.delete();
+      reads = 0;
+      issued = 1'b0;
+      start = u_ref.cycle;
+      for (int step = 0; step < 12; step++) begin
+        if (loaded == 1) begin
+          int tag;
+          drive_read(read_set, way, tag);
+          tags.push_back(tag);
+        end
+        if (step == 4) begin
+          drive_write(write_set, way, random_line(), 1'b1);
+          start = u_ref.cycle;
+        end
+        tick();
+        release_ports();
+        if (!issued && evt_write[sub]) begin
+          issued = 1'b1;
+          issue_delay[loaded] = int'(u_ref.cycle - start);
+        end
+      end
+      wait_reads();
+      if (!issued) $fatal(1, "fill not issued within 8 cycles (loaded %0d)", loaded);
+      foreach (tags[i]) begin
+        if (u_ref.last_latency[tags[i]] != FORWARD_LATENCY) begin
+          $fatal(1, "forwarded read %0d answered in %0d cycles, expected %0d", i,
+                 u_ref.last_latency[tags[i]], FORWARD_LATENCY);
+        end
+      end
+      ticks(60);
+    end
+    $display("fill command after %0d cycles alone and %0d under a forwarded read in every cycle",
+             issue_delay[0], issue_delay[1]);
+    if (issue_delay[0] != FILL_ISSUE) begin
+      $fatal(1, "unloaded fill command after %0d cycles, expected %0d", issue_delay[0], FILL_ISSUE);
+    end
+    if (issue_delay[1] > FILL_ISSUE + PORT_WAIT) begin
+      $fatal(1, "fill command under forwarded reads after %0d cycles, bound %0d", issue_delay[1],
+             FILL_ISSUE + PORT_WAIT);
+    end
+    if (count_forward == 0) $fatal(1, "no read was forwarded");
+    force_busy(macro_of(read_set), 0);
+    wait_idle();
+    read_all_known();
+    pass("engine start under a forwarded read in every cycle");
+  endtask
+
   // A read stream at the macro's full rate of one read every two cycles, to lines of one
   // sub-array, must not hold off that sub-array's writes beyond the bound.
   bit stream_stop;
@@ -1117,6 +1190,7 @@ module tb_mramc #(
     test_forward_merge_order();
     test_start_merge_order();
     test_retire_merge_order();
+    test_start_under_forwards();
     test_ecc();
     test_write_under_reads();
     test_random(1, 20_000, 16, 35, 3);

@@ -133,19 +133,28 @@ module bt_mramc
   // QUEUE LINES
   // Each accepted write goes to a stage register and reaches the RAM row of its entry in the
   // next cycle, so a reader always finds the entry as it was before this cycle's accept stage.
-  // The RAM has one read port, shared in this order: a forwarded read, the retirement request,
-  // then one engine start. A read of the row being written takes the stage register instead,
+  // The lines are kept twice. The forward copy is read by forwarded reads alone, so a read that
+  // hits the queue never waits, and the queue copy is shared by the retirement request and the
+  // engine starts in turn. A read of the row being written takes the stage register instead,
   // because the register-file macros leave a same-row read and write undefined.
   logic                  write_stage_valid_q;
   logic [   ENTRY_W-1:0] write_stage_entry_q;
   logic [MRAM_ROW_W-1:0] write_stage_row_q;
+  logic                  line_bypass_row_load;
+  logic [MRAM_ROW_W-1:0] line_bypass_row_q;
+
   logic                  line_forward;
+  logic                  forward_bypass;
+  logic                  forward_ram_read;
+  logic                  forward_bypass_q;
+  logic [MRAM_ROW_W-1:0] forward_ram_row;
+  logic [MRAM_ROW_W-1:0] forward_row;  // the entry forwarded last cycle
+
   logic                  line_read;
   logic [   ENTRY_W-1:0] line_read_entry;
   logic                  line_bypass;
   logic                  line_ram_read;
   logic                  line_bypass_q;
-  logic [MRAM_ROW_W-1:0] line_bypass_row_q;
   logic [MRAM_ROW_W-1:0] line_ram_row;
   logic [MRAM_ROW_W-1:0] line_read_row;  // the entry read last cycle
 
@@ -153,20 +162,46 @@ module bt_mramc
     if (!rst_n) begin
       write_stage_valid_q <= 1'b0;
       line_bypass_q       <= 1'b0;
+      forward_bypass_q    <= 1'b0;
     end else begin
       write_stage_valid_q <= wr_in_valid_q;
       line_bypass_q       <= line_bypass;
+      forward_bypass_q    <= forward_bypass;
     end
   end
+
+  // Both ports bypass the same stage register, so one copy serves both.
+  assign line_bypass_row_load = line_bypass || forward_bypass;
 
   always_ff @(posedge clk) begin
     if (wr_in_valid_q) begin
       write_stage_entry_q <= wr_alloc ? alloc_entry : wr_hit_entry;
       write_stage_row_q   <= {wr_in_check, wr_in_data_q};
     end
-    if (line_bypass) line_bypass_row_q <= write_stage_row_q;
+    if (line_bypass_row_load) line_bypass_row_q <= write_stage_row_q;
   end
 
+  // forward copy
+  assign forward_bypass = line_forward && write_stage_valid_q &&
+      write_stage_entry_q == rd_hit_entry;
+  assign forward_ram_read = line_forward && !forward_bypass;
+
+  bt_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(MRAM_ROW_W)
+  ) u_forward_lines (
+      .clk      (clk),
+      .rd_en_i  (forward_ram_read),
+      .rd_addr_i(rd_hit_entry),
+      .rd_data_o(forward_ram_row),
+      .wr_en_i  (write_stage_valid_q),
+      .wr_addr_i(write_stage_entry_q),
+      .wr_data_i(write_stage_row_q)
+  );
+
+  assign forward_row = forward_bypass_q ? line_bypass_row_q : forward_ram_row;
+
+  // queue copy
   assign line_bypass = line_read && write_stage_valid_q && write_stage_entry_q == line_read_entry;
   assign line_ram_read = line_read && !line_bypass;
 
@@ -427,7 +462,7 @@ module bt_mramc
       .rd_in_sub_i        (rd_in_sub),
       .rd_in_row_i        (rd_in_row),
       .rd_in_hit_i        (read_hit),
-      .forward_line_i     (line_read_row[LINE_W-1:0]),
+      .forward_line_i     (forward_row[LINE_W-1:0]),
       .sub_busy_i         (sub_busy),
       .sub_urgent_i       (sub_urgent),
       .sub_read_issue_o   (sub_read_issue),
@@ -459,6 +494,7 @@ module bt_mramc
   logic [ENTRIES-1:0] retire_waiting;
   logic               retire_any;
   logic [ENTRY_W-1:0] retire_pick;
+  logic               retire_request;
   logic               retire_load;
   logic               retire_load_q;
   logic [ LINE_W-1:0] retire_line;
@@ -476,7 +512,7 @@ module bt_mramc
     end
   end
 
-  assign retire_load = !retire_valid_q && retire_any && !line_forward;
+  assign retire_request = !retire_valid_q && retire_any;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -511,22 +547,50 @@ module bt_mramc
   assign mram_if.retire_data = wr_in_valid_q && wr_hit[retire_entry_q] ? wr_in_data_q :
       retire_line;
 
-  // LINE READ ARBITER
+  // LINE READ TURN
+  // The four engine starts and the retirement request take the queue copy in round-robin
+  // order, so a waiting reader gets the port within four cycles. Requester 4 is the retirement.
+  localparam int READERS = MRAM_SUBARRAYS + 1;
+  localparam int READER_W = $clog2(READERS);
+
+  logic [READERS-1:0] reader_request;
+  logic [READER_W-1:0] reader_turn_q;  // requester with the highest priority
+  logic [READER_W-1:0] reader_grant;
+
   assign line_forward = rd_in_valid_q && read_hit;
 
   always_comb begin
-    logic taken;
-    taken = line_forward || retire_load;
-    line_read = taken;
-    line_read_entry = line_forward ? rd_hit_entry : retire_pick;
-    for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
-      sub_start_grant[s] = !taken && sub_idle[s] && sub_head_queued[s];
-      if (sub_start_grant[s]) begin
-        taken = 1'b1;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) reader_request[s] = sub_idle[s] && sub_head_queued[s];
+    reader_request[MRAM_SUBARRAYS] = retire_request;
+  end
+
+  always_comb begin
+    logic [READER_W-1:0] index;
+    line_read = 1'b0;
+    reader_grant = '0;
+    index = reader_turn_q;
+    for (int offset = 0; offset < READERS; offset++) begin
+      if (!line_read && reader_request[index]) begin
         line_read = 1'b1;
-        line_read_entry = sub_head_entry[s];
+        reader_grant = index;
       end
+      index = index == READER_W'(READERS - 1) ? '0 : index + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_turn_q <= '0;
+    end else if (line_read) begin
+      reader_turn_q <= reader_grant == READER_W'(READERS - 1) ? '0 : reader_grant + 1'b1;
+    end
+  end
+
+  assign retire_load = line_read && reader_grant == READER_W'(MRAM_SUBARRAYS);
+  assign line_read_entry = retire_load ? retire_pick : sub_head_entry[reader_grant[SUB_W-1:0]];
+
+  for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_start_grant
+    assign sub_start_grant[s] = line_read && reader_grant == READER_W'(unsigned'(s));
   end
 
   // EVENTS

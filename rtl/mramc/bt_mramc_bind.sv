@@ -68,7 +68,13 @@ bind bt_mramc bt_mramc_checker #(
     .line_ram_read   (line_ram_read),
     .write_stage_valid_q(write_stage_valid_q),
     .write_stage_entry_q(write_stage_entry_q),
-    .line_read_row   (line_read_row)
+    .line_read_row   (line_read_row),
+    .rd_hit_entry    (rd_hit_entry),
+    .forward_ram_read(forward_ram_read),
+    .forward_row     (forward_row),
+    .retire_request  (retire_request),
+    .sub_idle        (sub_idle),
+    .sub_head_queued (sub_head_queued)
 );
 
 bind bt_mramc_read bt_mramc_read_checker #(

@@ -9,7 +9,8 @@ module bt_mramc_checker
     parameter int SLOTS = 16,
     parameter int SPACE_W = 5,
     parameter int TAG_W = 6,
-    parameter int READ_TIMEOUT = 4096  // cycles a read may wait, injected busy included
+    parameter int READ_TIMEOUT = 4096,  // cycles a read may wait, injected busy included
+    parameter int PORT_WAIT = MRAM_SUBARRAYS  // cycles a start or retirement waits for its line
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -72,7 +73,13 @@ module bt_mramc_checker
     input logic                               line_ram_read,
     input logic                               write_stage_valid_q,
     input logic         [$clog2(ENTRIES)-1:0] write_stage_entry_q,
-    input logic         [     MRAM_ROW_W-1:0] line_read_row
+    input logic         [     MRAM_ROW_W-1:0] line_read_row,
+    input logic         [$clog2(ENTRIES)-1:0] rd_hit_entry,
+    input logic                               forward_ram_read,
+    input logic         [     MRAM_ROW_W-1:0] forward_row,
+    input logic                               retire_request,
+    input logic                               sub_idle        [MRAM_SUBARRAYS],
+    input logic                               sub_head_queued [MRAM_SUBARRAYS]
 );
 
   default clocking @(posedge clk);
@@ -309,21 +316,25 @@ module bt_mramc_checker
     else $error("mramc: write merged into entry %0d as it finished was not queued again", e);
   end
 
-  // QUEUE LINE RAM
-  // One reader a cycle, no read of the row the stage register writes, and every reader gets
-  // the entry as it was before the accept stage of its read cycle. The checker keeps its own
-  // copy of the queue lines, written in the accept stage.
-  logic [MRAM_SUBARRAYS+1:0] line_readers;
+  // QUEUE LINE RAMS
+  // The forward copy has one reader, the forwarded read. The queue copy has at most one of the
+  // retirement request and the engine starts a cycle. Neither RAM is read at the row that the
+  // stage register writes, and every reader gets the entry as it was before the accept stage of
+  // its read cycle. The checker keeps its own copy of the queue lines, written in the accept
+  // stage.
+  logic [MRAM_SUBARRAYS:0] line_readers;
   logic [ENTRY_W-1:0] write_entry;
   logic [MRAM_ROW_W-1:0] queue_line_q[ENTRIES];
   logic [MRAM_ROW_W-1:0] line_expect_q;
   logic line_expect_valid_q;
+  logic [MRAM_ROW_W-1:0] forward_expect_q;
+  logic forward_expect_valid_q;
   logic line_read_ok  /*verilator public_flat_rd*/;
+  logic forward_read_ok  /*verilator public_flat_rd*/;
 
   always_comb begin
-    line_readers[0] = line_forward;
-    line_readers[1] = retire_load;
-    for (int s = 0; s < MRAM_SUBARRAYS; s++) line_readers[s+2] = sub_start[s];
+    line_readers[MRAM_SUBARRAYS] = retire_load;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) line_readers[s] = sub_start[s];
     write_entry = alloc_entry;
     if (!wr_alloc) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -334,27 +345,68 @@ module bt_mramc_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_expect_valid_q <= 1'b0;
+      line_expect_valid_q    <= 1'b0;
+      forward_expect_valid_q <= 1'b0;
     end else begin
-      line_expect_valid_q <= line_read;
+      line_expect_valid_q    <= line_read;
+      forward_expect_valid_q <= line_forward;
       if (line_read) line_expect_q <= queue_line_q[line_read_entry];
+      if (line_forward) forward_expect_q <= queue_line_q[rd_hit_entry];
       if (wr_in_valid_q) queue_line_q[write_entry] <= {wr_in_check, wr_in_data_q};
     end
   end
 
   assign line_read_ok = line_read_row == line_expect_q;
+  assign forward_read_ok = forward_row == forward_expect_q;
 
   a_line_read_one :
-  assert property ($onehot0(line_readers))
+  assert property ($onehot0(line_readers) && line_read == (line_readers != '0))
   else $error("mramc: two readers of the queue line RAM in one cycle");
 
   a_line_ram_port :
   assert property (line_ram_read && write_stage_valid_q |-> line_read_entry != write_stage_entry_q)
   else $error("mramc: queue line %0d read from the RAM as it was written", line_read_entry);
 
+  a_forward_ram_port :
+  assert property (forward_ram_read && write_stage_valid_q |-> rd_hit_entry != write_stage_entry_q)
+  else $error("mramc: forward line %0d read from the RAM as it was written", rd_hit_entry);
+
   a_line_read_data :
   assert property (line_expect_valid_q |-> line_read_ok)
   else $error("mramc: queue line read differs from the entry at its read");
+
+  a_forward_read_data :
+  assert property (forward_expect_valid_q |-> forward_read_ok)
+  else $error("mramc: forwarded line differs from the entry at its read");
+
+  // PORT WAIT
+  // An idle engine with a queued head, and a retirement waiting to be raised, get the queue
+  // copy within PORT_WAIT cycles. The write bound counts this wait once per write.
+  int unsigned start_wait_q[MRAM_SUBARRAYS];
+  int unsigned retire_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_wait_q <= 0;
+      for (int s = 0; s < MRAM_SUBARRAYS; s++) start_wait_q[s] <= 0;
+    end else begin
+      retire_wait_q <= retire_request && !retire_load ? retire_wait_q + 1 : 0;
+      for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
+        start_wait_q[s] <= sub_idle[s] && sub_head_queued[s] && !sub_start[s] ?
+            start_wait_q[s] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_start_wait
+    a_start_wait :
+    assert property (start_wait_q[s] <= PORT_WAIT)
+    else $error("mramc: sub-array %0d waited %0d cycles to start", s, start_wait_q[s]);
+  end
+
+  a_retire_wait :
+  assert property (retire_wait_q <= PORT_WAIT)
+  else $error("mramc: retirement request waited %0d cycles for its line", retire_wait_q);
 
   // READ AND RETIREMENT DATA
   // A read returns the newest line accepted for its row in an earlier cycle, whether it is
