@@ -423,14 +423,16 @@ read ordering above. The bounds below assume no verify failure:
 * An aged command issues at most 16 + 2 x 16 + 2 = 50 cycles after it became ready, since at most
   16 reads (the read slots) can be queued ahead of it and the macro takes one read every two
   cycles.
+* An engine whose head entry is queued gets the queue-line port within 4 cycles (see "Queue and
+  slot storage").
 * A write accepted while its sub-array has no other queued write finishes, and frees its entry,
-  within 2 x 50 + 58 = 158 cycles. The 58 cycles are accept and start (2), the compare read (13
-  plus 1), the array write (40) and the hand-over (2).
-* Each queued write ahead of it in the same sub-array adds at most 158 cycles.
+  within 2 x 50 + 62 = 162 cycles. The 62 cycles are accept and start (2), the wait for the
+  queue-line port (4), the compare read (13 plus 1), the array write (40) and the hand-over (2).
+* Each queued write ahead of it in the same sub-array adds at most 162 cycles.
 
 With a read offered every two cycles to one sub-array, ``tb_mramc`` (``make test``, test "write
 under a continuous read stream") measured 93 cycles for a partial write and 62 for a fill against
-the bound of 158, and 456 cycles for four partial writes against 632. The same test run on the
+the bound of 162, and 456 cycles for four partial writes against 648. The same test run on the
 controller before this rule timed out with the write still queued after 80,000 cycles. When no
 write command is aged the read path is unchanged, so the unloaded read still takes 15 cycles
 (``tb_mramc``, test "latency").
@@ -438,10 +440,11 @@ write command is aged the read path is unchanged, so the unloaded read still tak
 Queue and slot storage
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The lines of the write queue and of the read slots are kept in three ``bt_ram_1r1w`` RAMs per
+The lines of the write queue and of the read slots are kept in four ``bt_ram_1r1w`` RAMs per
 bank, each with one read port. The header of a queue entry (valid, state, set, way, full and
 restart bits) and the state of a slot stay in flip-flops, so each accepted line is written into
-one RAM row once and only its header changes afterwards.
+one RAM row once and only its header changes afterwards. The queue lines are kept twice, so that
+forwarded reads have a port of their own.
 
 .. list-table::
    :header-rows: 1
@@ -450,10 +453,14 @@ one RAM row once and only its header changes afterwards.
      - size
      - written by
      - read by
-   * - queue lines (``bt_mramc``, ``u_queue_lines``)
+   * - forward lines (``bt_mramc``, ``u_forward_lines``)
      - 16 x 533
      - every accepted write, from the stage register in the cycle after its accept stage
-     - a forwarded read, the retirement request and one engine start, in this order of priority
+     - a forwarded read
+   * - queue lines (``bt_mramc``, ``u_queue_lines``)
+     - 16 x 533
+     - the same writes as the forward lines
+     - the retirement request and the four engine starts, in round-robin order
    * - parked rows (``bt_mramc_read``, ``u_parked_rows``)
      - 16 x 533
      - an array return that cannot enter the decoder
@@ -464,26 +471,35 @@ one RAM row once and only its header changes afterwards.
      - the response port, in a cycle the decoder cannot use it
 
 An accepted write is held for one cycle in a stage register (533 bits, the line and its check
-bits) and is written into its entry's row in the next cycle. A reader of the queue lines
-therefore always finds the entry as it was before the current accept stage, which is what the
-flip-flop array gave. The register-file macros leave a read and a write of one row in the same
-cycle undefined, so a read of the row that the stage register is writing is not issued. Its line
-comes from a copy of the stage register taken in that cycle (the bypass, another 533 bits).
-Every reader gets its line in the cycle after the read:
+bits) and is written into its entry's row of both line RAMs in the next cycle. A reader of the
+queue lines therefore always finds the entry as it was before the current accept stage, which is
+what the flip-flop array gave. The register-file macros leave a read and a write of one row in
+the same cycle undefined, so a read of the row that the stage register is writing is not issued.
+Its line comes from a copy of the stage register taken in that cycle (the bypass, another 533
+bits). Both RAMs bypass the same stage register, so one copy serves both. Every reader gets its
+line in the cycle after the read:
 
-* A forwarded read leaves on the response port in that cycle unless the decoder holds the port,
-  so a forwarded read still answers two cycles after ``rd_valid``.
-* An engine start is granted in a cycle with no forwarded read and no retirement read, to one
-  sub-array per cycle, the lowest first. The engine copies the line in the next cycle, and a fill
-  that issues in that cycle takes it straight from the RAM port, so a start adds no cycle.
+* A forwarded read always gets its port, and it leaves on the response port in the next cycle
+  unless the decoder holds the port, so a forwarded read answers two cycles after ``rd_valid``
+  however many reads and starts are under way.
+* The five readers of the queue lines (the engine starts of sub-arrays 0 to 3 and the
+  retirement request) take the port in round-robin order. The turn moves past each grant, so a
+  waiting reader is granted after at most four grants to the others, within 4 cycles. The
+  engine copies the line in the next cycle, and a fill that issues in that cycle takes it
+  straight from the RAM port, so a start adds no cycle.
 * The retirement request reads its entry as it is raised and keeps the line in a 512-bit copy
   until the handshake. The copy takes every merge while the request is up.
 
-A start waits up to three cycles for the starts of the other sub-arrays and one cycle for each
-forwarded read or retirement read that takes the port, and a retirement request is raised one
-cycle later for each forwarded read in its way. A forwarded read in every cycle would hold starts
-off, and this is not bounded. The bounds on a queued write given above count a start of one
-cycle and do not include these waits.
+With a forwarded read in every cycle at a line that stays queued, ``tb_mramc`` (``make test``,
+test "engine start under a forwarded read in every cycle") measured the fill command of another
+sub-array 3 cycles after its ``wr_valid``, as with no reads, and every forwarded read answered in
+2 cycles.
+
+We chose the second copy over a turn between forwarded reads and starts on one port. A forwarded
+read that gives up its turn must still return the entry as it was at its acceptance, and a merge
+of that entry in its accept stage writes the row in the very cycle the delayed read would need,
+which takes a snapshot register per delayed read. The copy costs one more 16 x 533 RAM per bank,
+which the unit synthesis before this change put at 14 cells and 1,226 um2.
 
 The write queue orders a merge against the readers of its entry as follows, where a write is
 accepted in the cycle of ``wr_valid`` and merges in the next (its accept stage):
@@ -509,11 +525,13 @@ cycle with no decoder input, no correction in the decoder's last stage and no ne
 which leaves the response port free in the next cycle. Under load a waiting line therefore leaves
 later than it did from flip-flops, and only after a cycle without decoder input.
 
-In unit synthesis (``make synth-flow`` and ``make synth-timing`` with ``SYNTH_TOP=bt_mramc``)
-the worst setup slack is +187.1 ps, against +313.6 ps in the run of tree 4771a0d with the
-flip-flop arrays. It is on the path from the accepted read's set through the queue match and
-the read arbiter to the address of the queue-line RAM. Hold before any repair is -1.7 ps, from
-the stage register to the data pins of the queue-line RAM.
+In unit synthesis of tree a80f3b9 (``make synth-flow`` and ``make synth-timing`` with
+``SYNTH_TOP=bt_mramc``), which had one queue-line RAM for all three readers, the worst setup
+slack is +187.1 ps, against +313.6 ps in the run of tree 4771a0d with the flip-flop arrays. It
+is on the path from the accepted read's set through the queue match and the read arbiter to the
+address of the queue-line RAM. Hold before any repair is -1.7 ps, from the stage register to the
+data pins of the queue-line RAM. The forward copy takes the read arbiter off that path, and the
+tree with the copy has not been synthesized.
 
 The bound checkers ``bt_mramc_checker`` and ``bt_mramc_read_checker`` assert that each RAM never
 sees a read and a write of one row in the same cycle, that at most one reader takes the queue
@@ -1547,7 +1565,8 @@ Inside a bank, the unit runs give the following.
        encoder (2,392), the write-queue control with its stage, bypass and retirement
        registers (18,881), the read slots and response port (9,726), and the queue-line,
        parked-row and waiting-line RAMs as 36 register-file macros. Measured with ``make
-       synth-flow SYNTH_TOP=bt_mramc``, which took 23 minutes
+       synth-flow SYNTH_TOP=bt_mramc`` on tree a80f3b9, which took 23 minutes. The forward
+       copy of the queue lines (12 more macros) came later and has no unit run
    * - ``bt_bank_decision``
      - 72,075
      - the P3 flows, victim choice over 16 ways and the P4 stage registers

@@ -47,9 +47,11 @@ Testbenches
      - a row-content reference captured at read acceptance, read and write races of one row at
        offsets 0 to 20, merge races, a read waiting behind a busy sub-array while the row's new
        line is queued, busy injection, verify failures with retry and retirement,
-       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles, and a
+       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles, a
        merge of an entry in the cycle of a forwarded read, of an engine start and of each step
-       of a retirement
+       of a retirement, and a fill started under a forwarded read in every cycle (its command
+       exactly 3 cycles after ``wr_valid`` alone and at most 3 + 4 under the reads, every
+       forwarded read answered in exactly 2)
    * - ``dv/bank/tb_bank.sv``
      - one ``bt_bank`` at 16, 64 and 1,024 sets
      - four L1 models, a line-value scoreboard, single writer or many readers, snoop-filter
@@ -893,9 +895,9 @@ with four rows.
      - 600 s
    * - ``mramc_write_bound``
      - ``bt_mramc_subarray`` (four rows)
-     - with no restart or verify failure, an entry started at any time finishes within 154
-       cycles of its start under a read stream, and the finishing entry is the one that
-       started
+     - with no restart or verify failure, an entry offered to the idle engine at any time
+       finishes within 158 cycles of the first cycle of the offer under a read stream, and the
+       finishing entry is the one that started
      - k-induction, k = 2
      - 600 s
 
@@ -917,7 +919,9 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   engine's command is aged, exactly the reads counted ahead of it issue, one as soon as the
   macro is free. That is a read stream aimed at this sub-array alone. Reads of the other
   sub-arrays share the read issue of ``bt_mramc_read`` and can delay these reads, which is not
-  part of the proof.
+  part of the proof. The queue-line port is granted to an idle engine with a queued head within
+  4 cycles. ``bt_mramc`` gives that grant in round-robin order, and ``a_start_wait`` checks the
+  4 cycles in simulation, but no proof covers it.
 * ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
   ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
   ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
@@ -928,11 +932,13 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
 
-``mramc_write_bound`` watches every attempt from its start, so it holds for an entry started
-at any time. It is proved by induction over a budget. From the engine state, the command's
-age, the reads still counted ahead of it and the macro counters, the harness computes an upper
-bound on the cycles left to the finish, and it asserts that the age plus that bound never
-exceeds 154. The bound falls by at least one in every cycle. At a start it is 153 cycles:
+``mramc_write_bound`` watches every attempt from the first cycle its head is offered to the idle
+engine, so it holds for an entry offered at any time. The age of an attempt starts at the
+cycles it waited for the queue-line port, at most 4. It is proved by induction over a budget.
+From the engine state, the command's age, the reads still counted ahead of it and the macro
+counters, the harness computes an upper bound on the cycles left to the finish, and it asserts
+that the age plus that bound never exceeds 158. The bound falls by at least one in every cycle.
+At a start it is 153 cycles:
 
 * 49 for the compare command to issue (16 of aging, then 16 reads ahead at two cycles each and
   one cycle of read gap);
@@ -940,8 +946,9 @@ exceeds 154. The bound falls by at least one in every cycle. At a start it is 15
 * 49 for the write command to issue, as for the compare;
 * 41 for the write and its verify.
 
-The 154 cycles are the bound of 158 for a write with no other queued write, less the two cycles
-of accept and start and the two of the hand-over. Helper assertions tie the macro read pipeline
+A start after the full wait of 4 cycles therefore has a budget of 157. The 158 cycles are the
+bound of 162 for a write with no other queued write, less the two cycles of accept and start and
+the two of the hand-over. With the bound set to 156 the proof fails. Helper assertions tie the macro read pipeline
 to the engine's in-flight FIFO and to a copy of the compare reads in the harness, so that the
 induction knows which return is the compare. The same proof checks that the finishing entry
 is the one that started.
@@ -971,17 +978,19 @@ carries them:
 * the write queue of the MRAM controller and its line RAM in ``bt_mramc_checker``, and the
   slot RAMs and response port of its read side in ``bt_mramc_read_checker``.
 
-In simulation the write bound is 218 cycles rather than 154. Each of the up to 16 reads let
-ahead of an aged command can wait two more cycles while the other three sub-arrays take the
-shared read issue, in the compare phase and in the write phase. That figure is reasoned from
-the round-robin issue of ``bt_mramc_read`` and is not proved.
+In simulation the write bound of ``bt_mramc_subarray_checker`` is 218 cycles from the start
+rather than 154. Each of the up to 16 reads let ahead of an aged command can wait two more
+cycles while the other three sub-arrays take the shared read issue, in the compare phase and in
+the write phase. That figure is reasoned from the round-robin issue of ``bt_mramc_read`` and is
+not proved. ``a_start_wait`` in ``bt_mramc_checker`` adds at most 4 cycles before the start, so
+a write offered to an idle engine leaves within 222 cycles in simulation.
 
 The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
 forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
 checked by the assertions below. Most are written about entry control, entry identity and
 order, and the data seen at the controller's ports, so they hold however the queue stores its
-lines. The last three of ``bt_mramc_checker`` and those of ``bt_mramc_read_checker`` cover the
-RAMs that hold the queue lines and the read slots.
+lines. The line-RAM and port-wait assertions of ``bt_mramc_checker`` and those of
+``bt_mramc_read_checker`` cover the RAMs that hold the queue lines and the read slots.
 
 .. list-table::
    :header-rows: 1
@@ -1013,13 +1022,16 @@ RAMs that hold the queue lines and the read slots.
    * - ``a_retire_data``
      - a retirement hands over the newest line accepted for its row
    * - ``a_line_read_one``
-     - at most one reader (forwarded read, retirement request or engine start) takes the
-       queue-line RAM in a cycle
-   * - ``a_line_ram_port``
-     - the queue-line RAM is never read at the row that the stage register writes in that cycle
-   * - ``a_line_read_data``
-     - every line read from the queue equals its entry as it was before the accept stage of
-       the read cycle, as the checker's own copy of the accepted lines has it
+     - at most one reader (retirement request or engine start) takes the queue-line RAM in a
+       cycle, and the port is read exactly when one does
+   * - ``a_line_ram_port``, ``a_forward_ram_port``
+     - neither line RAM is read at the row that the stage register writes in that cycle
+   * - ``a_line_read_data``, ``a_forward_read_data``
+     - every line read from either line RAM equals its entry as it was before the accept stage
+       of the read cycle, as the checker's own copy of the accepted lines has it
+   * - ``a_start_wait``, ``a_retire_wait``
+     - an idle engine with a queued head starts, and a retirement request is raised, within 4
+       cycles
    * - ``a_parked_rows_port``, ``a_waiting_lines_port``
      - the parked-row and waiting-line RAMs are never read and written at one row in a cycle
    * - ``a_line_fetch_port_free``

@@ -30,9 +30,9 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE =
-# The five per-bank arrays that doc/architecture.rst keeps in flip-flops (input queue, egress
-# entries, MRAM write-queue and read-slot data, replay requests) are inferred as memories of up
-# to 9,328 bits before they are mapped to flip-flops, so the check allows that size.
+# The three per-bank arrays that doc/architecture.rst keeps in flip-flops (input queues, egress
+# streams, replay requests) are inferred as memories of up to 9,328 bits before they are mapped
+# to flip-flops, so the check allows that size.
 export SYNTH_MEMORY_MAX_BITS = 9328
 
 # MACROS

@@ -109,7 +109,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Unloaded MRAM read hit, accept to first beat | 24 cycles | 24 cycles (the MRAM read leaves from a P4 register) | `make test`, `top_latency` |
 | Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 20 cycles (the budget of `doc/architecture.rst`) | 5 and 20 cycles | `make test`, `bank_latency` |
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
-| Queued MRAM write under a continuous read stream to its sub-array | bound of 158 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 632 | `make test`, `tb_mramc` |
+| Queued MRAM write under a continuous read stream to its sub-array | bound of 162 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 648 | `make test`, `tb_mramc` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
 | The same with learned placement | 90% | 100.0% on every core, P0 held for the predictor event FIFO in 0.0% of bank cycles | `make test`, `top_bandwidth_hits_learned` |
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 81.8% | `make test`, `top_bandwidth_misses` |
@@ -147,6 +147,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_bank_inq` | 55,656 | 7,829.3 | +643.1 ps | not reported | 495dc29 |
 | `bt_bank_select` (P0) | 17,556 | 1,786.2 | -57.3 ps (buffered run not made) | not reported | 31c69b6 |
 | `bt_mramc` | 343,959 | 315,302.2 | +313.6 ps | +15.6 ps | 4771a0d |
+| `bt_mramc`, queue lines and read slots in RAMs | 161,975 | 297,576.0 | +187.1 ps | -1.7 ps | a80f3b9 |
 | `bt_pwr_shadow` | 158,372 | 44,990.9 | +803.5 ps | -2.0 ps | 4771a0d |
 | `bt_pwr_shadow`, check bits in macros | 73,770 | 34,426.1 | not timed (`make synth-flow` only) | not timed | c6de24a |
 | `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d |
@@ -156,7 +157,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_maint` | 1,114 | 140.8 | +1,020.8 ps | +16.6 ps | 4771a0d |
 | `bt_regs` | not recorded | not recorded | +461.8 ps | not reported | an earlier tree, before this release |
 
-Hold is before any hold repair. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports`, `bt_bank_stages` and `bt_bank_pipe` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies these figures out by instance.
+Hold is before any hold repair. The second `bt_mramc` row has one queue-line RAM, as before the forward copy of the queue lines, which has not been synthesized. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports`, `bt_bank_stages` and `bt_bank_pipe` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies these figures out by instance.
 
 The full-size `make synth` of `bt_l2` ran on commit 9020177, the design as it stood before this release's bank timing, bank feature, prefetcher and file-split changes. Its flow finished in 2 hours 20 minutes, with 9.8 GB at most, and gave 4,006,693 cells and 2,282,028 um2, macros included. As synthesized, the worst setup slack at the slow corner is -128.5 ps (total -354.2 ns, 4,716 violating endpoints), on the path from a snoop-filter match register of P2 through the P3 decision to the address pins of an SRAM data tile, which P3 drives unregistered. The worst hold slack at the fast corner is -42.2 ps (total -26.9 ns), from the AXI read data port to the read first-beat macro. The timing after `repair_design` did not finish: OpenROAD reached 13.6 GB on the four-million-cell netlist and was stopped by the kernel for lack of memory while the CI run built its testbenches beside it. There is therefore no buffered figure, and `scripts/synth_report.py` has not run on this netlist.
 
@@ -177,7 +178,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `bank_replay` | `bt_bank_replay` | strict age order, an awake entry is always offered and only older entries pass it | k-induction, k = 2 |
 | `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
 | `mramc_write` | `bt_mramc_subarray`, four rows, macro timing model | an entry starts only when the engine is free and finishes once, and is freed only after one verified write or a compare that found no changed word | pdr |
-| `mramc_write_bound` | the same | with no restart and no verify failure, an attempt started at any time leaves within 154 cycles of its start under a read stream to its sub-array, and the finishing entry is the one that started | k-induction, k = 2 |
+| `mramc_write_bound` | the same | with no restart and no verify failure, an entry offered to the idle engine at any time leaves within 158 cycles of the first cycle of the offer under a read stream to its sub-array, and the finishing entry is the one that started | k-induction, k = 2 |
 
 `make formal` passed all ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal-faults` plants eleven deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units, and each was found (270 s). The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
 
@@ -293,9 +294,9 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - CI time. `make ci` now runs all six targets, and the `.ci/run` of this tree's candidate took 56 minutes (3,357 s) on 8 cores, against the target of about 30 minutes, with 156 minutes of CPU time per core on two cores, against "well under 120". Most of the test time came from two bound checkers whose properties indexed large arrays, so Verilator sampled a megabyte per bank every cycle (the MRAM write-queue checker's newest-line table and the copy checker's way stamps). The comparisons now sit outside the properties, which removes those copies from every test, but no whole run has measured the effect.
 - Testbench builds. Each top-level testbench build still takes about 1,550 CPU s with coverage (1,330 without), against "a few CPU minutes". Its testbench code is now about 7 MB of the C++, and the rest is the design, whose four banks are four parameterizations that Verilator compiles separately. A bank testbench build takes about 520 CPU s with coverage.
-- Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof at any size. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 154 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` and the assertion `a_start_in_order` have not been shown to fire against a planted fault (a planted fault in the sub-array order was stopped first by the testbench's own idle check). `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
+- Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof at any size. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` and the assertion `a_start_in_order` have not been shown to fire against a planted fault (a planted fault in the sub-array order was stopped first by the testbench's own idle check). `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps). The bank pipeline with the SRAM data RAM driven from P4 registers and a P5 data stage is not in this tree.
-- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller (343,959 cells per bank in its last unit run) keeps its write-queue and read-slot data in flip-flops with their read multiplexers, and there is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
+- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, two pass (`bt_maint` and `bt_l2_glue`) and the other 25 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has not run: its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
