@@ -1084,8 +1084,13 @@ faults and what the run on the copy showed.
      - ``bt_mramc`` pops the sub-array order when an entry frees under a merge
      - ``tb_mramc``
      - not fired. The testbench check ``wait_idle`` stopped the run first, at time 478946
-       (occupancy 1, the entry left out of the order), so ``a_start_in_order`` is not shown
-       to fire
+       (occupancy 1, the entry left out of the order)
+   * - ``a_start_in_order``
+     - ``bt_mramc`` pops the sub-array order when an entry frees under a merge and pushes the
+       entry again at the back, so every entry is still written but a younger one can start
+       first
+     - ``tb_mramc``
+     - fired first, at time 489325 (sub-array 0, entry 7)
    * - ``a_write_bound``
      - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
      - ``tb_mramc``
