@@ -948,7 +948,9 @@ At a start it is 153 cycles:
 
 A start after the full wait of 4 cycles therefore has a budget of 157. The 158 cycles are the
 bound of 162 for a write with no other queued write, less the two cycles of accept and start and
-the two of the hand-over. With the bound set to 156 the proof fails. Helper assertions tie the macro read pipeline
+the two of the hand-over. With the bound set to 156 the proof fails. A second budget, counted
+from the start, holds the attempt itself to 154 cycles, which is the figure the simulation
+bound below builds on. Helper assertions tie the macro read pipeline
 to the engine's in-flight FIFO and to a copy of the compare reads in the harness, so that the
 induction knows which return is the compare. The same proof checks that the finishing entry
 is the one that started.
@@ -1099,6 +1101,21 @@ faults and what the run on the copy showed.
      - ``bt_mramc`` grants an engine start in a cycle whose line read is already taken
      - ``tb_mramc_small``
      - fired first, at time 1175
+   * - ``a_start_wait``
+     - ``bt_mramc`` grants no start in a cycle with a forwarded read, as the controller with
+       one queue-line RAM did
+     - ``tb_mramc_small``
+     - fired first, at time 461025 (sub-array 1, 5 cycles), in the test of a start under a
+       forwarded read in every cycle
+   * - ``a_forward_ram_port``
+     - ``bt_mramc`` reads the forward-line RAM also when the bypass supplies the line
+     - ``tb_mramc_small``
+     - fired first, at time 1175 (entry 0)
+   * - ``a_forward_read_data``
+     - ``bt_mramc`` takes the forward-line RAM output after a bypassed read instead of the
+       bypass copy
+     - ``tb_mramc_small``
+     - fired first, at time 1185
    * - ``a_line_ram_port``
      - ``bt_mramc`` reads the queue-line RAM also when the bypass supplies the line
      - ``tb_mramc_small``
@@ -1115,6 +1132,8 @@ faults and what the run on the copy showed.
      - ``bt_mramc_read`` may fetch the slot that a forwarded line is being written to
      - ``tb_mramc_small``
      - fired first, at time 51815 (slot 1)
+
+``a_retire_wait`` has not been shown to fire against a planted fault.
    * - ``a_line_fetch_port_free``
      - ``bt_mramc_read`` fetches a waiting line in a cycle with decoder input (the fault of
        mutant M05)

@@ -21,6 +21,7 @@ module bt_mramc_subarray_formal
   localparam int SLOTS = 16;
   localparam int PORT_WAIT = 4;  // cycles an offered head waits for the queue line port
   localparam int WRITE_BOUND = 158;  // 162 less accept, start and hand-over
+  localparam int RUN_BOUND = WRITE_BOUND - PORT_WAIT;  // from the start
 
   // RESET
   logic started = 1'b0;
@@ -119,6 +120,7 @@ module bt_mramc_subarray_formal
   // ATTEMPT TRACKING
   logic       active_q;
   logic [7:0] age_q;
+  logic [7:0] run_q;  // cycles since the start
   logic       wrote_q;  // any array write in this attempt
   logic       unverified_q;  // the last write has not failed its verify
   logic       restarted_q;
@@ -129,6 +131,7 @@ module bt_mramc_subarray_formal
     if (!rst_n) begin
       active_q     <= 1'b0;
       age_q        <= '0;
+      run_q        <= '0;
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
       restarted_q  <= 1'b0;
@@ -137,6 +140,7 @@ module bt_mramc_subarray_formal
       active_q     <= 1'b1;
       entry_q      <= head_entry;
       age_q        <= 8'(offer_wait_q);
+      run_q        <= '0;
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
       restarted_q  <= 1'b0;
@@ -145,6 +149,7 @@ module bt_mramc_subarray_formal
       active_q <= 1'b0;
     end else if (active_q) begin
       if (age_q != 8'hff) age_q <= age_q + 1'b1;
+      if (run_q != 8'hff) run_q <= run_q + 1'b1;
       if (write_issue) wrote_q <= 1'b1;
       if (write_issue) unverified_q <= 1'b1;
       else if (verify_fail) unverified_q <= 1'b0;
@@ -257,6 +262,7 @@ module bt_mramc_subarray_formal
       assert (!(active_q && !restarted_q && !failed_q) || age_q <= 8'(WRITE_BOUND));
       assert (offer_wait_q <= 3'(PORT_WAIT));
       assert (!(active_q && !restarted_q && !failed_q) || 32'(age_q) + remaining <= WRITE_BOUND);
+      assert (!(active_q && !restarted_q && !failed_q) || 32'(run_q) + remaining <= RUN_BOUND);
       assert (active_q == (engine_state != STATE_IDLE));
       // the finishing entry is the one that started
       assert (!active_q || active_entry == entry_q);

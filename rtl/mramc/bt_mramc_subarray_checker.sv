@@ -4,9 +4,10 @@ module bt_mramc_subarray_checker
   import bt_pkg::*;
   import bt_mramc_pkg::*;
 #(
-    // The proof gives 154 cycles under reads of this sub-array alone. The read issue is shared
-    // by the four sub-arrays, so each of the reads let ahead of an aged command can wait two
-    // more cycles for the other three, in the compare and in the write phase.
+    // The proof gives 154 cycles from the start (158 from the offer) under reads of this
+    // sub-array alone. The read issue is shared by the four sub-arrays, so each of the reads
+    // let ahead of an aged command can wait two more cycles for the other three, in the
+    // compare and in the write phase.
     parameter int WRITE_BOUND = 154 + 4 * MRAM_RQ_ENTRIES
 ) (
     input logic clk,
