@@ -1042,9 +1042,23 @@ lines. The line-RAM and port-wait assertions of ``bt_mramc_checker`` and those o
 ``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
 not retired since, and they key the outstanding reads by tag.
 
-With every checker above bound, ``make test TESTS="tb_mramc bank_random16_seed11 bank_smoke"``
-passed. No top-level test has run with the new checkers yet, because the top-level testbench
-build was stopped unfinished on the shared machine.
+With every checker above bound and the forward copy of the queue lines in place, these runs
+passed:
+
+* ``make test TESTS="tb_mramc tb_mramc_small"``;
+* ``make test TESTS="bank_o1_mram bank_random16_seed11 bank_random16_seed12
+  bank_random64_seed21 bank_migrate_demote bank_race_scrub_backinv bank_mramc_demote_merge
+  bank_latency"``, where ``bank_latency`` measured 5 and 20 cycles for the SRAM and MRAM hit;
+* ``make test TESTS="top_latency top_bandwidth_hits top_bandwidth_misses top_bandwidth_rmw
+  top_bandwidth_hits_data top_bandwidth_hits_learned top_bandwidth_misses_dirty"``, where
+  ``top_latency`` measured 9 and 24 cycles against the targets of 12 and 24;
+* ``make test TESTS="top_flows_small top_random_small_s21"``.
+
+The bandwidth figures of that run differ from the README rows, which come from an earlier CI
+run, by at most 0.7 points, and every one meets its target. The miss streams kept the R channel
+busy 81.7% of the cycles, the miss streams over dirty lines 82.0% (R) and 82.0% (W), the hit
+streams 100.0% on every core, and the read-modify-write streams gave 78.2% to 79.3% data beats
+per core. The other top-level tests have not run with these checkers.
 
 Run times and faults
 ~~~~~~~~~~~~~~~~~~~~
