@@ -955,6 +955,23 @@ to the engine's in-flight FIFO and to a copy of the compare reads in the harness
 induction knows which return is the compare. The same proof checks that the finishing entry
 is the one that started.
 
+``dv/formal/mramc_queue.sby`` is a proof of the write queue of ``bt_mramc`` with abc pdr that is
+not in ``dv/formal/proofs.tsv``, because it does not close reliably. It checks that a forwarded
+read returns bit 0 of its entry as it was when the read was accepted, that a merge into an active
+entry, or into one that starts in its cycle, marks the entry for a restart, and that a restarted
+entry ends its attempt with a requeue. The harness writes and reads two rows of sub-array 0
+(way 0 of sets 0 and 4), so the queue holds at most two of its 16 entries. Bit 0 of each line is
+free and the other bits are held at zero, since every data bit passes the stage register, the
+bypass copy and the line RAMs under the same controls. The read side (``bt_mramc_read``) is a
+stand-in with free outputs under the contract of ``mramc_write``, the check bits are free, and a
+line RAM returns free data for a read of the row it writes in that cycle, as the register files
+leave it undefined (``dv/formal/bt_mramc_stubs_formal.sv``). One run passed in 206 s on the
+loaded machine, and a second run of the same harness was stopped undecided after 420 s. A
+harness with two more rows in sub-array 1 was stopped undecided after 400 s. With the bypass
+copy taken out of the forwarded line, or with no restart on a merge into an active entry, bmc
+from reset found a counterexample at step 4 and step 5. The write queue therefore still has no
+proof in ``make formal``.
+
 ``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
 ``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
 Simulation gives those bits a fixed value and cannot see the mutant, while the proof leaves
@@ -988,8 +1005,9 @@ not proved. ``a_start_wait`` in ``bt_mramc_checker`` adds at most 4 cycles befor
 a write offered to an idle engine leaves within 222 cycles in simulation.
 
 The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
-forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
-checked by the assertions below. Most are written about entry control, entry identity and
+forwarding to reads and the per-sub-array arrival order) has no proof in ``make formal``, and
+the proof on two rows described above does not close reliably. It is checked by the assertions
+below. Most are written about entry control, entry identity and
 order, and the data seen at the controller's ports, so they hold however the queue stores its
 lines. The line-RAM and port-wait assertions of ``bt_mramc_checker`` and those of
 ``bt_mramc_read_checker`` cover the RAMs that hold the queue lines and the read slots.

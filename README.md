@@ -294,7 +294,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - CI time. `make ci` now runs all six targets, and the `.ci/run` of this tree's candidate took 56 minutes (3,357 s) on 8 cores, against the target of about 30 minutes, with 156 minutes of CPU time per core on two cores, against "well under 120". Most of the test time came from two bound checkers whose properties indexed large arrays, so Verilator sampled a megabyte per bank every cycle (the MRAM write-queue checker's newest-line table and the copy checker's way stamps). The comparisons now sit outside the properties, which removes those copies from every test, but no whole run has measured the effect.
 - Testbench builds. Each top-level testbench build still takes about 1,550 CPU s with coverage (1,330 without), against "a few CPU minutes". Its testbench code is now about 7 MB of the C++, and the rest is the design, whose four banks are four parameterizations that Verilator compiles separately. A bank testbench build takes about 520 CPU s with coverage.
-- Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof at any size. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` have not been shown to fire against a planted fault. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
+- Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` have not been shown to fire against a planted fault. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps). The bank pipeline with the SRAM data RAM driven from P4 registers and a P5 data stage is not in this tree.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 27 runs of `syn/pnr/units.txt`, two pass (`bt_maint` and `bt_l2_glue`) and the other 25 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
