@@ -13,12 +13,12 @@ module bt_mramc_read
     input logic rst_n,
 
     // accepted read
-    input logic                  rd_in_valid_i,
-    input logic [     TAG_W-1:0] rd_in_tag_i,
-    input logic [     SUB_W-1:0] rd_in_sub_i,
-    input logic [     ROW_W-1:0] rd_in_row_i,
-    input logic                  rd_in_hit_i,      // row held in the write queue
-    input logic [    LINE_W-1:0] forward_line_i,   // that entry, one cycle later
+    input logic              rd_in_valid_i,
+    input logic [ TAG_W-1:0] rd_in_tag_i,
+    input logic [ SUB_W-1:0] rd_in_sub_i,
+    input logic [ ROW_W-1:0] rd_in_row_i,
+    input logic              rd_in_hit_i,    // row held in the write queue
+    input logic [LINE_W-1:0] forward_line_i, // that entry, one cycle later
 
     // sub-arrays
     input  logic                  sub_busy_i         [MRAM_SUBARRAYS],

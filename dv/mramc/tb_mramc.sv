@@ -884,9 +884,9 @@ module tb_mramc #(
       int reads;
       bit issued;
       tags.delete();
-      reads = 0;
+      reads  = 0;
       issued = 1'b0;
-      start = u_ref.cycle;
+      start  = u_ref.cycle;
       for (int step = 0; step < 12; step++) begin
         if (loaded == 1) begin
           int tag;
