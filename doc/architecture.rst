@@ -1285,8 +1285,9 @@ not counted from an elaborated design.
      - 4
      - 1,024 x 3
      - flip-flops
-   * - MRAM queue lines and parked rows (``bt_mramc``, ``bt_mramc_read``, 1R1W)
-     - 8
+   * - MRAM queue lines, their forward copy and parked rows (``bt_mramc``, ``bt_mramc_read``,
+       1R1W)
+     - 12
      - 16 x 533
      - 1 x 12 fakeregfile_32x46
    * - MRAM waiting forwarded lines (``bt_mramc_read``, 1R1W)
