@@ -16,7 +16,7 @@ module tb_mramc #(
   localparam int WRITE_WAIT_LIMIT = 16;
   localparam int COMMAND_WAIT = WRITE_WAIT_LIMIT + 2 * MRAM_RQ_ENTRIES + 2;
   localparam int PORT_WAIT = MRAM_SUBARRAYS;  // a start behind the other readers of its line
-  localparam int WRITE_BOUND = 2 * COMMAND_WAIT + 58 + PORT_WAIT;  // head of its queue, verify passes
+  localparam int WRITE_BOUND = 2 * COMMAND_WAIT + 58 + PORT_WAIT;  // head of its queue, no failure
   localparam int FORWARD_LATENCY = 2;  // accept stage 1, queue line 1
   localparam int FILL_ISSUE = 3;  // accept stage, start, write command with the queue line
   localparam longint WATCHDOG_CYCLES = 3_000_000;
