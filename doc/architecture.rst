@@ -429,32 +429,120 @@ read ordering above. The bounds below assume no verify failure:
 * An aged command issues at most 16 + 2 x 16 + 2 = 50 cycles after it became ready, since at most
   16 reads (the read slots) can be queued ahead of it and the macro takes one read every two
   cycles.
+* An engine whose head entry is queued gets the queue-line port within 4 cycles (see "Queue and
+  slot storage").
 * A write accepted while its sub-array has no other queued write finishes, and frees its entry,
-  within 2 x 50 + 58 = 158 cycles. The 58 cycles are accept and start (2), the compare read (13
-  plus 1), the array write (40) and the hand-over (2).
-* Each queued write ahead of it in the same sub-array adds at most 158 cycles.
+  within 2 x 50 + 62 = 162 cycles. The 62 cycles are accept and start (2), the wait for the
+  queue-line port (4), the compare read (13 plus 1), the array write (40) and the hand-over (2).
+* Each queued write ahead of it in the same sub-array adds at most 162 cycles.
 
 With a read offered every two cycles to one sub-array, ``tb_mramc`` (``make test``, test "write
 under a continuous read stream") measured 93 cycles for a partial write and 62 for a fill against
-the bound of 158, and 456 cycles for four partial writes against 632. The same test run on the
+the bound of 162, and 456 cycles for four partial writes against 648. The same test run on the
 controller before this rule timed out with the write still queued after 80,000 cycles. When no
 write command is aged the read path is unchanged, so the unloaded read still takes 15 cycles
 (``tb_mramc``, test "latency").
 
-Write-queue and read-slot data stay in flip-flops, 16 x 533 bits each per bank, which is above
-the 4,096-bit limit for flop arrays. We did not move them into ``bt_ram_sp``, because one port
-per cycle does not fit how they are used:
+Queue and slot storage
+~~~~~~~~~~~~~~~~~~~~~~
 
-* The queue can take a line from the bank in every cycle, and the interface has no back-pressure
-  to delay it.
-* Up to four sub-array engines can start in one cycle and each copies its entry's line.
-* A forwarded read copies its entry in the cycle it is accepted, so a merge accepted in the same
-  cycle stays hidden from it. Retirement and parked array returns also read and write the data.
+The lines of the write queue and of the read slots are kept in four ``bt_ram_1r1w`` RAMs per
+bank, each with one read port. The header of a queue entry (valid, state, set, way, full and
+restart bits) and the state of a slot stay in flip-flops, so each accepted line is written into
+one RAM row once and only its header changes afterwards. The queue lines are kept twice, so that
+forwarded reads have a port of their own.
 
-A single-port version needs a holding register for delayed queue writes, with a bypass into
-forwarding and engine start, and an extra start cycle. That reworks the merge and restart races
-that ``tb_mramc`` covers, so it is left for a later change. Until then the two flop arrays are a
-known deviation from the RAM rule.
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - size
+     - written by
+     - read by
+   * - forward lines (``bt_mramc``, ``u_forward_lines``)
+     - 16 x 533
+     - every accepted write, from the stage register in the cycle after its accept stage
+     - a forwarded read
+   * - queue lines (``bt_mramc``, ``u_queue_lines``)
+     - 16 x 533
+     - the same writes as the forward lines
+     - the retirement request and the four engine starts, in round-robin order
+   * - parked rows (``bt_mramc_read``, ``u_parked_rows``)
+     - 16 x 533
+     - an array return that cannot enter the decoder
+     - the decoder feed, one cycle before the row enters the decoder
+   * - waiting lines (``bt_mramc_read``, ``u_waiting_lines``)
+     - 16 x 512
+     - a forwarded line that finds the response port taken by the decoder
+     - the response port, in a cycle the decoder cannot use it
+
+An accepted write is held for one cycle in a stage register (533 bits, the line and its check
+bits) and is written into its entry's row of both line RAMs in the next cycle. A reader of the
+queue lines therefore always finds the entry as it was before the current accept stage, which is
+what the flip-flop array gave. The register-file macros leave a read and a write of one row in
+the same cycle undefined, so a read of the row that the stage register is writing is not issued.
+Its line comes from a copy of the stage register taken in that cycle (the bypass, another 533
+bits). Both RAMs bypass the same stage register, so one copy serves both. Every reader gets its
+line in the cycle after the read:
+
+* A forwarded read always gets its port, and it leaves on the response port in the next cycle
+  unless the decoder holds the port, so a forwarded read answers two cycles after ``rd_valid``
+  however many reads and starts are under way.
+* The five readers of the queue lines (the engine starts of sub-arrays 0 to 3 and the
+  retirement request) take the port in round-robin order. The turn moves past each grant, so a
+  waiting reader is granted after at most four grants to the others, within 4 cycles. The
+  engine copies the line in the next cycle, and a fill that issues in that cycle takes it
+  straight from the RAM port, so a start adds no cycle.
+* The retirement request reads its entry as it is raised and keeps the line in a 512-bit copy
+  until the handshake. The copy takes every merge while the request is up.
+
+With a forwarded read in every cycle at a line that stays queued, ``tb_mramc`` (``make test``,
+test "engine start under a forwarded read in every cycle") measured the fill command of another
+sub-array 3 cycles after its ``wr_valid``, as with no reads, and every forwarded read answered in
+2 cycles.
+
+We chose the second copy over a turn between forwarded reads and starts on one port. A forwarded
+read that gives up its turn must still return the entry as it was at its acceptance, and a merge
+of that entry in its accept stage writes the row in the very cycle the delayed read would need,
+which takes a snapshot register per delayed read. The copy costs one more 16 x 533 RAM per bank,
+which the unit synthesis before this change put at 14 cells and 1,226 um2.
+
+The write queue orders a merge against the readers of its entry as follows, where a write is
+accepted in the cycle of ``wr_valid`` and merges in the next (its accept stage):
+
+* Forwarded read. The read returns the entry as it was when the read was accepted. A write
+  accepted in the same cycle as the read is not part of the line, even though it merges into the
+  entry in the cycle the entry is read. A write accepted one cycle before the read is part of it,
+  through the bypass.
+* Engine start. A merge whose accept stage is the cycle of the start comes after the start. The
+  engine takes the line without the merge, the merge marks the entry for a restart, and the next
+  attempt writes the merged line.
+* Retirement. Every write accepted before the handshake is part of the retired line. A merge in
+  the cycle that reads the entry for the request is taken from the stage register in the next
+  cycle, a merge while the request is up updates the copy, and a write in its accept stage at the
+  handshake is passed through to ``retire_data``.
+
+On the read side an array return goes straight into the decoder unless a parked row is on the
+RAM port or the decoder is busy with a correction, in which case it is parked under its slot. A
+parked row is read one cycle before it enters the decoder and goes ahead of a live return in that
+cycle. A live return that finds no parked row on the port enters at once, so the unloaded read
+still takes 15 cycles (``tb_mramc``, test "latency"). A waiting forwarded line is read only in a
+cycle with no decoder input, no correction in the decoder's last stage and no new forwarded read,
+which leaves the response port free in the next cycle. Under load a waiting line therefore leaves
+later than it did from flip-flops, and only after a cycle without decoder input.
+
+In unit synthesis of tree a80f3b9 (``make synth-flow`` and ``make synth-timing`` with
+``SYNTH_TOP=bt_mramc``), which had one queue-line RAM for all three readers, the worst setup
+slack is +187.1 ps, against +313.6 ps in the run of tree 4771a0d with the flip-flop arrays. It
+is on the path from the accepted read's set through the queue match and the read arbiter to the
+address of the queue-line RAM. Hold before any repair is -1.7 ps, from the stage register to the
+data pins of the queue-line RAM. The forward copy takes the read arbiter off that path, and the
+tree with the copy has not been synthesized.
+
+The bound checkers ``bt_mramc_checker`` and ``bt_mramc_read_checker`` assert that each RAM never
+sees a read and a write of one row in the same cycle, that at most one reader takes the queue
+lines in a cycle, that every line read from the queue equals the entry as the checker's own copy
+has it, and that a waiting line only leaves for a free response port.
 
 ECC and errors
 --------------
@@ -1194,10 +1282,11 @@ The fakeram macros return the old row on a write, so in the synthesis view a wri
 of the last read changes ``rdata_o``. Read data is therefore only defined from the cycle after
 its read until the next access, which is how the bank arrays and the AXI store take it. The
 register files are not specified for a read and a write of one row in the same cycle, so
-read-first holds only in the model and in the flip-flop view. The two 1R1W arrays in macros
-(input queue and replay requests) never read and write one row in the same cycle, which their
+read-first holds only in the model and in the flip-flop view. The decision copy is in
+flip-flops, and the 1R1W arrays in macros (the input queue, the replay requests and the MRAM
+controller RAMs, see "MRAM path") never read and write one row in the same cycle, which their
 bound checkers assert (``a_ram_rows`` in ``bt_bank_inq_checker`` and
-``bt_bank_replay_checker``).
+``bt_bank_replay_checker``), so no design array depends on it.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
 model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
@@ -1262,6 +1351,15 @@ not counted from an elaborated design.
      - 4
      - 1,024 x 3
      - flip-flops
+   * - MRAM queue lines, their forward copy and parked rows (``bt_mramc``, ``bt_mramc_read``,
+       1R1W)
+     - 12
+     - 16 x 533
+     - 1 x 12 fakeregfile_32x46
+   * - MRAM waiting forwarded lines (``bt_mramc_read``, 1R1W)
+     - 4
+     - 16 x 512
+     - 1 x 12 fakeregfile_32x46
    * - predictor entries, two per slice (``bt_place_slice``)
      - 8
      - 128 x 75
@@ -1323,19 +1421,17 @@ there is one instance per bank unless the row says otherwise.
        RAM has one write port, so a RAM would take one bank's message per cycle. Each bank's
        part is 1,130 bits. 25,337 to 26,445 cells per core with the response line register
        (``make synth-flow SYNTH_TOP=bt_ingress``)
-   * - MRAM write queue data (``bt_mramc``, ``wq_data_q``)
-     - 16 x 533 = 8,528
-     - read in one cycle for the issue head, a read hit and a retirement, and merged by later
-       writes. Whether it moves to a single-port RAM is decided with the MRAM controller.
-   * - MRAM read slots (``bt_mramc_read``, ``slot_data_q``)
-     - 16 x 533 = 8,528
-     - written from the write queue or the array and read for the decoder and for forwarding in
-       the same cycle
 
 The input queues and the replay requests have moved into register-file macros (see above).
 What stays of them in flip-flops is split by reader: the head and next registers of each core
 (2 x 583 bits, read by P0 and by the core's own queue), the snoop-response queue (2 x 521), the
 replay bypass register (583) and the kept lines of the replay entries (8 x 34).
+
+The MRAM write-queue lines and read slots (16 x 533 bits each) are no longer flip-flop arrays.
+They moved into register-file RAMs (see "MRAM path"), which took ``bt_mramc`` from 343,959 cells
+(tree 4771a0d, arrays in flip-flops) to 161,975 cells in unit synthesis (``make synth-flow
+SYNTH_TOP=bt_mramc``). A run of the tree just before the move was stopped after 27 minutes on
+the loaded machine, so the earlier figure comes from the older tree.
 
 The MSHR line buffers (``bt_bank``, 8 x 512), the eviction buffers (``bt_mshr``, 8 x 512) and
 the AXI write line buffers (``bt_axi_write``, 4 banks x 2 x 512) hold exactly 4,096 bits each
@@ -1563,11 +1659,14 @@ Inside a bank, the unit runs give the following.
      - cells
      - what takes the cells
    * - ``bt_mramc``
-     - 343,959
-     - four sub-array stand-ins with their per-group row and enable registers, the 16-entry
-       write queue and 16 read slots in flip-flops (8,528 bits each) with their read
-       multiplexers for the issue head, read hits, retirement and forwarding, and the BCH
-       encoder and decoder
+     - 161,975 (343,959 with the queue lines and read slots in flip-flops)
+     - four sub-array stand-ins, of which 86,080 cells are the tiling of their 36 RAM groups and
+       22,927 the engines with their row and enable registers, the BCH decoder (21,471) and
+       encoder (2,392), the write-queue control with its stage, bypass and retirement
+       registers (18,881), the read slots and response port (9,726), and the queue-line,
+       parked-row and waiting-line RAMs as 36 register-file macros. Measured with ``make
+       synth-flow SYNTH_TOP=bt_mramc`` on tree a80f3b9, which took 23 minutes. The forward
+       copy of the queue lines (12 more macros) came later and has no unit run
    * - ``bt_bank_decision``
      - 72,075
      - the P3 flows, victim choice over 16 ways and the P4 stage registers
@@ -1638,9 +1737,11 @@ their function needs. Both keep arrays of a few thousand bits in flip-flops, and
 is read through several wide multiplexers in the same cycle. They are the first candidates for
 a cut. The check bits of a tag-shadow slot (4,053 bits) now sit in macros like its data words,
 which took ``bt_pwr_shadow`` from 158,372 to 73,770 cells in unit synthesis (``make synth-flow
-SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The write queue data can move
-to a single-port RAM with a one-entry bypass for the head, which is not done yet. The egress
-streams keep their flip-flops for the reason given in "Flip-flop arrays".
+SYNTH_TOP=bt_pwr_shadow``), about 338,000 cells less in the block. The MRAM write-queue lines
+and read slots now sit in register-file RAMs, which took ``bt_mramc`` from 343,959 to 161,975
+cells (``make synth-flow SYNTH_TOP=bt_mramc``), about 728,000 cells less in the block. The
+stand-ins of the MRAM sub-arrays are now its largest part. The egress streams keep their
+flip-flops for the reason given in "Flip-flop arrays".
 
 Boundary timing
 ---------------

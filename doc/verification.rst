@@ -47,7 +47,11 @@ Testbenches
      - a row-content reference captured at read acceptance, read and write races of one row at
        offsets 0 to 20, merge races, a read waiting behind a busy sub-array while the row's new
        line is queued, busy injection, verify failures with retry and retirement,
-       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles
+       compare-before-write, reset in mid-traffic, unloaded latency of exactly 15 cycles, a
+       merge of an entry in the cycle of a forwarded read, of an engine start and of each step
+       of a retirement, and a fill started under a forwarded read in every cycle (its command
+       exactly 3 cycles after ``wr_valid`` alone and at most 3 + 4 under the reads, every
+       forwarded read answered in exactly 2)
    * - ``dv/bank/tb_bank.sv``
      - one ``bt_bank`` at 16, 64 and 1,024 sets
      - four L1 models, a line-value scoreboard, single writer or many readers, snoop-filter
@@ -60,7 +64,8 @@ Testbenches
        (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
        request in replay (``bank_pwr_step_replay``), the eight-refusal bound of drain and
        maintenance steps (``bank_pwr_drain_busy``, ``bank_bound_maint``), the bypass count of
-       dead WriteBacks (``bank_bypass_writeback``) and read hits of a line poisoned by an RRESP
+       dead WriteBacks (``bank_bypass_writeback``), a demotion whose commit forwards a queued
+       WriteBack line and merges into its entry in one P4 (``bank_mramc_demote_merge``) and read hits of a line poisoned by an RRESP
        error (``bank_poison_hit``, a known issue)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
@@ -930,9 +935,9 @@ with four rows.
      - 600 s
    * - ``mramc_write_bound``
      - ``bt_mramc_subarray`` (four rows)
-     - with no restart or verify failure, an entry started at any time finishes within 154
-       cycles of its start under a read stream, and the finishing entry is the one that
-       started
+     - with no restart or verify failure, an entry offered to the idle engine at any time
+       finishes within 158 cycles of the first cycle of the offer under a read stream, and the
+       finishing entry is the one that started
      - k-induction, k = 2
      - 600 s
 
@@ -957,7 +962,9 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   engine's command is aged, exactly the reads counted ahead of it issue, one as soon as the
   macro is free. That is a read stream aimed at this sub-array alone. Reads of the other
   sub-arrays share the read issue of ``bt_mramc_read`` and can delay these reads, which is not
-  part of the proof.
+  part of the proof. The queue-line port is granted to an idle engine with a queued head within
+  4 cycles. ``bt_mramc`` gives that grant in round-robin order, and ``a_start_wait`` checks the
+  4 cycles in simulation, but no proof covers it.
 * ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
   ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
   ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
@@ -968,11 +975,13 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
 
-``mramc_write_bound`` watches every attempt from its start, so it holds for an entry started
-at any time. It is proved by induction over a budget. From the engine state, the command's
-age, the reads still counted ahead of it and the macro counters, the harness computes an upper
-bound on the cycles left to the finish, and it asserts that the age plus that bound never
-exceeds 154. The bound falls by at least one in every cycle. At a start it is 153 cycles:
+``mramc_write_bound`` watches every attempt from the first cycle its head is offered to the idle
+engine, so it holds for an entry offered at any time. The age of an attempt starts at the
+cycles it waited for the queue-line port, at most 4. It is proved by induction over a budget.
+From the engine state, the command's age, the reads still counted ahead of it and the macro
+counters, the harness computes an upper bound on the cycles left to the finish, and it asserts
+that the age plus that bound never exceeds 158. The bound falls by at least one in every cycle.
+At a start it is 153 cycles:
 
 * 49 for the compare command to issue (16 of aging, then 16 reads ahead at two cycles each and
   one cycle of read gap);
@@ -980,11 +989,31 @@ exceeds 154. The bound falls by at least one in every cycle. At a start it is 15
 * 49 for the write command to issue, as for the compare;
 * 41 for the write and its verify.
 
-The 154 cycles are the bound of 158 for a write with no other queued write, less the two cycles
-of accept and start and the two of the hand-over. Helper assertions tie the macro read pipeline
+A start after the full wait of 4 cycles therefore has a budget of 157. The 158 cycles are the
+bound of 162 for a write with no other queued write, less the two cycles of accept and start and
+the two of the hand-over. With the bound set to 156 the proof fails. A second budget, counted
+from the start, holds the attempt itself to 154 cycles, which is the figure the simulation
+bound below builds on. Helper assertions tie the macro read pipeline
 to the engine's in-flight FIFO and to a copy of the compare reads in the harness, so that the
 induction knows which return is the compare. The same proof checks that the finishing entry
 is the one that started.
+
+``dv/formal/mramc_queue.sby`` is a proof of the write queue of ``bt_mramc`` with abc pdr that is
+not in ``dv/formal/proofs.tsv``, because it does not close reliably. It checks that a forwarded
+read returns bit 0 of its entry as it was when the read was accepted, that a merge into an active
+entry, or into one that starts in its cycle, marks the entry for a restart, and that a restarted
+entry ends its attempt with a requeue. The harness writes and reads two rows of sub-array 0
+(way 0 of sets 0 and 4), so the queue holds at most two of its 16 entries. Bit 0 of each line is
+free and the other bits are held at zero, since every data bit passes the stage register, the
+bypass copy and the line RAMs under the same controls. The read side (``bt_mramc_read``) is a
+stand-in with free outputs under the contract of ``mramc_write``, the check bits are free, and a
+line RAM returns free data for a read of the row it writes in that cycle, as the register files
+leave it undefined (``dv/formal/bt_mramc_stubs_formal.sv``). One run passed in 206 s on the
+loaded machine, and a second run of the same harness was stopped undecided after 420 s. A
+harness with two more rows in sub-array 1 was stopped undecided after 400 s. With the bypass
+copy taken out of the forwarded line, or with no restart on a merge into an active entry, bmc
+from reset found a counterexample at step 4 and step 5. The write queue therefore still has no
+proof in ``make formal``.
 
 ``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
 ``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
@@ -1011,18 +1040,23 @@ carries them:
 * the MSHR read hazard in ``bt_mshr_checker``;
 * the write-once properties and the write bound of each sub-array engine in
   ``bt_mramc_subarray_write_checker``;
-* the write queue of the MRAM controller in ``bt_mramc_checker``.
+* the write queue of the MRAM controller and its line RAM in ``bt_mramc_checker``, and the
+  slot RAMs and response port of its read side in ``bt_mramc_read_checker``.
 
-In simulation the write bound is 218 cycles rather than 154. Each of the up to 16 reads let
-ahead of an aged command can wait two more cycles while the other three sub-arrays take the
-shared read issue, in the compare phase and in the write phase. That figure is reasoned from
-the round-robin issue of ``bt_mramc_read`` and is not proved.
+In simulation the write bound of ``bt_mramc_subarray_checker`` is 218 cycles from the start
+rather than 154. Each of the up to 16 reads let ahead of an aged command can wait two more
+cycles while the other three sub-arrays take the shared read issue, in the compare phase and in
+the write phase. That figure is reasoned from the round-robin issue of ``bt_mramc_read`` and is
+not proved. ``a_start_wait`` in ``bt_mramc_checker`` adds at most 4 cycles before the start, so
+a write offered to an idle engine leaves within 222 cycles in simulation.
 
 The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
-forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
-checked by the assertions below, which are written about entry control, entry identity and
+forwarding to reads and the per-sub-array arrival order) has no proof in ``make formal``, and
+the proof on two rows described above does not close reliably. It is checked by the assertions
+below. Most are written about entry control, entry identity and
 order, and the data seen at the controller's ports, so they hold however the queue stores its
-lines.
+lines. The line-RAM and port-wait assertions of ``bt_mramc_checker`` and those of
+``bt_mramc_read_checker`` cover the RAMs that hold the queue lines and the read slots.
 
 .. list-table::
    :header-rows: 1
@@ -1053,13 +1087,42 @@ lines.
        row in an earlier cycle, whether forwarded from the queue or read from the array
    * - ``a_retire_data``
      - a retirement hands over the newest line accepted for its row
+   * - ``a_line_read_one``
+     - at most one reader (retirement request or engine start) takes the queue-line RAM in a
+       cycle, and the port is read exactly when one does
+   * - ``a_line_ram_port``, ``a_forward_ram_port``
+     - neither line RAM is read at the row that the stage register writes in that cycle
+   * - ``a_line_read_data``, ``a_forward_read_data``
+     - every line read from either line RAM equals its entry as it was before the accept stage
+       of the read cycle, as the checker's own copy of the accepted lines has it
+   * - ``a_start_wait``, ``a_retire_wait``
+     - an idle engine with a queued head starts, and a retirement request is raised, within 4
+       cycles
+   * - ``a_parked_rows_port``, ``a_waiting_lines_port``
+     - the parked-row and waiting-line RAMs are never read and written at one row in a cycle
+   * - ``a_line_fetch_port_free``
+     - a waiting line read from its RAM finds the response port free in the next cycle
 
 ``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
 not retired since, and they key the outstanding reads by tag.
 
-With every checker above bound, ``make test TESTS="tb_mramc bank_random16_seed11 bank_smoke"``
-passed. No top-level test has run with the new checkers yet, because the top-level testbench
-build was stopped unfinished on the shared machine.
+With every checker above bound and the forward copy of the queue lines in place, these runs
+passed:
+
+* ``make test TESTS="tb_mramc tb_mramc_small"``;
+* ``make test TESTS="bank_o1_mram bank_random16_seed11 bank_random16_seed12
+  bank_random64_seed21 bank_migrate_demote bank_race_scrub_backinv bank_mramc_demote_merge
+  bank_latency"``, where ``bank_latency`` measured 5 and 20 cycles for the SRAM and MRAM hit;
+* ``make test TESTS="top_latency top_bandwidth_hits top_bandwidth_misses top_bandwidth_rmw
+  top_bandwidth_hits_data top_bandwidth_hits_learned top_bandwidth_misses_dirty"``, where
+  ``top_latency`` measured 9 and 24 cycles against the targets of 12 and 24;
+* ``make test TESTS="top_flows_small top_random_small_s21"``.
+
+The bandwidth figures of that run differ from the README rows, which come from an earlier CI
+run, by at most 0.7 points, and every one meets its target. The miss streams kept the R channel
+busy 81.7% of the cycles, the miss streams over dirty lines 82.0% (R) and 82.0% (W), the hit
+streams 100.0% on every core, and the read-modify-write streams gave 78.2% to 79.3% data beats
+per core. The other top-level tests have not run with these checkers.
 
 Run times and faults
 ~~~~~~~~~~~~~~~~~~~~
@@ -1104,12 +1167,59 @@ faults and what the run on the copy showed.
      - ``bt_mramc`` pops the sub-array order when an entry frees under a merge
      - ``tb_mramc``
      - not fired. The testbench check ``wait_idle`` stopped the run first, at time 478946
-       (occupancy 1, the entry left out of the order), so ``a_start_in_order`` is not shown
-       to fire
+       (occupancy 1, the entry left out of the order)
+   * - ``a_start_in_order``
+     - ``bt_mramc`` pops the sub-array order when an entry frees under a merge and pushes the
+       entry again at the back, so every entry is still written but a younger one can start
+       first
+     - ``tb_mramc``
+     - fired first, at time 489325 (sub-array 0, entry 7)
    * - ``a_write_bound``
      - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
      - ``tb_mramc``
      - fired first, at time 459185 (sub-array 2, 219 cycles)
+   * - ``a_line_read_one``
+     - ``bt_mramc`` grants an engine start in a cycle whose line read is already taken
+     - ``tb_mramc_small``
+     - fired first, at time 1175
+   * - ``a_start_wait``
+     - ``bt_mramc`` grants no start in a cycle with a forwarded read, as the controller with
+       one queue-line RAM did
+     - ``tb_mramc_small``
+     - fired first, at time 461025 (sub-array 1, 5 cycles), in the test of a start under a
+       forwarded read in every cycle
+   * - ``a_forward_ram_port``
+     - ``bt_mramc`` reads the forward-line RAM also when the bypass supplies the line
+     - ``tb_mramc_small``
+     - fired first, at time 1175 (entry 0)
+   * - ``a_forward_read_data``
+     - ``bt_mramc`` takes the forward-line RAM output after a bypassed read instead of the
+       bypass copy
+     - ``tb_mramc_small``
+     - fired first, at time 1185
+   * - ``a_line_ram_port``
+     - ``bt_mramc`` reads the queue-line RAM also when the bypass supplies the line
+     - ``tb_mramc_small``
+     - fired first, at time 75 (entry 0)
+   * - ``a_line_read_data``
+     - ``bt_mramc`` takes the RAM output after a bypassed read instead of the bypass copy
+     - ``tb_mramc_small``
+     - fired first, at time 85
+   * - ``a_parked_rows_port``
+     - ``bt_mramc_read`` may fetch the slot that a live return is being parked in
+     - ``tb_mramc_small``
+     - fired first, at time 464035 (slot 3)
+   * - ``a_waiting_lines_port``
+     - ``bt_mramc_read`` may fetch the slot that a forwarded line is being written to
+     - ``tb_mramc_small``
+     - fired first, at time 51815 (slot 1)
+
+``a_retire_wait`` has not been shown to fire against a planted fault.
+   * - ``a_line_fetch_port_free``
+     - ``bt_mramc_read`` fetches a waiting line in a cycle with decoder input (the fault of
+       mutant M05)
+     - ``tb_mramc_small``
+     - fired first, at time 489795
    * - ``a_read_hazard``
      - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
      - ``bank_random16_seed11``
@@ -1215,6 +1325,10 @@ one with the checker that followed only the MSHRs, and one with today's. Each ra
 times, in turn with the others, on the shared machine at a load average of about 15. The median
 wall times were 1.10 s, 1.10 s and 1.13 s, and the shortest 1.01 s, 0.97 s and 1.07 s, so the
 checker adds a few percent, which is within the spread of the runs.
+
+The six faults of the MRAM controller's RAM storage sit in one copy, each behind its own plusarg
+of that copy. The copy was built once with ``make test TESTS=tb_mramc_small``, passed with no
+plusarg, and was then run once per plusarg.
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
@@ -1850,6 +1964,10 @@ drawn, so no row has been redrawn. The changes were these:
   ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
   some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
   back.
+* M05 removed the ``!`` of ``!dec_out_valid`` in the forward send of the read slots, which let
+  a forwarded line take a response port that the decoder held. When the read slots moved into
+  RAMs that statement went away, and the row now removes the ``!`` of ``!dec_in_valid`` in the
+  fetch of a waiting line, the statement that keeps a waiting line off a busy response port.
 * The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to

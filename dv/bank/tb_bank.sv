@@ -1015,6 +1015,7 @@ module tb_bank #(
   `include "tb_bank_bounds.svh"
   `include "tb_bank_counters.svh"
   `include "tb_bank_poison.svh"
+  `include "tb_bank_mramc.svh"
 
   // MAIN
   string test_name;

@@ -1036,6 +1036,7 @@
       "copies_scrub_demote": test_copies_scrub_demote();
       "copies_refetch_write": test_copies_refetch_write();
       "copies_evict_setway": test_copies_evict_setway();
+      "mramc_demote_merge": test_mramc_demote_merge();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

@@ -9,7 +9,8 @@ module bt_mramc_subarray_formal
     input logic [3:0] read_slot,
     input logic       reads_waiting,
     input logic [4:0] ahead_load,
-    input logic       head_valid,
+    input logic       head_queued,
+    input logic       head_grant,
     input logic [3:0] head_entry,
     input logic [1:0] head_row,
     input logic       head_full,
@@ -18,7 +19,9 @@ module bt_mramc_subarray_formal
 );
 
   localparam int SLOTS = 16;
-  localparam int WRITE_BOUND = 154;  // 158 less accept, start and hand-over
+  localparam int PORT_WAIT = 4;  // cycles an offered head waits for the queue line port
+  localparam int WRITE_BOUND = 158;  // 162 less accept, start and hand-over
+  localparam int RUN_BOUND = WRITE_BOUND - PORT_WAIT;  // from the start
 
   // RESET
   logic started = 1'b0;
@@ -29,6 +32,7 @@ module bt_mramc_subarray_formal
 
   // UNIT
   logic    busy;
+  logic    idle;
   logic    urgent;
   logic    start;
   logic    finish;
@@ -57,13 +61,14 @@ module bt_mramc_subarray_formal
       .return_valid_o (),
       .return_slot_o  (),
       .return_data_o  (),
-      .head_valid_i   (head_valid),
+      .head_valid_i   (head_queued && head_grant),
       .head_entry_i   (head_entry),
       .head_row_i     (head_row),
       .head_data_i    ('0),
       .head_full_i    (head_full),
       .restart_i      (restart),
       .retry_limit_i  (retry_limit),
+      .idle_o         (idle),
       .start_o        (start),
       .active_entry_o (active_entry),
       .finish_o       (finish),
@@ -98,9 +103,24 @@ module bt_mramc_subarray_formal
     assume (!(urgent && ahead_q != '0 && !busy) || read_issue);
   end
 
+  // START GRANT
+  // The controller grants the queue line port to an idle engine whose head is queued within
+  // PORT_WAIT cycles. Each attempt is timed from the first cycle of that offer.
+  logic [2:0] offer_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !idle || !head_queued || start) offer_wait_q <= '0;
+    else offer_wait_q <= offer_wait_q + 1'b1;
+  end
+
+  always_comb begin
+    assume (!(idle && head_queued && offer_wait_q == 3'(PORT_WAIT)) || head_grant);
+  end
+
   // ATTEMPT TRACKING
   logic       active_q;
   logic [7:0] age_q;
+  logic [7:0] run_q;  // cycles since the start
   logic       wrote_q;  // any array write in this attempt
   logic       unverified_q;  // the last write has not failed its verify
   logic       restarted_q;
@@ -111,6 +131,7 @@ module bt_mramc_subarray_formal
     if (!rst_n) begin
       active_q     <= 1'b0;
       age_q        <= '0;
+      run_q        <= '0;
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
       restarted_q  <= 1'b0;
@@ -118,7 +139,8 @@ module bt_mramc_subarray_formal
     end else if (start) begin
       active_q     <= 1'b1;
       entry_q      <= head_entry;
-      age_q        <= '0;
+      age_q        <= 8'(offer_wait_q);
+      run_q        <= '0;
       wrote_q      <= 1'b0;
       unverified_q <= 1'b0;
       restarted_q  <= 1'b0;
@@ -127,6 +149,7 @@ module bt_mramc_subarray_formal
       active_q <= 1'b0;
     end else if (active_q) begin
       if (age_q != 8'hff) age_q <= age_q + 1'b1;
+      if (run_q != 8'hff) run_q <= run_q + 1'b1;
       if (write_issue) wrote_q <= 1'b1;
       if (write_issue) unverified_q <= 1'b1;
       else if (verify_fail) unverified_q <= 1'b0;
@@ -237,7 +260,9 @@ module bt_mramc_subarray_formal
 `else
       // a write with no restart or verify failure leaves within the bound
       assert (!(active_q && !restarted_q && !failed_q) || age_q <= 8'(WRITE_BOUND));
+      assert (offer_wait_q <= 3'(PORT_WAIT));
       assert (!(active_q && !restarted_q && !failed_q) || 32'(age_q) + remaining <= WRITE_BOUND);
+      assert (!(active_q && !restarted_q && !failed_q) || 32'(run_q) + remaining <= RUN_BOUND);
       assert (active_q == (engine_state != STATE_IDLE));
       // the finishing entry is the one that started
       assert (!active_q || active_entry == entry_q);

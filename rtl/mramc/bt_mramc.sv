@@ -97,7 +97,6 @@ module bt_mramc
   logic         [MRAM_WAY_W-1:0] wq_way_q     [ENTRIES];
   logic                          wq_full_q    [ENTRIES];  // write every word, no compare
   logic                          wq_restart_q [ENTRIES];  // newer data arrived after the start
-  logic         [MRAM_ROW_W-1:0] wq_data_q    [ENTRIES];  // {check, data}
 
   logic         [   ENTRIES-1:0] wr_hit;
   logic         [   ENTRIES-1:0] rd_hit;
@@ -105,6 +104,7 @@ module bt_mramc
   logic         [   ENTRY_W-1:0] alloc_entry;
   logic                          alloc_found;
   logic         [   ENTRY_W-1:0] rd_hit_entry;
+  logic         [   ENTRY_W-1:0] wr_hit_entry;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -119,14 +119,106 @@ module bt_mramc
     alloc_found  = 1'b0;
     alloc_entry  = '0;
     rd_hit_entry = '0;
+    wr_hit_entry = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!wq_valid_q[e]) begin
         alloc_found = 1'b1;
         alloc_entry = ENTRY_W'(unsigned'(e));
       end
       if (rd_hit[e]) rd_hit_entry = ENTRY_W'(unsigned'(e));
+      if (wr_hit[e]) wr_hit_entry = ENTRY_W'(unsigned'(e));
     end
   end
+
+  // QUEUE LINES
+  // Each accepted write goes to a stage register and reaches the RAM row of its entry in the
+  // next cycle, so a reader always finds the entry as it was before this cycle's accept stage.
+  // The lines are kept twice. The forward copy is read by forwarded reads alone, so a read that
+  // hits the queue never waits, and the queue copy is shared by the retirement request and the
+  // engine starts in turn. A read of the row being written takes the stage register instead,
+  // because the register-file macros leave a same-row read and write undefined.
+  logic                  write_stage_valid_q;
+  logic [   ENTRY_W-1:0] write_stage_entry_q;
+  logic [MRAM_ROW_W-1:0] write_stage_row_q;
+  logic                  line_bypass_row_load;
+  logic [MRAM_ROW_W-1:0] line_bypass_row_q;
+
+  logic                  line_forward;
+  logic                  forward_bypass;
+  logic                  forward_ram_read;
+  logic                  forward_bypass_q;
+  logic [MRAM_ROW_W-1:0] forward_ram_row;
+  logic [MRAM_ROW_W-1:0] forward_row;  // the entry forwarded last cycle
+
+  logic                  line_read;
+  logic [   ENTRY_W-1:0] line_read_entry;
+  logic                  line_bypass;
+  logic                  line_ram_read;
+  logic                  line_bypass_q;
+  logic [MRAM_ROW_W-1:0] line_ram_row;
+  logic [MRAM_ROW_W-1:0] line_read_row;  // the entry read last cycle
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_stage_valid_q <= 1'b0;
+      line_bypass_q       <= 1'b0;
+      forward_bypass_q    <= 1'b0;
+    end else begin
+      write_stage_valid_q <= wr_in_valid_q;
+      line_bypass_q       <= line_bypass;
+      forward_bypass_q    <= forward_bypass;
+    end
+  end
+
+  // Both ports bypass the same stage register, so one copy serves both.
+  assign line_bypass_row_load = line_bypass || forward_bypass;
+
+  always_ff @(posedge clk) begin
+    if (wr_in_valid_q) begin
+      write_stage_entry_q <= wr_alloc ? alloc_entry : wr_hit_entry;
+      write_stage_row_q   <= {wr_in_check, wr_in_data_q};
+    end
+    if (line_bypass_row_load) line_bypass_row_q <= write_stage_row_q;
+  end
+
+  // forward copy
+  assign forward_bypass = line_forward && write_stage_valid_q &&
+      write_stage_entry_q == rd_hit_entry;
+  assign forward_ram_read = line_forward && !forward_bypass;
+
+  bt_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(MRAM_ROW_W)
+  ) u_forward_lines (
+      .clk      (clk),
+      .rd_en_i  (forward_ram_read),
+      .rd_addr_i(rd_hit_entry),
+      .rd_data_o(forward_ram_row),
+      .wr_en_i  (write_stage_valid_q),
+      .wr_addr_i(write_stage_entry_q),
+      .wr_data_i(write_stage_row_q)
+  );
+
+  assign forward_row = forward_bypass_q ? line_bypass_row_q : forward_ram_row;
+
+  // queue copy
+  assign line_bypass = line_read && write_stage_valid_q && write_stage_entry_q == line_read_entry;
+  assign line_ram_read = line_read && !line_bypass;
+
+  bt_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(MRAM_ROW_W)
+  ) u_queue_lines (
+      .clk      (clk),
+      .rd_en_i  (line_ram_read),
+      .rd_addr_i(line_read_entry),
+      .rd_data_o(line_ram_row),
+      .wr_en_i  (write_stage_valid_q),
+      .wr_addr_i(write_stage_entry_q),
+      .wr_data_i(write_stage_row_q)
+  );
+
+  assign line_read_row = line_bypass_q ? line_bypass_row_q : line_ram_row;
 
   // SUB-ARRAYS
   logic                     sub_busy         [MRAM_SUBARRAYS];
@@ -150,6 +242,9 @@ module bt_mramc
   logic                     sub_queue_empty  [MRAM_SUBARRAYS];
   logic                     sub_queue_pop    [MRAM_SUBARRAYS];
   logic                     sub_active_merge [MRAM_SUBARRAYS];
+  logic                     sub_idle         [MRAM_SUBARRAYS];
+  logic                     sub_head_queued  [MRAM_SUBARRAYS];
+  logic                     sub_start_grant  [MRAM_SUBARRAYS];
 
   // Entries join their sub-array's queue when allocated and leave it when freed or retired,
   // so every sub-array works on its entries in arrival order.
@@ -170,7 +265,8 @@ module bt_mramc
     );
 
     assign sub_head_entry[s] = head;
-    assign sub_head_valid[s] = !sub_queue_empty[s] && wq_state_q[head] == ENTRY_QUEUED;
+    assign sub_head_queued[s] = !sub_queue_empty[s] && wq_state_q[head] == ENTRY_QUEUED;
+    assign sub_head_valid[s] = sub_head_queued[s] && sub_start_grant[s];
     assign sub_restart[s] = wq_restart_q[sub_active_entry[s]];
     assign sub_active_merge[s] = wr_in_valid_q && wr_hit[sub_active_entry[s]];
     assign sub_queue_pop[s] = sub_finish[s] && (sub_finish_kind[s] == FINISH_RETIRE ||
@@ -196,10 +292,11 @@ module bt_mramc
         .head_valid_i   (sub_head_valid[s]),
         .head_entry_i   (head),
         .head_row_i     (row_of(wq_set_q[head], wq_way_q[head])),
-        .head_data_i    (wq_data_q[head]),
+        .head_data_i    (line_read_row),
         .head_full_i    (wq_full_q[head]),
         .restart_i      (sub_restart[s]),
         .retry_limit_i  (mram_if.retry_limit),
+        .idle_o         (sub_idle[s]),
         .start_o        (sub_start[s]),
         .active_entry_o (sub_active_entry[s]),
         .finish_o       (sub_finish[s]),
@@ -292,9 +389,8 @@ module bt_mramc
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if ((wr_alloc && alloc_entry == ENTRY_W'(unsigned'(e))) || (wr_in_valid_q && wr_hit[e])) begin
-        wq_set_q[e]  <= wr_in_set_q;
-        wq_way_q[e]  <= wr_in_way_q;
-        wq_data_q[e] <= {wr_in_check, wr_in_data_q};
+        wq_set_q[e] <= wr_in_set_q;
+        wq_way_q[e] <= wr_in_way_q;
       end
     end
   end
@@ -366,7 +462,7 @@ module bt_mramc
       .rd_in_sub_i        (rd_in_sub),
       .rd_in_row_i        (rd_in_row),
       .rd_in_hit_i        (read_hit),
-      .rd_in_entry_data_i (wq_data_q[rd_hit_entry]),
+      .forward_line_i     (forward_row[LINE_W-1:0]),
       .sub_busy_i         (sub_busy),
       .sub_urgent_i       (sub_urgent),
       .sub_read_issue_o   (sub_read_issue),
@@ -398,6 +494,11 @@ module bt_mramc
   logic [ENTRIES-1:0] retire_waiting;
   logic               retire_any;
   logic [ENTRY_W-1:0] retire_pick;
+  logic               retire_request;
+  logic               retire_load;
+  logic               retire_load_q;
+  logic [ LINE_W-1:0] retire_line;
+  logic [ LINE_W-1:0] retire_line_q;
 
   always_comb begin
     retire_any  = 1'b0;
@@ -411,25 +512,86 @@ module bt_mramc
     end
   end
 
+  assign retire_request = !retire_valid_q && retire_any;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       retire_valid_q <= 1'b0;
+      retire_load_q  <= 1'b0;
       retire_entry_q <= '0;
-    end else if (retire_fire) begin
-      retire_valid_q <= 1'b0;
-    end else if (!retire_valid_q && retire_any) begin
-      retire_valid_q <= 1'b1;
-      retire_entry_q <= retire_pick;
+    end else begin
+      retire_load_q <= retire_load;
+      if (retire_fire) begin
+        retire_valid_q <= 1'b0;
+      end else if (retire_load) begin
+        retire_valid_q <= 1'b1;
+        retire_entry_q <= retire_pick;
+      end
     end
+  end
+
+  // The line is read from the RAM as the request is raised and kept in a copy after that. A
+  // write still in the accept stage is passed through, so the line handed over at the
+  // handshake includes every write accepted before it.
+  assign retire_line = !retire_load_q ? retire_line_q :
+      write_stage_valid_q && write_stage_entry_q == retire_entry_q ?
+      write_stage_row_q[LINE_W-1:0] : line_read_row[LINE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (retire_valid_q) retire_line_q <= mram_if.retire_data;
   end
 
   assign mram_if.retire_valid = retire_valid_q;
   assign mram_if.retire_set = wq_set_q[retire_entry_q];
   assign mram_if.retire_way = wq_way_q[retire_entry_q];
-  // A write still in the accept stage is passed through, so the line handed over at the
-  // handshake includes every write accepted before it.
   assign mram_if.retire_data = wr_in_valid_q && wr_hit[retire_entry_q] ? wr_in_data_q :
-      wq_data_q[retire_entry_q][LINE_W-1:0];
+      retire_line;
+
+  // LINE READ TURN
+  // The four engine starts and the retirement request take the queue copy in round-robin
+  // order, so a waiting reader gets the port within four cycles. Requester 4 is the retirement.
+  localparam int READERS = MRAM_SUBARRAYS + 1;
+  localparam int READER_W = $clog2(READERS);
+
+  logic [READERS-1:0] reader_request;
+  logic [READER_W-1:0] reader_turn_q;  // requester with the highest priority
+  logic [READER_W-1:0] reader_grant;
+
+  assign line_forward = rd_in_valid_q && read_hit;
+
+  always_comb begin
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) reader_request[s] = sub_idle[s] && sub_head_queued[s];
+    reader_request[MRAM_SUBARRAYS] = retire_request;
+  end
+
+  always_comb begin
+    logic [READER_W-1:0] index;
+    line_read = 1'b0;
+    reader_grant = '0;
+    index = reader_turn_q;
+    for (int offset = 0; offset < READERS; offset++) begin
+      if (!line_read && reader_request[index]) begin
+        line_read = 1'b1;
+        reader_grant = index;
+      end
+      index = index == READER_W'(READERS - 1) ? '0 : index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_turn_q <= '0;
+    end else if (line_read) begin
+      reader_turn_q <= reader_grant == READER_W'(READERS - 1) ? '0 : reader_grant + 1'b1;
+    end
+  end
+
+  assign retire_load = line_read && reader_grant == READER_W'(MRAM_SUBARRAYS);
+  assign line_read_entry = retire_load ? retire_pick : sub_head_entry[reader_grant[SUB_W-1:0]];
+
+  for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_start_grant
+    assign sub_start_grant[s] = line_read && reader_grant == READER_W'(unsigned'(s));
+  end
 
   // EVENTS
   assign evt_forward_o = rd_forward;
