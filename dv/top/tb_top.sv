@@ -1564,6 +1564,7 @@ module tb_top;
   `include "tb_top_gaps.svh"
   `include "tb_top_ecc.svh"
   `include "tb_top_gate_wake.svh"
+  `include "tb_top_restore_counters.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1597,6 +1598,7 @@ module tb_top;
       "power_reset":         test_power_reset();
       "power_mshr_scrub":    test_power_mshr_scrub();
       "power_measure":       test_power_measure();
+      "power_counters":      test_power_counters();
       "place":               test_place();
       "prefetch":            test_prefetch();
       "maint":               test_maint();

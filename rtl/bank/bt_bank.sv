@@ -613,6 +613,7 @@ module bt_bank
       .sf_uncorrectable        (sf_uncorrectable),
       .p4_valid                (p4.pass.valid),
       .q_events                (q_events),
+      .bank_ready              (bank_ready),
       .migrate_event           (migrate_event),
       .mram_event_write        (mram_event_write),
       .mram_event_read         (mram_event_read),

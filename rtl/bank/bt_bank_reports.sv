@@ -17,6 +17,7 @@ module bt_bank_reports
     input logic         sf_uncorrectable,
     input logic         p4_valid,
     input bank_events_t q_events,
+    input logic         bank_ready,
 
     // other event sources
     input logic                      migrate_event,
@@ -102,6 +103,9 @@ module bt_bank_reports
     events.ecc_corrected = 2'(row_corrected) + 2'(sram_line_corrected) + 2'(mram_event_corrected);
     events.ecc_uncorrectable = 2'(row_uncorrectable) + 2'(sram_line_uncorrectable)
         + 2'(mram_event_uncorrectable);
+    // The tag-row passes of a restore run before the bank is ready and are not counted, like
+    // the initialization walk.
+    if (!bank_ready) events = '0;
   end
 
   // PATROL SCRUB
