@@ -1005,6 +1005,7 @@ module tb_bank #(
   `include "tb_bank_races.svh"
   `include "tb_bank_cover.svh"
   `include "tb_bank_bounds.svh"
+  `include "tb_bank_gaps.svh"
 
   // MAIN
   string test_name;

@@ -1020,6 +1020,7 @@
       "cover": test_cover();
       "scrub_gated": test_scrub_gated();
       "race_scrub_backinv": test_race_scrub_backinv();
+      "read_evict": test_read_evict();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
