@@ -23,8 +23,9 @@ Valid outputs are low from the first rising edge of ``clk`` at which ``rst_n`` i
 initialization ends. ``l2_ready`` rises when initialization has ended. Initialization writes every
 tag, state, snoop-filter and placement-decision entry invalid and takes about
 ``max(SETS_PER_BANK, 1024)`` cycles. A request presented in the first cycle in which ``l2_ready``
-is high is accepted in that cycle. Event counters read zero after reset, and the initialization
-walk is not counted.
+is high is accepted in that cycle. Event counters read zero after reset. The
+initialization walk and the tag reads and writes of a restore (see Power) are not counted, so
+every counter, counter 15 included, still reads zero when ``l2_ready`` rises.
 
 A reset loses the contents of the L2 as seen by the cores: after reset every line is invalid and
 the next read of any address returns memory's data. MRAM arrays keep their bits across reset, but

@@ -57,8 +57,9 @@ Testbenches
        hooks (idle, pairs, quiesce, snoop-filter empty, steps, tag rows, set/way operations),
        maintenance by address (``bank_maint_addr``), one ``op_done`` per operation with
        operations back to back (``bank_maint_flush``), a refetch that waits for the busy entry
-       (``bank_refetch_busy``), patrol scrub (``bank_scrub``) and a drain step waiting for a
-       request in replay (``bank_pwr_step_replay``)
+       (``bank_refetch_busy``), patrol scrub (``bank_scrub``), a drain step waiting for a
+       request in replay (``bank_pwr_step_replay``) and an MSHR read held on the memory read
+       channel while writers of its line arrive (``bank_read_evict``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -186,6 +187,10 @@ Top-level tests
        an uncorrectable MRAM line
    * - ``top_power_measure``
      - checkpoint and restore times at 1,024 sets per bank (below)
+   * - ``top_power_counters_small``
+     - every counter against the event model before a power-down, at ``l2_ready`` after the
+       restore and after traffic over the restored lines, so the tag passes of the restore must
+       not reach counters 14 and 15
    * - ``top_place_small``, ``top_place_small_w1``
      - learned placement: PCs with read-only, write-heavy, mixed and streaming behaviour train
        the predictor, every fill of the probes lands where the model's decision puts it, and
@@ -920,7 +925,14 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
   covers the choice of an MSHR read against a pending eviction or awaiting write of the same
   line. An eviction of that line allocated after the choice, while the read waits for
-  ``rd_ready``, is not excluded by ``bt_mshr`` and is not part of any proof.
+  ``rd_ready``, is not excluded by ``bt_mshr`` and is not part of any proof. The bank excludes
+  it upstream, because every request for a line held by an MSHR waits in replay and victim
+  choice skips held lines. ``bank_read_evict`` holds such a read for 300 cycles while a store,
+  a CleanShared, a CleanInvalid and a clean-invalidate by address of its line arrive, with a
+  dirty victim of the same set evicted meanwhile, and requires that no eviction of the line is
+  allocated before the read is taken. It then reaches the nearest legal sequence, an atomic
+  whose requester has no usable way, whose result is written back as an eviction of the line
+  after the MSHR read, and checks that write against the reference value.
 
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
@@ -1063,17 +1075,39 @@ faults and what the run on the copy showed.
      - fired first, at time 459185 (sub-array 2, 219 cycles)
    * - ``a_read_hazard``
      - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
+     - ``bank_o1_write``
+     - fired first, at time 20240 (MSHR 0, its line not queued), and also first in
+       ``bank_random16_seed11`` and ``bank_read_evict``. ``bank_smoke`` passed
+   * - ``a_read_clear``
+     - ``bt_mshr`` reads for the highest-numbered MSHR in the read phase instead of the lowest
      - ``bank_random16_seed11``
-     - not run
+     - fired first, at time 10440 (MSHR 2). The message says that the line was queued, but the
+       term that failed is the index. ``bank_smoke``, ``bank_o1_write`` and ``bank_read_evict``
+       passed
+   * - ``a_read_clear``
+     - ``bt_mshr`` starts a memory read without looking at the read hazard
+     - ``bank_o1_write``
+     - not fired. ``bank_smoke``, ``bank_o1_write``, ``bank_random16_seed11`` and
+       ``bank_read_evict`` all passed, so this half of ``a_read_clear`` is not shown to fire
    * - ``a_pick_oldest``
      - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
      - ``bank_random16_seed11``
      - not run
 
-The two bank faults were not run, because a bank testbench build took 63 minutes on the
-shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
-fire. The other assertions of the new checkers have no planted fault of their own. The copies
-were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
+The replay fault was not run, because a bank testbench build took 63 minutes on the shared
+machine when the table was drawn up, so ``bt_bank_replay_checker`` is not yet shown to fire. The
+three ``bt_mshr`` faults ran on copies of the tree with
+``make test TESTS="bank_smoke bank_o1_write bank_random16_seed11 bank_read_evict"``, each copy's
+bank testbench build taking 15 to 114 s from the shared compiler cache.
+
+The fault that ignores the read hazard changes nothing the bank tests reach. A probe on a copy
+of the unchanged tree counted the cycles in which the read candidate's line was held by an
+eviction or awaiting-write entry, and found none in ``bank_o1_write``, ``bank_o1_snoop``,
+``bank_random16_seed11``, ``bank_random16_seed12``, ``bank_random16_busy``, ``bank_cover`` and
+``bank_read_evict``. A request for a line in either structure waits in replay and allocates no
+MSHR, so the check at the choice of a read is a second guard that no bank test exercises. The
+other assertions of the new checkers have no planted fault of their own. The copies were run
+with the tree's own ``scripts/run_tests.py`` and no known-issue list.
 
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
