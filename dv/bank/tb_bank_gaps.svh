@@ -114,8 +114,9 @@
     push_kind(3, OP_LOAD, b);
     push_kind(3, OP_CLEAN_INVALID, a);
 
-    // The clean-invalidate by address goes last. A maintenance pass is taken ahead of core
-    // requests and runs again while its line is held, so it would keep the others out of P0.
+    // The clean-invalidate by address goes last. Its pass is taken ahead of core requests and
+    // runs again while its line is held, and sent with the others it kept the miss on B out of
+    // the pipeline for the whole hold.
     start = cycle;
     while (other_evictions_reading == 0 || requests_sent - sent_before != 4
            || dut.replay_valid == '0) begin
