@@ -1016,6 +1016,7 @@ module tb_bank #(
   `include "tb_bank_counters.svh"
   `include "tb_bank_poison.svh"
   `include "tb_bank_mramc.svh"
+  `include "tb_bank_gaps.svh"
 
   // MAIN
   string test_name;

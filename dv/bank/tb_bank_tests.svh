@@ -1037,6 +1037,7 @@
       "copies_refetch_write": test_copies_refetch_write();
       "copies_evict_setway": test_copies_evict_setway();
       "mramc_demote_merge": test_mramc_demote_merge();
+      "read_evict": test_read_evict();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
