@@ -64,6 +64,9 @@ module bt_bank_egress_formal
   logic [NUM_CORES-1:0][REQ_ID_W-1:0] popped_q;
   logic [NUM_CORES-1:0][EGRESS_DEPTH-1:0] wait_mram_q;
   logic [NUM_CORES-1:0][EGRESS_DEPTH-1:0] wait_late_q;
+  logic [NUM_CORES-1:0][EGRESS_DEPTH-1:0] wait_sram_q;
+  logic [NUM_CORES-1:0] sram_first_q;
+  logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] sram_first_slot_q;
   logic [NUM_CORES-1:0] pop;
 
   assign pop = msg_valid & msg_ready;
@@ -74,6 +77,8 @@ module bt_bank_egress_formal
       popped_q <= '0;
       wait_mram_q <= '0;
       wait_late_q <= '0;
+      wait_sram_q <= '0;
+      sram_first_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         logic [EGRESS_SLOT_W-1:0] first_slot;
@@ -88,12 +93,21 @@ module bt_bank_egress_formal
           if (mram_hold) wait_late_q[c][mram_slot] <= 1'b1;
         end
         if (late_valid && late_core_select[c]) wait_late_q[c][late_slot] <= 1'b0;
+
+        // The SRAM line of a P4 allocation comes in the next cycle, and a held reply then
+        // waits for the refetch.
+        wait_sram_q[c] <= '0;
+        sram_first_q[c] <= alloc_first[c].valid && alloc_first[c].source == DATA_SRAM;
+        sram_first_slot_q[c] <= first_slot;
+        if (sram_first_q[c] && sram_hold[c]) wait_late_q[c][sram_first_slot_q[c]] <= 1'b1;
         if (alloc_first[c].valid) begin
           wait_mram_q[c][first_slot] <= alloc_first[c].source == DATA_MRAM;
-          wait_late_q[c][first_slot] <= alloc_first[c].source != DATA_MRAM && sram_hold[c];
+          wait_sram_q[c][first_slot] <= alloc_first[c].source == DATA_SRAM;
+          wait_late_q[c][first_slot] <= 1'b0;
         end
         if (alloc_second[c].valid) begin
           wait_mram_q[c][second_slot] <= alloc_second[c].source == DATA_MRAM;
+          wait_sram_q[c][second_slot] <= alloc_second[c].source == DATA_SRAM;
           wait_late_q[c][second_slot] <= 1'b0;
         end
       end
@@ -103,7 +117,7 @@ module bt_bank_egress_formal
   // BANK CONTRACT
   // P0 reserves the entries before P4 allocates them, and the MRAM controller and the refetch
   // entry return data only for a message that waits for it. A message whose SRAM data waits
-  // for a refetch is a response, so only the first allocation can hold.
+  // for a refetch is a response, so only the first allocation of the P5 pass can hold.
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     a_room :
     assume property (@(posedge clk) !rst_n || int'(alloc_first[c].valid)
@@ -119,7 +133,10 @@ module bt_bank_egress_formal
     assume property (@(posedge clk) !rst_n || !late_valid || !late_core_select[c]
                      || (wait_late_q[c][late_slot] && !wait_mram_q[c][late_slot]));
     a_hold_first :
-    assume property (@(posedge clk) !sram_hold[c] || alloc_first[c].valid);
+    assume property (@(posedge clk) !sram_hold[c] || sram_first_q[c]);
+    a_source_known :
+    assume property (@(posedge clk) alloc_first[c].source inside {DATA_NONE, DATA_SRAM, DATA_MRAM}
+                     && alloc_second[c].source inside {DATA_NONE, DATA_SRAM, DATA_MRAM});
   end
 
   // PROPERTIES
@@ -143,6 +160,17 @@ module bt_bank_egress_formal
   // Message k of a core sits in slot k mod EGRESS_DEPTH, and a slot waits for data exactly
   // while the message in it does, which makes the properties provable by induction.
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_state
+    p_sram_pending :
+    assert property (@(posedge clk) !rst_n
+                     || ((!u_egress.sram_first[c] || wait_sram_q[c][u_egress.sram_first_slot[c]])
+                         && (!u_egress.sram_second[c]
+                             || wait_sram_q[c][u_egress.sram_second_slot[c]])
+                         && (!u_egress.sram_first[c] || !u_egress.sram_second[c]
+                             || u_egress.sram_second_slot[c]
+                             == u_egress.sram_first_slot[c] + EGRESS_SLOT_W'(1))
+                         && u_egress.sram_first[c] == sram_first_q[c]
+                         && (!sram_first_q[c]
+                             || u_egress.sram_first_slot[c] == sram_first_slot_q[c])));
     p_pointers :
     assert property (@(posedge clk) !rst_n
                      || (u_egress.read_ptr[c] == popped_q[c][EGRESS_SLOT_W-1:0]
@@ -158,12 +186,19 @@ module bt_bank_egress_formal
                        || (u_egress.entry[c][k].id[EGRESS_SLOT_W-1:0] == EGRESS_SLOT_W'(k)
                            && u_egress.entry[c][k].id - popped_q[c] < pushed_q[c] - popped_q[c]));
       p_slot_ready :
-      assert property (@(posedge clk) !rst_n || !live
-                       || u_egress.data_ready[c][k] == !(wait_mram_q[c][k] || wait_late_q[c][k]));
+      assert property (@(posedge clk) !rst_n || !live || u_egress.data_ready[c][k]
+                       == !(wait_mram_q[c][k] || wait_late_q[c][k] || wait_sram_q[c][k]));
       p_slot_idle :
-      assert property (@(posedge clk) !rst_n || live || (!wait_mram_q[c][k] && !wait_late_q[c][k]));
+      assert property (@(posedge clk) !rst_n || live
+                       || (!wait_mram_q[c][k] && !wait_late_q[c][k] && !wait_sram_q[c][k]));
       p_wait_one :
-      assert property (@(posedge clk) !rst_n || !wait_mram_q[c][k] || !wait_late_q[c][k]);
+      assert property (@(posedge clk) !rst_n || (32'(wait_mram_q[c][k]) + 32'(wait_late_q[c][k])
+                                                 + 32'(wait_sram_q[c][k])) <= 1);
+      p_sram_slot :
+      assert property (@(posedge clk) !rst_n || !wait_sram_q[c][k]
+                       || ((u_egress.sram_first[c] && u_egress.sram_first_slot[c]
+                            == EGRESS_SLOT_W'(k)) || (u_egress.sram_second[c]
+                            && u_egress.sram_second_slot[c] == EGRESS_SLOT_W'(k))));
     end
   end
 endmodule

@@ -161,6 +161,7 @@ module bt_mshr_formal
   logic [COUNT_W-1:0] writes_q;
   logic [COUNT_W-1:0] dones_q;
   logic [EVICT_ENTRIES-1:0] mram_wait_q;
+  logic [EVICT_ENTRIES-1:0] sram_wait_q;  // the SRAM line comes in the next cycle
   logic write_take;
 
   assign write_take = mem_if.wr_valid && wr_ready;
@@ -171,13 +172,16 @@ module bt_mshr_formal
       writes_q <= '0;
       dones_q <= '0;
       mram_wait_q <= '0;
+      sram_wait_q <= '0;
     end else begin
       allocs_q <= allocs_q + COUNT_W'(evict_alloc.valid);
       writes_q <= writes_q + COUNT_W'(write_take);
       dones_q  <= dones_q + COUNT_W'(wr_done);
       if (mram_valid) mram_wait_q[mram_index] <= 1'b0;
+      sram_wait_q <= '0;
       if (evict_alloc.valid) begin
         mram_wait_q[evict_next_index-1'b1] <= evict_alloc.source == DATA_MRAM;
+        sram_wait_q[evict_next_index-1'b1] <= evict_alloc.source == DATA_SRAM;
       end
     end
   end
@@ -185,6 +189,9 @@ module bt_mshr_formal
   // EVICTION CONTRACT
   // P0 reserves an eviction entry for every allocation, an MRAM line comes only for an entry
   // that waits for it, and the AXI master answers only writes it has taken.
+  a_evict_source :
+  assume property (@(posedge clk) !evict_alloc.valid
+                   || evict_alloc.source inside {DATA_NONE, DATA_SRAM, DATA_MRAM});
   a_evict_room :
   assume property (@(posedge clk) !rst_n || !evict_alloc.valid || evict_free_count != '0);
   a_mram_expected :
@@ -273,6 +280,9 @@ module bt_mshr_formal
   // provable by induction.
   localparam int AWR_W = $clog2(AWR_ENTRIES);
 
+  p_evict_sram :
+  assert property (@(posedge clk) !EVICTIONS || !rst_n || !u_mshr.evict_sram
+                   || sram_wait_q[u_mshr.evict_sram_index]);
   p_evict_pointers :
   assert property (@(posedge clk) !EVICTIONS || !rst_n
                    || (u_mshr.evict_write_ptr == allocs_q[EVICT_W-1:0]
@@ -294,9 +304,14 @@ module bt_mshr_formal
                                            || u_mshr.evict_count == (EVICT_W + 1)'(EVICT_ENTRIES)));
     p_entry_ready :
     assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
-                     || u_mshr.evict_ready[e] == !mram_wait_q[e]);
+                     || u_mshr.evict_ready[e] == !(mram_wait_q[e] || sram_wait_q[e]));
     p_entry_idle :
-    assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_valid[e] || !mram_wait_q[e]);
+    assert property (@(posedge clk) !EVICTIONS || !rst_n || evict_valid[e]
+                     || (!mram_wait_q[e] && !sram_wait_q[e]));
+    p_entry_sram :
+    assert property (@(posedge clk) !EVICTIONS || !rst_n || !sram_wait_q[e]
+                     || (u_mshr.evict_sram && u_mshr.evict_sram_index == EVICT_W'(e)
+                         && !mram_wait_q[e]));
     p_entry_line :
     assert property (@(posedge clk) !EVICTIONS || !rst_n || !evict_valid[e]
                      || evict_line[e] == LINE_ADDR_W'(watch_armed_q && !watch_written_q

@@ -83,6 +83,7 @@ module bt_bank
   stage_t p2;
   stage_t p3;
   stage_t p4;
+  stage_t p5;
 
   // TABLES
   mshr_t [MSHRS-1:0] mshr;
@@ -168,7 +169,7 @@ module bt_bank
   logic migrate_take;
 
   // P0 SOURCE SELECTION
-  // A pass waits in P0 while any pass in P1-P4 has its snoop-filter set, and while P4 writes
+  // A pass waits in P0 while any pass in P1-P5 has its snoop-filter set, and while P4 writes
   // a single-port RAM that its P1 read needs.
   logic p4_tag_write;
   logic array_stall;
@@ -197,6 +198,7 @@ module bt_bank
       .p2               (p2),
       .p3               (p3),
       .p4               (p4),
+      .p5               (p5),
       .srsp_head_valid  (srsp_head_valid),
       .srsp_head        (srsp_head),
       .srsp_pop         (srsp_pop),
@@ -270,7 +272,7 @@ module bt_bank
   );
 
 
-  // P1-P4
+  // P1-P5
   release_t p4_released;
   logic [LINE_W-1:0] sram_line;
   logic sram_corrected;
@@ -333,6 +335,7 @@ module bt_bank
       .p2                     (p2),
       .p3                     (p3),
       .p4                     (p4),
+      .p5                     (p5),
       .p4_released            (p4_released),
       .cfg                    (cfg),
       .over_threshold         (mram_if.over_threshold),
@@ -546,6 +549,7 @@ module bt_bank
       .p2_valid         (p2.pass.valid),
       .p3_valid         (p3.pass.valid),
       .p4_valid         (p4.pass.valid),
+      .p5_valid         (p5.pass.valid),
       .p4_source        (p4.pass.source),
       .p4_step_maint    (p4.pass.step_maint),
       .p4_sf_set        (sf_set_of(p4.pass.line)),

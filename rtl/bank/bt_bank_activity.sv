@@ -25,6 +25,7 @@ module bt_bank_activity
     input logic                                           p2_valid,
     input logic                                           p3_valid,
     input logic                                           p4_valid,
+    input logic                                           p5_valid,
     input source_e                                        p4_source,
     input logic                                           p4_step_maint,
     input logic      [       SF_SET_W-1:0]                p4_sf_set,
@@ -103,7 +104,7 @@ module bt_bank_activity
 
   // The MRAM controller counts a write one cycle after the push, so the push itself counts.
   always_comb begin
-    pipe_busy = p1_valid || p2_valid || p3_valid || p4_valid;
+    pipe_busy = p1_valid || p2_valid || p3_valid || p4_valid || p5_valid;
     tables_busy = evict_valid != '0 || await_valid != '0 || replay_valid != '0 || refetch_busy
         || refetch_drop || refetch_read || mram_write_pushed || mram_occupancy != '0
         || mram_rd_space != MRAM_SPACE_W'(MRAM_RQ_ENTRIES) || !migrate_idle;

@@ -34,14 +34,14 @@ module bt_bank_arrays
     output logic       [NUM_WAYS-1:0][           15:0] state_syndrome,
     output logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
 
-    // P3 data access
+    // P4 data access
     input logic              data_valid,
     input logic              data_write,
     input logic [       1:0] data_way,
     input logic [ SET_W-1:0] data_set,
     input logic [LINE_W-1:0] data_in,
 
-    // P4 data out
+    // P5 data out
     output logic [LINE_W-1:0] data_out,
     output logic              data_corrected,
     output logic              data_uncorrectable,
@@ -245,7 +245,7 @@ module bt_bank_arrays
   // SRAM DATA ARRAYS
   logic [DATA_ROW_W-1:0] data_row;
   logic [SRAM_WAYS-1:0][DATA_ROW_W-1:0] data_read;
-  logic [1:0] data_way_p4;
+  logic [1:0] data_way_p5;
   logic [WORDS_PER_LINE-1:0] word_single;
   logic [WORDS_PER_LINE-1:0] word_double;
   logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_syndrome;
@@ -261,7 +261,7 @@ module bt_bank_arrays
         .check_o(check)
     );
     assign data_row[i*WORD_CODE_W+:WORD_CODE_W] = {check, data_in[i*WORD_W+:WORD_W]};
-    assign word_read = data_read[data_way_p4][i*WORD_CODE_W+:WORD_CODE_W];
+    assign word_read = data_read[data_way_p5][i*WORD_CODE_W+:WORD_CODE_W];
 
     bt_ecc_secded_dec #(
         .DATA_W(WORD_W)
@@ -290,7 +290,7 @@ module bt_bank_arrays
     );
   end
 
-  always_ff @(posedge clk) data_way_p4 <= data_way;
+  always_ff @(posedge clk) data_way_p5 <= data_way;
 
   assign data_corrected = |word_single;
   assign data_uncorrectable = |word_double;

@@ -19,9 +19,11 @@ module bt_bank_data
     input logic          [EGRESS_SLOT_W-1:0] reply_slot,
     input evict_alloc_t                      evict_alloc,
     input mshr_cmd_t                         mshr_cmd,
-    input logic          [       LINE_W-1:0] sram_line,
-    input logic                              sram_uncorrectable,
-    input logic                              sram_corrected,
+
+    // P5 SRAM line of the P4 pass
+    input logic [LINE_W-1:0] sram_line,
+    input logic              sram_uncorrectable,
+    input logic              sram_corrected,
 
     // MRAM controller
     input logic                         mram_rsp_valid,
@@ -87,19 +89,41 @@ module bt_bank_data
   logic [LINE_W-1:0] late_data;
   logic late_poison;
   logic p4_reply_data;
+  logic p5_reply;
+  data_source_e p5_source;
+  logic [CORE_W-1:0] p5_core;
+  logic [EGRESS_SLOT_W-1:0] p5_slot;
+  logic [LINE_ADDR_W-1:0] p5_line;
 
   assign p4_reply_data = p4_pass.valid && p4_commit && egress_first[p4_pass.core].valid
       && !egress_first[p4_pass.core].msg.is_snoop
       && egress_first[p4_pass.core].msg.rsp_op == RSP_DATA;
 
+  // The reply is checked in P5, where its SRAM line is decoded.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p5_reply  <= 1'b0;
+      p5_source <= DATA_NONE;
+    end else begin
+      p5_reply  <= p4_reply_data && refetch_ok;
+      p5_source <= p4_reply_data ? egress_first[p4_pass.core].source : DATA_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p5_core <= p4_pass.core;
+    p5_slot <= reply_slot;
+    p5_line <= p4_pass.line;
+  end
+
   bt_bank_refetch u_refetch (
       .clk               (clk),
       .rst_n             (rst_n),
-      .p4_reply          (p4_reply_data && refetch_ok),
-      .p4_source         (p4_reply_data ? egress_first[p4_pass.core].source : DATA_NONE),
-      .p4_core           (p4_pass.core),
-      .p4_slot           (reply_slot),
-      .p4_line           (p4_pass.line),
+      .p5_reply          (p5_reply),
+      .p5_source         (p5_source),
+      .p5_core           (p5_core),
+      .p5_slot           (p5_slot),
+      .p5_line           (p5_line),
       .sram_uncorrectable(sram_uncorrectable),
       .sram_hold         (sram_hold),
       .mram_valid        (mram_to_egress),
@@ -125,26 +149,18 @@ module bt_bank_data
   );
 
   // MSHRS AND EVICTIONS
-  // A retired line leaves with the queue entry's data as the controller hands it over.
+  // A retired line leaves with the queue entry's data as the controller hands it over. An SRAM
+  // line and its poison reach the entry in P5.
   logic [LINE_W-1:0] evict_data;
-  evict_alloc_t evict_alloc_fixed;
 
-  always_comb begin
-    if (evict_alloc.source == DATA_SRAM) evict_data = sram_line;
-    else if (p4_pass.source == SOURCE_RETIRE) evict_data = retire_data;
-    else evict_data = p4_pass.data;
-    evict_alloc_fixed = evict_alloc;
-    if (evict_alloc.source == DATA_SRAM) begin
-      evict_alloc_fixed.poison = evict_alloc.poison || sram_uncorrectable;
-    end
-  end
+  assign evict_data = p4_pass.source == SOURCE_RETIRE ? retire_data : p4_pass.data;
 
   bt_mshr u_mshr (
       .clk             (clk),
       .rst_n           (rst_n),
       .cmd             (mshr_cmd),
       .cmd_data        (p4_pass.data),
-      .evict_alloc     (evict_alloc_fixed),
+      .evict_alloc     (evict_alloc),
       .evict_data      (evict_data),
       .sram_data       (sram_line),
       .sram_poison     (sram_uncorrectable),

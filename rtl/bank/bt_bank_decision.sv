@@ -58,10 +58,10 @@ module bt_bank_decision
     input logic     [        EVICT_W-1:0]                    evict_next_index,
     input logic     [    WRITE_SEQ_W-1:0]                    next_write_seq,
 
-    // P3 SRAM access
-    output logic       sram_valid,
-    output logic       sram_write,
-    output logic [1:0] sram_way,
+    // P4 SRAM access
+    output logic       q_sram_valid,
+    output logic       q_sram_write,
+    output logic [1:0] q_sram_way,
 
     // P4 MRAM read issue
     output logic                   q_mram_read,
@@ -140,6 +140,9 @@ module bt_bank_decision
   egress_alloc_t [NUM_CORES-1:0] d_egress_first;
   egress_alloc_t [NUM_CORES-1:0] d_egress_second;
   logic d_mram_read;
+  logic d_sram_valid;
+  logic d_sram_write;
+  logic [1:0] d_sram_way;
   logic d_mram_write;
   logic d_mram_full;
   logic [MRAM_WAY_W-1:0] d_mram_way;
@@ -246,9 +249,9 @@ module bt_bank_decision
       .backinv_done         (d_backinv_done),
       .egress_first         (d_egress_first),
       .egress_second        (d_egress_second),
-      .sram_valid           (sram_valid),
-      .sram_write           (sram_write),
-      .sram_way             (sram_way),
+      .sram_valid           (d_sram_valid),
+      .sram_write           (d_sram_write),
+      .sram_way             (d_sram_way),
       .mram_read            (d_mram_read),
       .mram_write           (d_mram_write),
       .mram_full            (d_mram_full),
@@ -268,8 +271,8 @@ module bt_bank_decision
   );
 
   // P4 REGISTERS
-  // The MRAM read leaves from a P4 register, which costs the MRAM hit one cycle and keeps the
-  // P3 decision off the read queue. Its line for the error log is built in P4 from the
+  // The MRAM read and the SRAM data access leave from P4 registers, which keeps the P3 decision
+  // off the read queue and the data RAM pins. The SRAM line is then used in P5. Its line for the error log is built in P4 from the
   // registered tag, so the bank fold stays off P3.
   logic [TAG_W-1:0] q_mram_row_tag;
   logic [SET_W-1:0] q_mram_set;
@@ -288,6 +291,7 @@ module bt_bank_decision
       q_egress_first <= '0;
       q_egress_second <= '0;
       q_mram_read <= 1'b0;
+      q_sram_valid <= 1'b0;
       q_mram_write <= 1'b0;
       q_event_push <= '0;
       q_bypass_tick <= 1'b0;
@@ -307,6 +311,7 @@ module bt_bank_decision
       q_egress_first <= d_egress_first;
       q_egress_second <= d_egress_second;
       q_mram_read <= d_mram_read;
+      q_sram_valid <= d_sram_valid;
       q_mram_write <= d_mram_write;
       q_event_push <= d_event_push;
       q_bypass_tick <= d_bypass_tick;
@@ -334,6 +339,8 @@ module bt_bank_decision
     q_backinv_pending <= d_backinv_pending;
     q_backinv_clean <= d_backinv_clean;
     q_mram_full <= d_mram_full;
+    q_sram_write <= d_sram_write;
+    q_sram_way <= d_sram_way;
     q_mram_way <= d_mram_way;
     q_mram_tag <= d_mram_tag;
     q_mram_row_tag <= tag[SRAM_WAYS+int'(d_mram_way)];

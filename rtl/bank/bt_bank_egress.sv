@@ -6,12 +6,12 @@ module bt_bank_egress
     input logic clk,
     input logic rst_n,
 
-    // P4 allocations, first the response then a snoop
+    // P4 allocations, first the response then a snoop, and the P5 SRAM line
     input egress_alloc_t [NUM_CORES-1:0] alloc_first,
     input egress_alloc_t [NUM_CORES-1:0] alloc_second,
     input logic          [   LINE_W-1:0] sram_data,
     input logic                          sram_poison,
-    input logic          [NUM_CORES-1:0] sram_hold,     // the reply waits for a refetch
+    input logic          [NUM_CORES-1:0] sram_hold,     // the P5 reply waits for a refetch
 
     // MRAM read data
     input logic                     mram_valid,
@@ -59,17 +59,34 @@ module bt_bank_egress
     end
   end
 
-  function automatic core_msg_t with_data(input core_msg_t base, input data_source_e source,
-                                          input logic [LINE_W-1:0] line, input logic poison);
-    core_msg_t result;
-    result = base;
-    if (source == DATA_SRAM) begin
-      result.data   = line;
-      result.poison = poison;
-    end
-    return result;
-  endfunction
+  // SRAM DATA
+  // A message with SRAM data takes its slot in P4 and its line in P5, once the read has been
+  // checked. The slots of the P5 pass are kept here.
+  logic [NUM_CORES-1:0] sram_first;
+  logic [NUM_CORES-1:0] sram_second;
+  logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] sram_first_slot;
+  logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] sram_second_slot;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sram_first  <= '0;
+      sram_second <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        sram_first[c]  <= alloc_first[c].valid && alloc_first[c].source == DATA_SRAM;
+        sram_second[c] <= alloc_second[c].valid && alloc_second[c].source == DATA_SRAM;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      sram_first_slot[c]  <= write_ptr[c];
+      sram_second_slot[c] <= write_ptr[c] + EGRESS_SLOT_W'(alloc_first[c].valid);
+    end
+  end
+
+  // SLOTS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_ptr <= '0;
@@ -85,11 +102,13 @@ module bt_bank_egress
           data_ready[c][read_ptr[c]] <= 1'b0;
         end
         if (alloc_first[c].valid) begin
-          data_ready[c][write_ptr[c]] <= alloc_first[c].source != DATA_MRAM && !sram_hold[c];
+          data_ready[c][write_ptr[c]] <= alloc_first[c].source == DATA_NONE;
         end
         if (alloc_second[c].valid) begin
-          data_ready[c][second_slot] <= alloc_second[c].source != DATA_MRAM;
+          data_ready[c][second_slot] <= alloc_second[c].source == DATA_NONE;
         end
+        if (sram_first[c]) data_ready[c][sram_first_slot[c]] <= !sram_hold[c];
+        if (sram_second[c]) data_ready[c][sram_second_slot[c]] <= 1'b1;
         if (mram_valid && mram_core_select[c] && !mram_hold) data_ready[c][mram_slot] <= 1'b1;
         if (late_valid && late_core_select[c]) data_ready[c][late_slot] <= 1'b1;
         write_ptr[c] <= write_ptr[c] + EGRESS_SLOT_W'(pushes[c]);
@@ -102,13 +121,15 @@ module bt_bank_egress
     for (int c = 0; c < NUM_CORES; c++) begin
       logic [EGRESS_SLOT_W-1:0] second_slot;
       second_slot = write_ptr[c] + EGRESS_SLOT_W'(alloc_first[c].valid);
-      if (alloc_first[c].valid) begin
-        entry[c][write_ptr[c]] <=
-            with_data(alloc_first[c].msg, alloc_first[c].source, sram_data, sram_poison);
+      if (alloc_first[c].valid) entry[c][write_ptr[c]] <= alloc_first[c].msg;
+      if (alloc_second[c].valid) entry[c][second_slot] <= alloc_second[c].msg;
+      if (sram_first[c]) begin
+        entry[c][sram_first_slot[c]].data   <= sram_data;
+        entry[c][sram_first_slot[c]].poison <= sram_poison;
       end
-      if (alloc_second[c].valid) begin
-        entry[c][second_slot] <=
-            with_data(alloc_second[c].msg, alloc_second[c].source, sram_data, sram_poison);
+      if (sram_second[c]) begin
+        entry[c][sram_second_slot[c]].data   <= sram_data;
+        entry[c][sram_second_slot[c]].poison <= sram_poison;
       end
       if (mram_valid && mram_core_select[c]) begin
         entry[c][mram_slot].data   <= mram_data;

@@ -45,17 +45,21 @@ module bt_bank_migrate
     output logic [2*MIGRATE_BUFFERS-1:0][KEY_W-1:0] key,
     output logic                                    room,       // a buffer for a P3 demotion
 
-    // P4 pass, its result and its request
-    // The pass arrives whole, and only its line, core, source and buffer are read.
+    // P4 pass and its request
+    // Passes arrive whole, and only their line, core, source and buffer are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  pass_t                     p4_pass,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      p4_commit,
     input  migrate_req_t              p4_request,
-    input  logic         [       1:0] p4_result,
+    output logic         [LINE_W-1:0] cold_data,           // partner line of the P4 swap commit
+
+    // P5 pass with the SRAM line it read in P4, its result and its request
+    input  pass_t                     p5_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      p5_commit,
+    input  migrate_req_t              p5_request,
+    input  logic         [       1:0] p5_result,
     input  logic         [LINE_W-1:0] sram_line,
     input  logic                      sram_uncorrectable,
-    output logic         [LINE_W-1:0] cold_data,           // partner line of the P4 swap commit
 
     // status
     output logic [MIGRATE_BUFFERS-1:0]            freed,
@@ -114,7 +118,8 @@ module bt_bank_migrate
   assign mig_if.step_ready = step_take;
 
   // LOOKUPS
-  // P3 subtracts the request that P4 makes in its cycle from the registered free count.
+  // P3 subtracts the requests in P4 and P5, which the engine has not yet taken, from the
+  // registered free count.
   assign mig_if.lookup_key = p1_line[LINE_ADDR_W-1:2];
   assign lookup_line = mig_if.lookup_line;
   assign lookup_set = mig_if.lookup_set;
@@ -122,7 +127,8 @@ module bt_bank_migrate
   assign lookup_data = mig_if.lookup_data;
   assign mig_if.busy_set = p2_line[2+:SET_W];
   assign busy_ways = mig_if.busy_ways;
-  assign room = 2'(mig_if.free_count) > 2'(p4_pass.valid && p4_request.valid);
+  assign room = 2'(mig_if.free_count)
+      > 2'(p4_pass.valid && p4_request.valid) + 2'(p5_pass.valid && p5_request.valid);
 
   always_comb begin
     for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
@@ -133,33 +139,35 @@ module bt_bank_migrate
     end
   end
 
-  // P4 RESULTS AND REQUESTS
-  // A clean demoted line whose data turned out uncorrectable is dropped, as its eviction would
-  // have dropped it, and a dirty one goes with its poison bit set.
+  // P5 RESULTS AND REQUESTS
+  // Every step result and every request reaches the engine from P5, where the SRAM line read
+  // in P4 and its SECDED flags are known, so at most one of each arrives in a cycle. A clean
+  // demoted line whose data turned out uncorrectable is dropped, as its eviction would have
+  // dropped it, and a dirty one goes with its poison bit set.
   logic demote_drop;
 
-  assign demote_drop = p4_request.demote && sram_uncorrectable && !p4_request.cold_state.dirty;
+  assign demote_drop = p5_request.demote && sram_uncorrectable && !p5_request.cold_state.dirty;
 
   always_comb begin
-    mig_if.done_valid = p4_pass.valid && p4_pass.source == SOURCE_MIGRATE;
-    mig_if.done_buffer = p4_pass.migrate.buffer;
-    mig_if.done_result = p4_result;
+    mig_if.done_valid = p5_pass.valid && p5_pass.source == SOURCE_MIGRATE;
+    mig_if.done_buffer = p5_pass.migrate.buffer;
+    mig_if.done_result = p5_result;
     mig_if.done_data = sram_line;
     mig_if.done_error = sram_uncorrectable;
 
-    mig_if.req_valid = p4_pass.valid && p4_commit && p4_request.valid && !demote_drop;
-    mig_if.req_demote = p4_request.demote;
-    mig_if.req_set = p4_pass.line[2+:SET_W];
-    mig_if.req_core = p4_pass.core;
-    mig_if.req_mram_way = p4_request.mram_way;
-    mig_if.req_sram_way = p4_request.sram_way;
-    mig_if.req_hot_tag = p4_pass.line[LINE_ADDR_W-1-:TAG_W];
-    mig_if.req_cold_valid = p4_request.cold_valid;
-    mig_if.req_cold_tag = p4_request.cold_line[LINE_ADDR_W-1-:TAG_W];
-    mig_if.req_cold_sig = p4_request.cold_sig;
-    mig_if.req_cold_state = p4_request.cold_state;
-    mig_if.req_cold_state.poison = p4_request.cold_state.poison
-        || (p4_request.demote && sram_uncorrectable);
+    mig_if.req_valid = p5_pass.valid && p5_commit && p5_request.valid && !demote_drop;
+    mig_if.req_demote = p5_request.demote;
+    mig_if.req_set = p5_pass.line[2+:SET_W];
+    mig_if.req_core = p5_pass.core;
+    mig_if.req_mram_way = p5_request.mram_way;
+    mig_if.req_sram_way = p5_request.sram_way;
+    mig_if.req_hot_tag = p5_pass.line[LINE_ADDR_W-1-:TAG_W];
+    mig_if.req_cold_valid = p5_request.cold_valid;
+    mig_if.req_cold_tag = p5_request.cold_line[LINE_ADDR_W-1-:TAG_W];
+    mig_if.req_cold_sig = p5_request.cold_sig;
+    mig_if.req_cold_state = p5_request.cold_state;
+    mig_if.req_cold_state.poison = p5_request.cold_state.poison
+        || (p5_request.demote && sram_uncorrectable);
     mig_if.req_cold_data = sram_line;
   end
 

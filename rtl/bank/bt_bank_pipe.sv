@@ -1,4 +1,4 @@
-// P1-P4 of the bank pipeline: stage registers, address matches, set arrays, snoop filter, decision copy and the P3 decision.
+// P1-P5 of the bank pipeline: stage registers, address matches, set arrays, snoop filter, decision copy and the P3 decision.
 module bt_bank_pipe
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -30,6 +30,7 @@ module bt_bank_pipe
     output stage_t                  p2,
     output stage_t                  p3,
     output stage_t                  p4,
+    output stage_t                  p5,
     output release_t                p4_released,
 
     // configuration and status
@@ -81,7 +82,7 @@ module bt_bank_pipe
     bt_place_if.bank place_if,
     output logic [$clog2(EVENT_FIFO_DEPTH):0] event_free,
 
-    // P4 MRAM read issue, P3 SRAM read and checks
+    // P4 MRAM read issue, P5 SRAM line and checks
     output logic                  mram_read,
     output logic [MRAM_WAY_W-1:0] mram_read_way,
     output logic [MRAM_TAG_W-1:0] mram_read_tag,
@@ -133,7 +134,7 @@ module bt_bank_pipe
     output logic [MRAM_WAYS-1:0] q_tag_rsp_dirty,
     output logic [MRAM_WAYS-1:0] q_tag_rsp_poison,
     output logic [MRAM_WAYS-1:0] q_tag_rsp_retired,
-    output logic sram_read,  // data-array access in P3, for the energy estimate
+    output logic sram_read,  // data-array access in P4, for the energy estimate
     output logic sram_write
 );
 
@@ -207,6 +208,11 @@ module bt_bank_pipe
   logic [1:0] q_migrate_result;
   logic q_cold_write;
   logic [LINE_W-1:0] cold_data;
+  logic p5_commit;
+  migrate_req_t p5_migrate_req;
+  logic [1:0] p5_migrate_result;
+  evict_alloc_t p5_evict_alloc;
+  mshr_cmd_t p5_mshr_cmd;
 
   bt_bank_migrate #(
       .BANK(BANK),
@@ -236,9 +242,11 @@ module bt_bank_pipe
       .key               (migrate_key),
       .room              (migrate_room),
       .p4_pass           (p4.pass),
-      .p4_commit         (q_commit),
       .p4_request        (q_migrate_req),
-      .p4_result         (q_migrate_result),
+      .p5_pass           (p5.pass),
+      .p5_commit         (p5_commit),
+      .p5_request        (p5_migrate_req),
+      .p5_result         (p5_migrate_result),
       .sram_line         (sram_line),
       .sram_uncorrectable(sram_uncorrectable),
       .cold_data         (cold_data),
@@ -317,6 +325,7 @@ module bt_bank_pipe
       .p2          (p2),
       .p3          (p3),
       .p4          (p4),
+      .p5          (p5),
       .p3_match    (p3_match),
       .p3_amo_old  (p3_amo_old),
       .p4_released (p4_released)
@@ -335,12 +344,12 @@ module bt_bank_pipe
   way_state_t [NUM_WAYS-1:0] row_state;
   logic [NUM_WAYS-1:0][WAY_W-1:0] row_age;
 
-  logic d_sram_valid;
-  logic d_sram_write;
+  logic q_sram_valid;
+  logic q_sram_write;
+  logic [1:0] q_sram_way;
 
-  assign sram_read  = d_sram_valid && !d_sram_write;
-  assign sram_write = d_sram_valid && d_sram_write;
-  logic [1:0] d_sram_way;
+  assign sram_read  = q_sram_valid && !q_sram_write;
+  assign sram_write = q_sram_valid && q_sram_write;
 
   // P4 registers of the decision, besides the ports
   logic [NUM_WAYS-1:0][WAY_W-1:0] q_age;
@@ -376,11 +385,11 @@ module bt_bank_pipe
       .state_way_double   (row_state_way_uncorrectable),
       .state_syndrome     (row_state_syndrome),
       .age                (row_age),
-      .data_valid         (d_sram_valid),
-      .data_write         (d_sram_write),
-      .data_way           (d_sram_way),
-      .data_set           (set_of(p3.pass.line)),
-      .data_in            (p3.pass.data),
+      .data_valid         (q_sram_valid),
+      .data_write         (q_sram_write),
+      .data_way           (q_sram_way),
+      .data_set           (set_of(p4.pass.line)),
+      .data_in            (p4.pass.data),
       .data_out           (sram_line),
       .data_corrected     (sram_corrected),
       .data_uncorrectable (sram_uncorrectable),
@@ -524,9 +533,9 @@ module bt_bank_pipe
       .evict_spare         (evict_spare),
       .evict_next_index    (evict_next_index),
       .next_write_seq      (next_write_seq),
-      .sram_valid          (d_sram_valid),
-      .sram_write          (d_sram_write),
-      .sram_way            (d_sram_way),
+      .q_sram_valid        (q_sram_valid),
+      .q_sram_write        (q_sram_write),
+      .q_sram_way          (q_sram_way),
       .q_mram_read         (mram_read),
       .q_mram_tag          (mram_read_tag),
       .q_mram_line         (mram_read_line),
@@ -575,6 +584,26 @@ module bt_bank_pipe
   // The MRAM read and the P4 MRAM write share the way register.
   assign mram_read_way = q_mram_way;
 
+  // P5 REGISTERS
+  // The SRAM line of a P4 read is used in P5, together with the part of the decision that
+  // takes it.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p5_commit <= 1'b0;
+      p5_migrate_req <= '0;
+      p5_evict_alloc <= '0;
+      p5_mshr_cmd <= '0;
+    end else begin
+      p5_commit <= q_commit;
+      p5_migrate_req <= q_migrate_req;
+      p5_evict_alloc <= q_evict_alloc;
+      p5_mshr_cmd <= q_mshr_cmd;
+    end
+  end
+
+  always_ff @(posedge clk) p5_migrate_result <= q_migrate_result;
+
   // ERRORS FOR THE LOG
   bt_bank_read_errors #(
       .BANK(BANK),
@@ -595,16 +624,16 @@ module bt_bank_pipe
       .sf_entry_corrected         (sf_entry_corrected),
       .sf_entry_uncorrectable     (sf_entry_uncorrectable),
       .sf_entry_syndrome          (sf_entry_syndrome),
-      .sram_valid                 (d_sram_valid),
-      .sram_write                 (d_sram_write),
-      .sram_way                   (d_sram_way),
+      .sram_valid                 (q_sram_valid),
+      .sram_write                 (q_sram_write),
+      .sram_way                   (q_sram_way),
       .sram_corrected             (sram_corrected),
       .sram_uncorrectable         (sram_uncorrectable),
       .sram_syndrome              (sram_syndrome),
-      .p4_pass                    (p4.pass),
-      .q_evict_alloc              (q_evict_alloc),
-      .q_mshr_cmd                 (q_mshr_cmd),
-      .q_migrate_req              (q_migrate_req),
+      .p5_pass                    (p5.pass),
+      .p5_evict_alloc             (p5_evict_alloc),
+      .p5_mshr_cmd                (p5_mshr_cmd),
+      .p5_migrate_req             (p5_migrate_req),
       .row_error                  (row_error),
       .sram_error                 (sram_error),
       .sram_demand                (sram_demand)

@@ -213,13 +213,13 @@ package bt_bank_pkg;
     mshr_phase_e            phase;       // next phase for snoop-done and phase commands
     logic                   write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
-    logic                   load_sram;   // the SRAM line read in P3 goes into the buffer
+    logic                   load_sram;   // the SRAM line read in P4 goes into the buffer in P5
   } mshr_cmd_t;
 
   // EGRESS
   typedef enum logic [1:0] {
     DATA_NONE = 2'd0,  // message carries no data or data is in the pass
-    DATA_SRAM = 2'd1,  // decoded SRAM line arriving in P4
+    DATA_SRAM = 2'd1,  // decoded SRAM line arriving in P5
     DATA_MRAM = 2'd2   // tagged MRAM read returns later
   } data_source_e;
 

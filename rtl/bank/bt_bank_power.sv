@@ -16,7 +16,7 @@ module bt_bank_power
     output logic bank_ready,
 
     // activity
-    input  logic pipe_busy,    // a pass in P1-P4
+    input  logic pipe_busy,    // a pass in P1-P5
     input  logic tables_busy,  // MSHR, eviction, write response, back-invalidation, replay,
                                // refetch, step or MRAM queue entry
     input  logic queues_busy,  // input queues, egress streams or predictor event FIFO

@@ -28,7 +28,7 @@ module bt_bank_read_errors
     input logic [    SF_WAYS-1:0]               sf_entry_uncorrectable,
     input logic [    SF_WAYS-1:0][        15:0] sf_entry_syndrome,
 
-    // SRAM line read in P3 and checked in P4
+    // SRAM line read in P4 and checked in P5
     input logic        sram_valid,
     input logic        sram_write,
     input logic [ 1:0] sram_way,
@@ -36,13 +36,13 @@ module bt_bank_read_errors
     input logic        sram_uncorrectable,
     input logic [15:0] sram_syndrome,
 
-    // P4 pass and its decision
+    // P5 pass and its decision
     // Records arrive whole, and only the line and source fields are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input pass_t        p4_pass,
-    input evict_alloc_t q_evict_alloc,
-    input mshr_cmd_t    q_mshr_cmd,
-    input migrate_req_t q_migrate_req,
+    input pass_t        p5_pass,
+    input evict_alloc_t p5_evict_alloc,
+    input mshr_cmd_t    p5_mshr_cmd,
+    input migrate_req_t p5_migrate_req,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // reports
@@ -67,8 +67,8 @@ module bt_bank_read_errors
   // an error and its syndrome, and a corrected tag or filter entry also names its line.
   // Uncorrectable tag, way-state and filter entries are fatal.
   err_report_t p3_row_error;
-  logic p4_sram_read;
-  logic [1:0] p4_sram_way;
+  logic p5_sram_read;
+  logic [1:0] p5_sram_way;
 
   always_comb begin
     p3_row_error = '0;
@@ -140,34 +140,34 @@ module bt_bank_read_errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_error <= '0;
-      p4_sram_read <= 1'b0;
+      p5_sram_read <= 1'b0;
     end else begin
       row_error <= p3_valid ? p3_row_error : '0;
-      p4_sram_read <= sram_valid && !sram_write;
+      p5_sram_read <= sram_valid && !sram_write;
     end
   end
 
-  always_ff @(posedge clk) p4_sram_way <= sram_way;
+  always_ff @(posedge clk) p5_sram_way <= sram_way;
 
   always_comb begin
-    // The SRAM line read in P3 belongs to the pass, its victim or write-back, or a scrub.
+    // The SRAM line read in P4 belongs to the pass, its victim or write-back, or a scrub.
     sram_error = '0;
-    sram_error.valid = p4_sram_read && (sram_corrected || sram_uncorrectable);
+    sram_error.valid = p5_sram_read && (sram_corrected || sram_uncorrectable);
     sram_error.kind = sram_uncorrectable ? ERR_UNCORRECTABLE : ERR_CORRECTED;
     sram_error.store = ERR_STORE_SRAM_DATA;
-    sram_error.way = WAY_W'(p4_sram_way);
-    sram_error.line = p4_pass.line;
+    sram_error.way = WAY_W'(p5_sram_way);
+    sram_error.line = p5_pass.line;
     sram_error.syndrome = sram_syndrome;
-    if (q_evict_alloc.valid && q_evict_alloc.source == DATA_SRAM) begin
-      sram_error.line = q_evict_alloc.line;
-    end else if (q_mshr_cmd.cmd == MSHR_CMD_ALLOC && q_mshr_cmd.load_sram) begin
-      sram_error.line = q_mshr_cmd.entry.line;
-    end else if (q_migrate_req.valid && q_migrate_req.demote) begin
-      sram_error.line = q_migrate_req.cold_line;
-    end else if (p4_pass.source == SOURCE_MIGRATE && p4_pass.migrate.cold_valid) begin
-      sram_error.line = p4_pass.migrate.cold_line;
+    if (p5_evict_alloc.valid && p5_evict_alloc.source == DATA_SRAM) begin
+      sram_error.line = p5_evict_alloc.line;
+    end else if (p5_mshr_cmd.cmd == MSHR_CMD_ALLOC && p5_mshr_cmd.load_sram) begin
+      sram_error.line = p5_mshr_cmd.entry.line;
+    end else if (p5_migrate_req.valid && p5_migrate_req.demote) begin
+      sram_error.line = p5_migrate_req.cold_line;
+    end else if (p5_pass.source == SOURCE_MIGRATE && p5_pass.migrate.cold_valid) begin
+      sram_error.line = p5_pass.migrate.cold_line;
     end
-    sram_demand = p4_pass.source != SOURCE_SCRUB;
+    sram_demand = p5_pass.source != SOURCE_SCRUB;
   end
 
 endmodule

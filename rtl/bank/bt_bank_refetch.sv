@@ -6,12 +6,12 @@ module bt_bank_refetch
     input logic clk,
     input logic rst_n,
 
-    // P4 reply of a hit, with its SRAM check
-    input  logic                             p4_reply,            // data reply of a clean hit
-    input  data_source_e                     p4_source,
-    input  logic         [       CORE_W-1:0] p4_core,
-    input  logic         [EGRESS_SLOT_W-1:0] p4_slot,
-    input  logic         [  LINE_ADDR_W-1:0] p4_line,
+    // P5 reply of a hit, with its SRAM check
+    input  logic                             p5_reply,            // data reply of a clean hit
+    input  data_source_e                     p5_source,
+    input  logic         [       CORE_W-1:0] p5_core,
+    input  logic         [EGRESS_SLOT_W-1:0] p5_slot,
+    input  logic         [  LINE_ADDR_W-1:0] p5_line,
     input  logic                             sram_uncorrectable,
     output logic         [    NUM_CORES-1:0] sram_hold,
 
@@ -52,13 +52,13 @@ module bt_bank_refetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_clean <= '0;
-    end else if (p4_source == DATA_MRAM) begin
-      slot_clean[p4_core][p4_slot] <= p4_reply;
+    end else if (p5_source == DATA_MRAM) begin
+      slot_clean[p5_core][p5_slot] <= p5_reply;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p4_source == DATA_MRAM) slot_line[p4_core][p4_slot] <= p4_line;
+    if (p5_source == DATA_MRAM) slot_line[p5_core][p5_slot] <= p5_line;
   end
 
   // WAITING REPLIES
@@ -89,9 +89,9 @@ module bt_bank_refetch
   logic sram_push;
   logic mram_push;
 
-  assign sram_error  = p4_reply && p4_source == DATA_SRAM && sram_uncorrectable;
+  assign sram_error  = p5_reply && p5_source == DATA_SRAM && sram_uncorrectable;
   assign mram_error  = mram_valid && mram_uncorrectable && slot_clean[mram_core][mram_slot];
-  assign sram_waiter = '{core: p4_core, slot: p4_slot, line: p4_line};
+  assign sram_waiter = '{core: p5_core, slot: p5_slot, line: p5_line};
   assign mram_waiter = '{core: mram_core, slot: mram_slot, line: slot_line[mram_core][mram_slot]};
 
   // The queue goes first, then an SRAM reply, then an MRAM reply.
@@ -133,7 +133,7 @@ module bt_bank_refetch
 
   always_comb begin
     sram_hold = '0;
-    if (sram_error) sram_hold[p4_core] = 1'b1;
+    if (sram_error) sram_hold[p5_core] = 1'b1;
   end
 
   assign mram_hold = mram_error;
@@ -161,9 +161,9 @@ module bt_bank_refetch
       slot <= queue[queue_head].slot;
       line <= queue[queue_head].line;
     end else if (sram_start) begin
-      core <= p4_core;
-      slot <= p4_slot;
-      line <= p4_line;
+      core <= p5_core;
+      slot <= p5_slot;
+      line <= p5_line;
     end else if (mram_start) begin
       core <= mram_core;
       slot <= mram_slot;

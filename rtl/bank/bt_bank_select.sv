@@ -14,11 +14,12 @@ module bt_bank_select
     input logic clk,
     input logic rst_n,
 
-    // passes in P1-P4
+    // passes in P1-P5
     input stage_t p1,
     input stage_t p2,
     input stage_t p3,
     input stage_t p4,
+    input stage_t p5,
 
     // sources
     input  logic                                        srsp_head_valid,
@@ -187,7 +188,8 @@ module bt_bank_select
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic set_busy(input logic [LINE_ADDR_W-1:0] line, input stage_t s1,
-                                    input stage_t s2, input stage_t s3, input stage_t s4);
+                                    input stage_t s2, input stage_t s3, input stage_t s4,
+                                    input stage_t s5);
     logic [SF_SET_W-1:0] set;
     set = sf_set_of(line);
     return (s1.pass.valid && sf_set_of(
@@ -198,6 +200,8 @@ module bt_bank_select
         s3.pass.line
     ) == set) || (s4.pass.valid && sf_set_of(
         s4.pass.line
+    ) == set) || (s5.pass.valid && sf_set_of(
+        s5.pass.line
     ) == set);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -277,7 +281,7 @@ module bt_bank_select
       logic eligible;
       c = round_robin + CORE_W'(unsigned'(i));
       eligible = head_valid[c] && (egress_room[c] || head[c].prefetch) &&
-          !set_busy(head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
+          !set_busy(head[c].addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4, p5);
       if (eligible) core_waiting = 1'b1;
       if (eligible && port_clash(head[c].addr[ADDR_W-1:OFFSET_W], p4, tag_port_busy)) begin
         core_held = 1'b1;
@@ -334,30 +338,30 @@ module bt_bank_select
   logic scrub_clash;
 
   always_comb begin
-    srsp_ok = srsp_head_valid && !set_busy(srsp_line, p1, p2, p3, p4) &&
+    srsp_ok = srsp_head_valid && !set_busy(srsp_line, p1, p2, p3, p4, p5) &&
         (srsp_head.resp != SRSP_HIT_DIRTY || evict_room);
     mshr_ok = mshr_found && ((mshr_need & ~egress_room) == '0) &&
-        !set_busy(mshr[mshr_pick].line, p1, p2, p3, p4);
+        !set_busy(mshr[mshr_pick].line, p1, p2, p3, p4, p5);
     retire_ok = retire_valid && !retire_inflight && evict_room &&
-        !set_busy(retire_line, p1, p2, p3, p4);
-    refetch_ok = refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4);
+        !set_busy(retire_line, p1, p2, p3, p4, p5);
+    refetch_ok = refetch_valid && !set_busy(refetch_line, p1, p2, p3, p4, p5);
     // A demotion commit or give-up may write its line back, so it reserves an eviction entry.
-    migrate_ok = migrate_valid && !set_busy(migrate_line, p1, p2, p3, p4) &&
+    migrate_ok = migrate_valid && !set_busy(migrate_line, p1, p2, p3, p4, p5) &&
         (evict_room || migrate_step.kind == 2'(STEP_READ) || migrate_step.kind == 2'(STEP_SWAP));
     migrate_clash = port_clash(migrate_line, p4, tag_port_busy);
     replay_ok = replay_pick_valid
         && (egress_room[replay_pick_req.core] || replay_pick_req.prefetch)
-        && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4);
+        && !set_busy(replay_pick_req.addr[ADDR_W-1:OFFSET_W], p1, p2, p3, p4, p5);
     // One step or maintenance operation at a time.
-    tag_wr_ok = tag_wr_valid && !set_busy(tag_wr_line, p1, p2, p3, p4);
-    tag_rd_ok = tag_rd_valid && !set_busy(tag_rd_line, p1, p2, p3, p4);
-    step_ok = step_valid && !step_busy && evict_room && !set_busy(step_line, p1, p2, p3, p4);
-    maint_ok = maint_valid && !step_busy && evict_room && !set_busy(maint_line, p1, p2, p3, p4);
+    tag_wr_ok = tag_wr_valid && !set_busy(tag_wr_line, p1, p2, p3, p4, p5);
+    tag_rd_ok = tag_rd_valid && !set_busy(tag_rd_line, p1, p2, p3, p4, p5);
+    step_ok = step_valid && !step_busy && evict_room && !set_busy(step_line, p1, p2, p3, p4, p5);
+    maint_ok = maint_valid && !step_busy && evict_room && !set_busy(maint_line, p1, p2, p3, p4, p5);
     tag_wr_clash = port_clash(tag_wr_line, p4, tag_port_busy);
     tag_rd_clash = port_clash(tag_rd_line, p4, tag_port_busy);
     step_clash = port_clash(step_line, p4, tag_port_busy);
     maint_clash = port_clash(maint_line, p4, tag_port_busy);
-    scrub_ok = scrub_valid && !quiesce_req && !set_busy(scrub_line, p1, p2, p3, p4);
+    scrub_ok = scrub_valid && !quiesce_req && !set_busy(scrub_line, p1, p2, p3, p4, p5);
     scrub_clash = port_clash(scrub_line, p4, tag_port_busy);
     srsp_clash = port_clash(srsp_line, p4, tag_port_busy);
     mshr_clash = port_clash(mshr[mshr_pick].line, p4, tag_port_busy);

@@ -1,4 +1,4 @@
-// P1-P4 stage registers of the bank pipeline, with the P2 atomic ALU and the delayed matches and releases.
+// P1-P5 stage registers of the bank pipeline, with the P2 atomic ALU and the delayed matches and releases.
 module bt_bank_stages
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -15,6 +15,7 @@ module bt_bank_stages
     output stage_t                p2,
     output stage_t                p3,
     output stage_t                p4,
+    output stage_t                p5,
     output match_t                p3_match,
     output logic     [WORD_W-1:0] p3_amo_old,
     output release_t              p4_released
@@ -46,13 +47,14 @@ module bt_bank_stages
       && (p1.pass.source == SOURCE_CORE || p1.pass.source == SOURCE_REPLAY);
 
   // PIPELINE ADVANCE
-  // P1-P4 never stall, so each stage register simply follows the one before it.
+  // P1-P5 never stall, so each stage register simply follows the one before it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1 <= '0;
       p2 <= '0;
       p3 <= '0;
       p4 <= '0;
+      p5 <= '0;
     end else begin
       p1 <= p0;
       p2 <= p1;
@@ -60,6 +62,7 @@ module bt_bank_stages
       p3 <= p2;
       if (p2_atomic) p3.pass.data <= amo_line;
       p4 <= p3;
+      p5 <= p4;
     end
   end
 

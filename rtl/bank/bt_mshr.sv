@@ -12,7 +12,7 @@ module bt_mshr
     input evict_alloc_t              evict_alloc,
     input logic         [LINE_W-1:0] evict_data,
 
-    // SRAM line read in P3 for an MSHR
+    // P5 SRAM line of the P4 pass, for its MSHR or eviction entry
     input logic [LINE_W-1:0] sram_data,
     input logic              sram_poison,
     input logic              sram_corrected,
@@ -58,6 +58,19 @@ module bt_mshr
 
   localparam int AWR_W = $clog2(AWR_ENTRIES);
 
+  // SRAM LINE LOADS
+  // The line read by the P4 pass arrives in P5, so the command's MSHR is kept for a cycle. No
+  // other pass of the set is in the pipeline by then, so nothing reads the MSHR before it.
+  logic load_valid;
+  logic [MSHR_W-1:0] load_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_valid <= 1'b0;
+    else load_valid <= (cmd.cmd == MSHR_CMD_PHASE || cmd.cmd == MSHR_CMD_ALLOC) && cmd.load_sram;
+  end
+
+  always_ff @(posedge clk) load_index <= cmd.index;
+
   // MSHR COMMANDS
   logic [MSHRS-1:0] fill_hit;
   logic read_valid;
@@ -100,16 +113,14 @@ module bt_mshr
         end
       end
       if (read_valid && !read_refetch && mem_if.rd_ready) entry[read_index].phase <= MSHR_FETCH;
+      if (load_valid) begin
+        entry[load_index].has_data  <= 1'b1;
+        entry[load_index].poison    <= sram_poison;
+        entry[load_index].corrected <= sram_corrected;
+      end
 
       case (cmd.cmd)
-        MSHR_CMD_ALLOC: begin
-          entry[cmd.index] <= cmd.entry;
-          if (cmd.load_sram) begin
-            entry[cmd.index].has_data  <= 1'b1;
-            entry[cmd.index].poison    <= sram_poison;
-            entry[cmd.index].corrected <= sram_corrected;
-          end
-        end
+        MSHR_CMD_ALLOC: entry[cmd.index] <= cmd.entry;
         MSHR_CMD_FREE: entry[cmd.index].valid <= 1'b0;
         MSHR_CMD_MERGE: begin
           entry[cmd.index].target[cmd.core] <= 1'b1;
@@ -134,11 +145,6 @@ module bt_mshr
             entry[cmd.index].write_wait <= 1'b1;
             entry[cmd.index].write_seq  <= cmd.write_seq;
           end
-          if (cmd.load_sram) begin
-            entry[cmd.index].has_data  <= 1'b1;
-            entry[cmd.index].poison    <= sram_poison;
-            entry[cmd.index].corrected <= sram_corrected;
-          end
         end
         MSHR_CMD_NONE: ;
         default: ;
@@ -155,9 +161,7 @@ module bt_mshr
         || (cmd.cmd == MSHR_CMD_SNOOP_DONE && cmd.data_valid)) begin
       buffer[cmd.index] <= cmd_data;
     end
-    if ((cmd.cmd == MSHR_CMD_PHASE || cmd.cmd == MSHR_CMD_ALLOC) && cmd.load_sram) begin
-      buffer[cmd.index] <= sram_data;
-    end
+    if (load_valid) buffer[load_index] <= sram_data;
   end
 
   // MEMORY READS
@@ -229,6 +233,8 @@ module bt_mshr
   logic [AWR_W-1:0] await_write_ptr;
   logic [AWR_W:0] await_count;
   logic write_take;
+  logic evict_sram;
+  logic [EVICT_W-1:0] evict_sram_index;
 
   assign evict_free_count = (EVICT_W + 1)'(EVICT_ENTRIES) - evict_count;
   assign evict_next_index = evict_write_ptr + EVICT_W'(evict_alloc.valid);
@@ -246,6 +252,7 @@ module bt_mshr
     if (!rst_n) begin
       evict_valid <= '0;
       evict_ready <= '0;
+      evict_sram <= 1'b0;
       evict_read_ptr <= '0;
       evict_write_ptr <= '0;
       evict_count <= '0;
@@ -256,9 +263,11 @@ module bt_mshr
       await_count <= '0;
       write_done_count <= '0;
     end else begin
+      evict_sram <= evict_alloc.valid && evict_alloc.source == DATA_SRAM;
+      if (evict_sram) evict_ready[evict_sram_index] <= 1'b1;
       if (evict_alloc.valid) begin
         evict_valid[evict_write_ptr] <= 1'b1;
-        evict_ready[evict_write_ptr] <= evict_alloc.source != DATA_MRAM;
+        evict_ready[evict_write_ptr] <= evict_alloc.source == DATA_NONE;
         evict_write_ptr <= evict_write_ptr + EVICT_W'(1);
         alloc_count <= alloc_count + WRITE_SEQ_W'(1);
       end
@@ -280,7 +289,13 @@ module bt_mshr
     end
   end
 
+  // An SRAM line reaches its entry in P5 and adds its own poison.
   always_ff @(posedge clk) begin
+    evict_sram_index <= evict_write_ptr;
+    if (evict_sram) begin
+      evict_buffer[evict_sram_index] <= sram_data;
+      evict_poison[evict_sram_index] <= evict_poison[evict_sram_index] || sram_poison;
+    end
     if (evict_alloc.valid) begin
       evict_line[evict_write_ptr] <= evict_alloc.line;
       evict_seq[evict_write_ptr] <= alloc_count;
