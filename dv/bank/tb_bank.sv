@@ -951,6 +951,7 @@ module tb_bank #(
   `include "tb_bank_migrate.svh"
   `include "tb_bank_scrub.svh"
   `include "tb_bank_cover.svh"
+  `include "tb_bank_p5.svh"
 
   // MAIN
   string test_name;

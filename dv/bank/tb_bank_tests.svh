@@ -989,6 +989,8 @@
       "scrub": test_scrub();
       "cover": test_cover();
       "scrub_gated": test_scrub_gated();
+      "p5": test_p5();
+      "p5_demote_error": test_p5_demote_error();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
