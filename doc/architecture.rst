@@ -195,12 +195,15 @@ turn the step and the request would wait on each other for ever.
        set, filter entries of lines in migration, ways whose line is under back-invalidation,
        and the table compare of a step's line, all registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors, SRAM data
-       read or write
+     - hazard resolution, decision and victim choice from the registered vectors
    * - P4
-     - MRAM read issue, array writes, table allocation, response, snoop and event issue
+     - SRAM data read or write, MRAM read issue, array writes, table allocation, response, snoop
+       and event issue
+   * - P5
+     - SECDED check of the SRAM line read in P4, which goes to the egress slot, eviction entry
+       or MSHR allocated in P4, to the refetch entry and to the migration engine
 
-A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
+A pass does not leave P0 while any pass in P1 to P5 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
 
@@ -209,12 +212,61 @@ can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry f
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
 safe direction, and the blocker compare catches it as it catches the P1 matches.
 
-The MRAM read leaves from P4 registers (``q_mram_read``, its tag, way and line), so the P3
-decision ends at registers on the MRAM side and an MRAM hit costs one cycle more. P0 counts the
-passes in P1 to P4 against the read queue's free entries for this reason. The SRAM data enable
-still leaves P3 combinationally. Its data is used in P4 by the egress, the eviction buffer, the
-MSHR line buffer, the migration engine and the refetch entry, and a registered enable would need
-a fifth stage for all of them.
+P3 ends at registers on every side. The MRAM read leaves from P4 registers (``q_mram_read``, its
+tag, way and line), and P0 counts the passes in P1 to P4 against the read queue's free entries
+for this reason. A pass in P5 has already pushed its read, which ``mram_read_pushed`` covers
+until the controller's free count shows it. The SRAM data RAM takes its enable, write and way
+from P4 registers (``q_sram_valid``, ``q_sram_write``, ``q_sram_way``) and its set and write
+data from the P4 stage register, so an SRAM hit costs one cycle more than before.
+
+P5 data stage
+~~~~~~~~~~~~~
+
+Every allocation stays in P4, and only the SRAM line arrives a cycle later. P0's reservations
+and the slot, entry and sequence numbers that P3 hands out are therefore unchanged, and a pass
+in P5 reserves nothing. Every array write also stays in P4, and nothing is written to an array
+from P5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - user of the line
+     - P4
+     - P5
+   * - egress (``bt_bank_egress``)
+     - slot allocated with its message, not ready
+     - line and poison written, slot ready unless the refetch entry holds the reply
+   * - eviction entry (``bt_mshr``)
+     - entry allocated with the victim's line address and poison, not ready
+     - line written, its uncorrectable flag added to the poison, entry ready
+   * - MSHR line buffer (``bt_mshr``)
+     - command applied (allocation or phase change)
+     - line, ``has_data``, ``poison`` and ``corrected`` written
+   * - refetch entry (``bt_bank_refetch``)
+     -
+     - the reply of a clean hit whose line is uncorrectable is held and its line refetched
+   * - migration engine (``bt_bank_migrate``)
+     -
+     - every step result and every swap or demotion request, with the line and its SECDED flags
+   * - error log (``bt_bank_read_errors``)
+     -
+     - report of a corrected or uncorrectable SRAM word
+
+Nothing can read the line between P4 and P5. The egress slot and the eviction entry are not
+ready, and an MSHR of the pass's set cannot be picked by P0 while the pass is in P5 because the
+set-conflict window covers P5. An atomic, a scrub correction and the drop or poison of a line
+with an uncorrectable error need the line before they act, so they go through an MSHR and a
+completion pass as before.
+
+Every migration request and step result reaches the engine from P5, one pass per cycle, so a
+result from P4 and one from P5 never meet in a cycle. The demotion of a clean victim whose line
+is uncorrectable is dropped there, and a dirty victim goes to its buffer with its poison bit set,
+so the demotion commit writes the poison bit with the line. The commit still gives the line a
+fresh BCH code, and an MRAM hit takes its poison from the BCH check alone, so reads of such a
+line return no poison yet (``bank_p5_demote_error`` fails on this). The engine's free count is
+registered, and P3 subtracts the requests in P4 and P5 from it. A buffer is allocated a cycle
+later than before, which only passes of its set could notice, and no other pass of the set is
+in P1 to P5 at that time.
 
 Arrays
 ~~~~~~
@@ -284,7 +336,7 @@ at the priority of power and maintenance steps, and every other hook is a status
   ``restore_busy`` is low, and stays high until reset. Passes of the power port run from the end
   of the walk, so the sequencer restores tags while the core ports are still closed.
 * ``quiesce_req`` stops P0 from taking core requests, which stay in the input queues.
-  ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P4 and no MSHR,
+  ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P5 and no MSHR,
   eviction, awaiting-write-response, back-invalidation, replay, refetch or step is pending and
   the MRAM read and write queues are empty.
 * ``bank_idle`` additionally needs empty input queues, egress streams and predictor event FIFO.
@@ -324,9 +376,9 @@ The protocol models settled a few details of this scheme:
   line replay in arrival order.
 * A pass that lacks an MSHR, eviction entry, queue slot or victim commits nothing. A core request
   stays in its input queue and a replayed one stays in its slot, awake.
-* A read hit takes its place in the core's ordered stream in P4, and the MRAM controller returns
-  the row as it was when the read was accepted, so a later write of the line or of its row
-  cannot change what the read returns.
+* A read hit takes its place in the core's ordered stream in P4, its SRAM line fills the place in
+  P5, and the MRAM controller returns the row as it was when the read was accepted, so a later
+  write of the line or of its row cannot change what the read returns.
 
 Replacement
 ~~~~~~~~~~~
@@ -1091,7 +1143,7 @@ Budgets
    * - path
      - cycles
    * - SRAM read hit, accept to first beat
-     - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
+     - ingress 2, P0-P3 4, P4 register 1, data array 1, SECDED in P5 1, egress 2: 11 of 12
    * - MRAM read hit
      - ingress 2, P0-P3 4, P4 read register 1, MRAM issue 1, array 13, BCH check 1, egress 2:
        24 of 24
@@ -1110,7 +1162,8 @@ Budgets
 
 At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner. Tag ECC
 and the compares share P2, because a SECDED decode and a 28-bit equality together are well
-below a cycle, and the decision and victim choice in P3 start from registers. The victim is the
+below a cycle, and the decision and victim choice in P3 start from registers and end at them.
+The victim is the
 oldest way of the lowest frequency, found by testing every way against all others at once
 rather than by a chain over the 16 ways.
 
@@ -1128,7 +1181,7 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - area (um2)
      - worst setup slack, as synthesized and buffered
      - worst path
-   * - ``bt_bank_decision`` (P3)
+   * - ``bt_bank_decision`` (P3), before the P5 data stage
      - 72,075
      - 8,334.8
      - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
@@ -1144,7 +1197,8 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - 57,932
      - 146,644.4
      - +52.0 ps, +52.0 ps (hold -23.6 ps)
-     - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+     - an SRAM data tile's row register through the SECDED decode (now in P5) to
+       ``data_syndrome``
    * - ``bt_bank_select`` (P0)
      - 17,556
      - 1,786.2
@@ -1156,8 +1210,10 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - +643.1 ps, +643.1 ps (+632.8 ps before the entry write stopped waiting for the pop)
      - ``req`` to ``head_valid``
 
-The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
-P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
+The MRAM read now leaves from P4 registers, which took the read queue out of P3. The runs above
+were made while the SRAM data enable still left P3 unregistered, so the worst P3 paths end
+there. The enable, write and way now leave from P4 registers as well, and the
+``bt_bank_decision`` row needs a new run. The
 write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
 is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
 twice, for both values of the filter presence bit, and picked the result late. It made the worst

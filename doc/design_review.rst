@@ -247,3 +247,57 @@ Protocol models
      - The demotion commit takes X's MESI state from the snoop filter as read in the commit pass.
      - pipeline model (planted fault ``demotion_state_from_buffer``); bank test
        ``bank_migrate_demote_read`` and the bank checker's ``a_demoted_state_from_filter``
+
+Data stage
+----------
+
+The SRAM data access moved from P3 to P4 registers to close timing, and its line is used in a
+new stage P5. We worked the following cases through that change before writing it. The rows are
+labelled D because the second reading already uses R1 to R6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1. A store's fill of X leaves its MSHR in P4 with ``load_sram`` set, and the line comes
+       in P5. In the P5 cycle P0 picks the MSHR's completion pass, which takes the old buffer
+       into its pass data.
+     - high
+     - The set-conflict window covers P1 to P5, so no pass of X's set leaves P0 before the line
+       is in the buffer. The MSHR keeps the index of the P4 command for one cycle and takes the
+       line, ``has_data``, ``poison`` and ``corrected`` in P5.
+     - the data checks of bank test ``bank_p5`` and the bank random tests
+   * - D2. Hits of neighbouring sets follow each other, and P5 writes the line read for the pass
+       behind it into the reply of the pass ahead, or into its eviction entry.
+     - high
+     - The egress and the eviction entries keep the slot and entry allocated in P4 for one cycle
+       and hold them not ready until the P5 line is written. Slots, entries and sequence numbers
+       are still handed out in P4, so P0's reservations do not change.
+     - ``bank_p5`` (data of every reply, SRAM write and memory write against the reference
+       model). A copy with the line taken one pass late was prepared but its build did not
+       finish, so the test has not yet been shown to catch it. The egress and eviction proofs
+       of ``make formal``
+   * - D3. A clean demotion victim V has a double-bit error in its SRAM line. V goes to the
+       engine before the check and is later written into MRAM with a new BCH code, so it reads
+       back as good data.
+     - high
+     - Every demotion request leaves from P5 with the SECDED flags of the line. A clean V is
+       dropped. A dirty V is handed over with its poison bit set, but the commit still writes
+       it with a fresh BCH code and its MRAM hits return no poison, so this half is open.
+     - ``bank_p5_demote_error``: the clean victim is dropped and read again from memory, and
+       the dirty victim's read back from MRAM without poison fails (``dv/known_issues.txt``)
+   * - D4. A read step's result leaves from P5 with its partner line while a commit step's result
+       leaves from P4, and both reach the engine in one cycle.
+     - medium
+     - Every step result and request reaches the engine from P5. The passes are one cycle
+       apart, so at most one result and one request arrive in a cycle.
+     - migration bank tests and the engine checker in every bank test
+   * - D5. A demotion in P5 has not yet taken its buffer when a pass in P3 decides another
+       demotion against the registered free count, and the engine must refuse it.
+     - high
+     - P3 subtracts the requests in P4 and in P5 from the engine's free count.
+     - the engine checker's assertion that a demotion is never refused, in every bank test
