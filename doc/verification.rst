@@ -376,7 +376,12 @@ access is weighted with the weight in force and added to the model of counter 15
 on, so accesses of the initialization walk and of a restore do not count. A new weight applies
 from the cycle after its write. A counter write takes the written word at the edge that ends its
 access phase and keeps every event that the banks reported from two cycles before that edge on
-(six for counter 15), which is when those events reach the counter. A 64-bit read is EVENT_LO
+(six for counter 15), which is when those events reach the counter. For counter 15 the split is
+by report (see the counter table in ``doc/interface.rst``), so at such a write the model adds the
+energy the banks reported in those cycles, weighted from their ``events`` outputs, and the
+difference between the energy it has counted at the arrays and the AXI memory so far and the
+energy reported so far. From the next quiet point on, the array and memory counts alone decide
+the value again. A 64-bit read is EVENT_LO
 followed by EVENT_HI of the same counter. Under traffic, each such pair must be at least the
 previous pair (or the written value) and at most two tag accesses per bank and cycle above it, so
 a high word read one low after the low word wrapped shows as a step back of 2^32.
@@ -810,13 +815,12 @@ each under the time limit given in its row. Yosys reads the units through ``read
 each proof wraps one unit in a harness under ``dv/formal`` that drives its inputs freely within
 a stated contract, numbers or watches the traffic, and checks each property as a single
 expression in every cycle. A proof passes only when SymbiYosys reports PASS. A counterexample,
-an undecided induction, an error or a time-out fails the target. Every proof but one is
-unbounded: ``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their
-induction step at the depth given. ``mramc_write_bound`` is bounded, because pdr did not close
-it within ten minutes. Its bmc covers every trace of 170 cycles from reset, so it holds for an
-entry started in the first 15 cycles and says nothing about later ones. The units keep their shipped sizes, which are already small (four cores, four
-banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
-``bt_bank_decide``, which is proved with 16 sets.
+an undecided induction, an error or a time-out fails the target. Every proof is unbounded:
+``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their induction step
+at the depth given. The units keep their shipped sizes, which are already small (four cores,
+four banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
+``bt_bank_decide``, which is proved with 16 sets, and ``bt_mramc_subarray``, which is proved
+with four rows.
 
 .. list-table::
    :header-rows: 1
@@ -825,54 +829,72 @@ banks, eight MSHRs, eviction and replay entries, four egress entries per core), 
      - unit
      - property
      - method
+     - limit
    * - ``rr_arbiter``
      - ``bt_rr_arbiter`` (four requesters)
      - a held request is granted after at most N - 1 = 3 grants to others, grants are one-hot
        and requested
      - pdr
+     - 120 s
    * - ``bank_replay``
      - ``bt_bank_replay``
      - entries are counted in and out, the age order is strict and total, an awake entry is
        always offered and only older entries pass it, and no entry becomes older than a
        waiting one
      - k-induction, k = 2
+     - 300 s
    * - ``bank_egress_order``
      - ``bt_bank_egress``
      - each core's messages leave once each, in allocation order, and only after their MRAM or
        late data is in
      - k-induction, k = 3
+     - 600 s
    * - ``ingress_egress_order``
      - ``bt_ingress_egress``
      - each bank's responses and snoops start in the bank's order, none twice or skipped, and
        a snoop starts only after every earlier message of its bank has been fully accepted
      - k-induction, k = 3
+     - 600 s
    * - ``mshr_entries``
      - ``bt_mshr``
      - an MSHR is valid exactly from its allocation to its free, ``mshr_freed`` names live
        entries only, and each entry's memory read is issued once
      - pdr
+     - 300 s
    * - ``mshr_evictions``
      - ``bt_mshr``
      - eviction entries match allocations less writes, awaiting-write entries match writes
        less responses, and a watched eviction is written once, with its own line, and answered
        once
      - k-induction, k = 3
+     - 600 s
+   * - ``mshr_read_hazard``
+     - ``bt_mshr``, both halves running
+     - the read hazard is set exactly when a valid eviction entry or a write awaiting its
+       response holds the line of the MSHR read candidate, and a memory read starts only for
+       that candidate and only when no such entry held its line
+     - k-induction, k = 4
+     - 180 s
    * - ``bank_filter_exclusive``
      - ``bt_bank_decide``
      - a snoop-filter row written by any pass lists each line once and gives an exclusive
        entry one holder at most, a grant of E names the only holder of an exclusive entry, and
        a grant of S finds no other core holding the line exclusively
      - k-induction, k = 1 (no state)
+     - 600 s
    * - ``mramc_write``
      - ``bt_mramc_subarray`` (four rows)
      - an entry starts only when the engine is free and finishes once, a write follows only a
        failed one, and a freed entry ends on a verified write or was skipped unwritten
      - pdr
+     - 600 s
    * - ``mramc_write_bound``
      - ``bt_mramc_subarray`` (four rows)
-     - with no restart or verify failure, an entry finishes within 154 cycles of its start
-       under a read stream
-     - bmc, 170 cycles from reset
+     - with no restart or verify failure, an entry started at any time finishes within 154
+       cycles of its start under a read stream, and the finishing entry is the one that
+       started
+     - k-induction, k = 2
+     - 600 s
 
 The contracts are the assumptions each harness places on the unit's neighbours, and each is
 written beside its ``assume`` in the harness. The ones that carry weight are these:
@@ -886,45 +908,176 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   copy, and hold the line data at zero.
 * ``bank_replay`` assumes that P0 takes a replay only when one is offered and that P4 answers
   a replayed pass once.
-* ``mramc_write`` replaces the MRAM macro with a timing model (one read every two cycles, a
+* The MRAM proofs replace the macro with a timing model (one read every two cycles, a
   13-cycle read, a 40-cycle write) whose read data and verify result are free. The read side
-  issues only to a free macro, and once the engine's command is aged exactly the reads counted
-  ahead of it issue, one as soon as the macro is free. That is a read stream aimed at this
-  sub-array alone. Reads of the other sub-arrays share the read issue of ``bt_mramc_read`` and
-  can delay these reads, which is not part of the proof.
-* The two ``bt_mshr`` proofs each hold the other half of the unit idle, so ``mshr_entries``
-  sees no eviction traffic and ``mshr_evictions`` no MSHR command. The read hazard of an MSHR
-  against the eviction entries is therefore not part of either proof.
+  issues only to a free macro and counts at most 16 reads ahead of an aged command. Once the
+  engine's command is aged, exactly the reads counted ahead of it issue, one as soon as the
+  macro is free. That is a read stream aimed at this sub-array alone. Reads of the other
+  sub-arrays share the read issue of ``bt_mramc_read`` and can delay these reads, which is not
+  part of the proof.
+* ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
+  ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
+  ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
+  covers the choice of an MSHR read against a pending eviction or awaiting write of the same
+  line. An eviction of that line allocated after the choice, while the read waits for
+  ``rd_ready``, is not excluded by ``bt_mshr`` and is not part of any proof.
 
 The grant bound of the replay buffer is counted in entries rather than cycles, because an older
 entry can be replayed, wait again and wake again while a younger one waits.
 
-The same properties run in simulation as concurrent assertions in the units' bound checkers:
-egress order, MSHR entries, eviction counts and the snoop-filter rules in
-``bt_bank_checker``, and the bank order of both channels and the grant bound of their two
-arbiters in ``bt_ingress_egress_checker``. The replay order and the MRAM sub-array write
-properties have no simulation counterpart yet. The write properties were written as SVA, but
-they were run only in the MRAM controller and one bank test, and their bound may not hold when
-reads of the other sub-arrays share the read issue, so they are not bound into the tests.
+``mramc_write_bound`` watches every attempt from its start, so it holds for an entry started
+at any time. It is proved by induction over a budget. From the engine state, the command's
+age, the reads still counted ahead of it and the macro counters, the harness computes an upper
+bound on the cycles left to the finish, and it asserts that the age plus that bound never
+exceeds 154. The bound falls by at least one in every cycle. At a start it is 153 cycles:
 
-With two jobs ``make formal`` took 127 s for the first seven proofs on a shared machine, the
-longest being ``bank_filter_exclusive`` (65 s, most of it spent reading ``bt_bank_decide``).
-``make formal PROOFS="mramc_write mramc_write_bound"`` took 77 s with two jobs (``mramc_write``
-15.5 s, ``mramc_write_bound`` 77.3 s).
+* 49 for the compare command to issue (16 of aging, then 16 reads ahead at two cycles each and
+  one cycle of read gap);
+* 14 for the compare read to return;
+* 49 for the write command to issue, as for the compare;
+* 41 for the write and its verify.
+
+The 154 cycles are the bound of 158 for a write with no other queued write, less the two cycles
+of accept and start and the two of the hand-over. Helper assertions tie the macro read pipeline
+to the engine's in-flight FIFO and to a copy of the compare reads in the harness, so that the
+induction knows which return is the compare. The same proof checks that the finishing entry
+is the one that started.
+
+``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
+``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
+Simulation gives those bits a fixed value and cannot see the mutant, while the proof leaves
+them undefined and finds a three-cycle counterexample to the hazard assertion. The proof runs
+with a depth of 4, so its base case reaches that counterexample from reset; at a depth of 2 the
+mutant only fails the induction step, which ``make mutants`` does not count as a kill.
+
+Simulation assertions
+~~~~~~~~~~~~~~~~~~~~~
+
+The same properties run in simulation as concurrent assertions in bound checkers, through the
+file lists ``rtl/bank/bank.f`` and ``rtl/mramc/mramc.f``, so every bank and top-level test
+carries them:
+
+* egress order, MSHR entries, eviction counts and the snoop-filter rules in
+  ``bt_bank_checker``;
+* the bank order of both channels and the grant bound of their two arbiters in
+  ``bt_ingress_egress_checker``;
+* the replay age order and the pick in ``bt_bank_replay_checker``;
+* the MSHR read hazard in ``bt_mshr_checker``;
+* the write-once properties and the write bound of each sub-array engine in
+  ``bt_mramc_subarray_write_checker``;
+* the write queue of the MRAM controller in ``bt_mramc_checker``.
+
+In simulation the write bound is 218 cycles rather than 154. Each of the up to 16 reads let
+ahead of an aged command can wait two more cycles while the other three sub-arrays take the
+shared read issue, in the compare phase and in the write phase. That figure is reasoned from
+the round-robin issue of ``bt_mramc_read`` and is not proved.
+
+The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
+forwarding to reads and the per-sub-array arrival order) has no proof at any size. It is
+checked by the assertions below, which are written about entry control, entry identity and
+order, and the data seen at the controller's ports, so they hold however the queue stores its
+lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - property
+   * - ``a_start_idle``, ``a_finish_started``
+     - an engine starts an entry only when free and finishes exactly the entry it started
+   * - ``a_start_queued``
+     - a started entry is valid, queued and belongs to the engine's sub-array
+   * - ``a_start_in_order``
+     - an engine starts the oldest allocation among the live entries of its sub-array that
+       are not retiring, so each sub-array works in arrival order and a requeued entry stays
+       ahead
+   * - ``a_restart_requeues``, ``a_requeue_stays_head``
+     - an entry restarted by a newer write ends its attempt with a requeue, never with a free
+       or a retirement, and keeps its place at the head
+   * - ``a_merge_kept``
+     - a write merged into an entry leaves the entry valid, or is passed through the
+       retirement handshake of that cycle
+   * - ``a_merge_restarts``
+     - a write merged into an active entry, or into one that starts in the same cycle, marks
+       it for a restart
+   * - ``a_merge_at_free``
+     - a write merged into an entry as it finishes keeps the entry alive and queued
+   * - ``a_read_data``
+     - every read response that is not uncorrectable returns the newest line accepted for its
+       row in an earlier cycle, whether forwarded from the queue or read from the array
+   * - ``a_retire_data``
+     - a retirement hands over the newest line accepted for its row
+
+``a_read_data`` and ``a_retire_data`` compare only rows that have been written since reset and
+not retired since, and they key the outstanding reads by tag.
+
+With every checker above bound, ``make test TESTS="tb_mramc bank_random16_seed11 bank_smoke"``
+passed. No top-level test has run with the new checkers yet, because the top-level testbench
+build was stopped unfinished on the shared machine.
+
+Run times and faults
+~~~~~~~~~~~~~~~~~~~~
+
+``make formal`` ran the ten proofs in 275 s with two jobs on a shared 8-core machine whose load
+average stood at about 22. The longest was ``bank_filter_exclusive`` (148 s, most of it
+spent reading ``bt_bank_decide``), and the new proofs took 40 s (``mshr_read_hazard``) and
+6.5 s (``mramc_write_bound``). On a less loaded machine the first seven proofs had taken 127 s.
 
 ``make formal-faults`` applies each row of ``dv/formal/faults.tsv`` (deliberate test bugs, one
-per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's harness on
-it with bmc from reset, to the depth in the row, which must find a counterexample. A fault that
-is not caught, or whose run ends in an error or a time-out, fails the target. All seven were
-caught in 90 s, and ``make formal-faults PROOFS="mramc_write mramc_write_bound"`` caught the two MRAM faults in
-12 s.
+or two per proof) to a copy of its file under ``build/formal/faults`` and runs the proof's
+harness on it with bmc from reset, to the depth in the row, which must find a counterexample.
+A fault that is not caught, or whose run ends in an error or a time-out, fails the target.
+All eleven faults were caught in 270 s on the same machine. ``F9`` (a command that never ages)
+is caught by the helper assertion that bounds the command's age, within 30 cycles, and ``F11``
+(a command that does not age while reads wait) by the budget assertion of the write bound.
+``F10`` is mutant M14.
 
-The MRAM write proofs cover one sub-array engine. That a finishing entry is the one that
-started is not proved, because pdr did not close it reliably within the time limit. The 154 cycles are the bound of 158 for a
-write with no other queued write, less the two cycles of accept and start and the two of the
-hand-over. The write queue of ``bt_mramc`` around the engines (merging into an entry, the restart
-of an active entry, forwarding to reads and the per-sub-array arrival order) has no proof. It is
-checked in simulation only, by ``tb_mramc`` and ``tb_mramc_small``.
+Each new simulation assertion should be shown to fire against a deliberate test bug planted in
+a copy of the tree, never in the product, with one test run on the copy. The table gives the
+faults and what the run on the copy showed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - planted fault
+     - test
+     - result
+   * - ``a_merge_restarts``
+     - ``bt_mramc`` never marks an active entry for a restart on a merge
+     - ``tb_mramc``
+     - fired first, at time 149185 (entry 0)
+   * - ``a_read_data``
+     - ``bt_mramc`` forwards the data of entry 0 to every read that hits the queue
+     - ``tb_mramc``
+     - fired first, at time 2115 (tag 3)
+   * - ``a_start_in_order``
+     - ``bt_mramc`` pops the sub-array order when an entry frees under a merge
+     - ``tb_mramc``
+     - not fired. The testbench check ``wait_idle`` stopped the run first, at time 478946
+       (occupancy 1, the entry left out of the order), so ``a_start_in_order`` is not shown
+       to fire
+   * - ``a_write_bound``
+     - ``bt_mramc_subarray`` never ages its command (formal fault ``F9``)
+     - ``tb_mramc``
+     - fired first, at time 459185 (sub-array 2, 219 cycles)
+   * - ``a_read_hazard``
+     - ``bt_mshr`` sets the read hazard for any valid eviction entry, whatever its line
+     - ``bank_random16_seed11``
+     - not run
+   * - ``a_pick_oldest``
+     - ``bt_bank_replay`` reads the age matrix transposed when it picks (formal fault ``F6``)
+     - ``bank_random16_seed11``
+     - not run
+
+The two bank faults were not run, because a bank testbench build took 63 minutes on the
+shared machine, so ``bt_mshr_checker`` and ``bt_bank_replay_checker`` are not yet shown to
+fire. The other assertions of the new checkers have no planted fault of their own. The copies
+were run with the tree's own ``scripts/run_tests.py`` and no known-issue list.
+
+Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
+past the end of the eviction entries as a fixed value and the mutant then behaves as the
+design does. It is caught by ``mshr_read_hazard`` only.
 
 Cover points
 ------------
@@ -1156,55 +1309,371 @@ validity record write fails its verify twice, and no test injects a fault there.
 alone leave four migration points (``c_cancel_swap``, ``c_cancel_demotion``, ``c_retry``,
 ``c_swap_backoff_end``) and ``c_read_queue_full`` to the unit testbenches.
 
+Coverage
+--------
+
+``make coverage`` merges the coverage files of the tests of ``dv/tests.txt`` with
+``verilator_coverage`` and reports, by unit, the line and branch points of the shipped RTL (every
+file of ``rtl/bt_l2.f`` except the bound checkers, cover modules and bind files) and every cover
+point. Only the shipped RTL is built with line and branch points, and the cover properties keep
+their points in every file. The requirement is at least 90% of lines and 90% of branches, and
+every cover point hit.
+
+In ``make ci`` the tests run once, on builds with coverage (``ci`` sets ``COVERAGE=1`` for its
+targets), and ``coverage`` then only merges the files they wrote. Run alone, ``make coverage``
+runs the tests with coverage first. ``TESTS`` measures a subset, which the summary line names
+as a subset, so its figures are never taken for those of the whole list.
+
+An exclusion is a line of ``dv/coverage_waivers.txt``:
+
+.. code-block:: text
+
+   <file> <first line>[-<last line>] <reason>
+
+Exclusions are only for code that cannot be reached. Both ends of a range must hold a point, so
+a stale exclusion fails, and so does an exclusion of a point that a test reaches. The file is
+empty.
+
+No run of the whole list with this flow has been made yet, so there is no figure for it. One
+test alone (``make coverage COVERAGE=1 TESTS=bank_random16_seed11``) gave 86.8% of the 529 line
+points and 82.8% of the 946 branch points of the files its testbench builds, and hit 71 of 96
+cover points.
+
+The target fails when the list has not run with coverage, when a test that is not a known
+failure failed or wrote no file, when a shipped file with an always or initial block is built by
+no test, when the data holds no cover point, and on any figure or cover point that misses the
+requirement and is not listed as a known miss. A known failing test may end before it writes its
+file. Coverage only grows with more tests, so the figures without that file are a lower bound,
+which the summary line says.
+
+Known misses
+~~~~~~~~~~~~
+
+A known miss is listed in ``dv/known_issues.txt`` with the known failing tests, one line each,
+and ``make test`` passes over these lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - meaning
+   * - ``coverage:lines <floor>% <reason>``
+     - the line figure may be below 90%, but not below the floor
+   * - ``coverage:branches <floor>% <reason>``
+     - the same for branches
+   * - ``cover:<module>.<point> <reason>``
+     - a cover point that no test of the list hits (``cover:bt_pwr_shadow_cover.c_failed``)
+
+A listed miss is reported as ``KNOWN-MISS`` with its figure and reason and does not fail the
+target. A figure below its floor fails, so a listed miss cannot hide a further loss, and any
+miss that is not listed fails. A listed miss that is met is reported with the request to remove
+its line.
+
+Overhead
+~~~~~~~~
+
+Coverage makes the builds larger and slower. We built the same testbenches with and without it
+through ``make test`` (``JOBS`` of 1 or 2 on a shared machine, so the CPU seconds are the figure
+to compare):
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - build without coverage
+     - build with coverage
+     - test run without and with coverage
+   * - ``tb_maint``
+     - 51 CPU s
+     - 76 CPU s (+49%)
+     - ``maint_random_s5``, 0.4 s both
+   * - ``tb_migrate``
+     - 100 CPU s
+     - 123 CPU s (+23%)
+     - ``migrate_mixed``, 0.6 s both
+   * - ``tb_bank``, tests in line
+     - about 1,140 CPU s in the last CI run, not measured here
+     - 1,690 CPU s
+     - ``bank_random16_seed11``, 7 CPU s with coverage
+   * - ``tb_bank``, tests out of line
+     - not measured
+     - 496 CPU s
+     - ``bank_random16_seed11``, 7 CPU s with coverage
+
+Most of the first ``tb_bank`` figure is the one C++ file of the initial block that held every
+test, before the tests moved out of line.
+
+Testbench builds
+~~~~~~~~~~~~~~~~
+
+The bank and top-level testbenches used to run every test from one initial block, and Verilator
+copied every task and function into each of its call sites (13,002 copies in the top-level
+testbench, led by ``tick``, ``new_cmd`` and the APB ``access``). The bank testbench became one
+coroutine of 355,809 lines in a 23.5 MB file. Every task and the larger scoreboard functions of
+``dv/bank``, ``dv/top`` and ``dv/energy`` now carry ``/*verilator no_inline_task*/``, and each
+test is its own task behind one ``case`` in ``run_test``. Verilator 5.052 refuses such a task
+when it reads module variables (``IMPURE``), so each testbench file waives that warning with its
+reason. The logs of the 41 bank tests on ``tb_bank`` are byte for byte the same before and
+after, cycle counts included, and the 48 small top-level tests give the same results.
+
+The bank testbench also imports only named items from ``tb_bank_pkg`` and writes the memory
+model's controls with the package name, so a declaration in an included test file can no longer
+take the place of one of them silently (a flag of that name once stopped the model's write
+hold). Hiding one of the imported names is still not a build error. ``verilator -Wall``
+(VARHIDDEN) and slang report it, but ``make lint`` lints only the shipped build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - C++ before (largest file)
+     - C++ after (largest file)
+     - Verilator CPU s, before and after
+     - C++ compile CPU s, before and after
+   * - ``tb_bank`` (16 sets)
+     - 51.6 MB (23.6 MB)
+     - 22.5 MB (2.5 MB)
+     - 127 and 16
+     - 1,399 and about 385
+   * - ``tb_bank_sets64``, ``tb_bank_sets1024``, ``tb_bank_gated``
+     - 51.1 to 52.1 MB (23.7 MB)
+     - 21.9 to 22.9 MB (2.5 MB)
+     - 151 to 158 and 15 to 17
+     - not measured before, 370 to 382 after
+   * - ``tb_top``, ``dv/top/tb_small.f``
+     - 214.1 MB (6.1 MB)
+     - 133.3 MB (6.4 MB)
+     - 130 and 72
+     - about 1,860 and about 1,330
+   * - ``tb_top``, ``dv/top/tb.f``
+     - 210.5 MB (6.1 MB)
+     - 129.9 MB (6.5 MB)
+     - 133 and 69
+     - about 1,840, not measured after
+   * - ``tb_energy``
+     - 146.7 MB (8.3 MB)
+     - 127.7 MB (5.4 MB)
+     - 63 and 60
+     - not measured
+
+The figures come from ``make test`` builds on an 8-core machine at a load of 20 to 28, so they
+are inflated and vary by about 12% between runs. The "before" compile figures are one old build
+of ``tb_bank`` and the last CI run for ``tb_top``. On a quiet machine without the compiler cache
+``tb_bank`` took 13.9 CPU s in Verilator and 281.9 CPU s to compile.
+
+What is left is the design. About 123 MB of each top-level build is the C++ of the four banks,
+each its own parameterization (``BANK``), so Verilator shares no code between them. The largest
+files are a bank's pipeline (about 13.5 MB), its MRAM controller (about 8 MB) and the tag-shadow
+engine (about 6.4 MB). A control file that keeps ``bt_mramc``, ``bt_bank_pipe`` and
+``bt_pwr_shadow`` as separate classes took the small build to 105 MB of C++, but its compile was
+not measured and it is not used.
+
 Mutants
 -------
 
 ``dv/mutants.tsv`` lists deliberate one-line test bugs. They are never switched on in the
-product: ``make mutants`` applies each row to a copy of the tree under ``build/mutants`` and
-runs the row's test, which must fail. The lines were drawn with ``shuf`` by
-``scripts/mutants.py draw``, half on control logic and half on data, and each fault comes from
-the script's fixed operator list. A unit's rows were drawn when its own tests first passed, and
-later draws only add rows. A row leaves the table only if it does not build or its line is
-gone.
+product: ``make mutants``, which is part of ``make ci``, applies each row to a copy of the tree
+under ``build/mutants`` and checks that the row's test or proof catches it. The lines were drawn
+with ``shuf`` by ``scripts/mutants.py draw``, half on control logic and half on data, and each
+fault comes from the script's fixed operator list. A unit's rows were drawn when its own tests
+first passed, and later draws only add rows. A row leaves the table only if it does not build or
+its line is gone, and at most two rows may be waived, each with its reason in the table.
 
-The 31 rows are shared out as follows: bank 9, MRAM controller 3, ECC 3, ingress 3, AXI master
-2, registers 2, predictor 3, migration 2, power 2, maintenance 2. Every unit's rows are drawn
-(M01 to M33, without M17). One ingress row, M17 (a loop bound in a generate loop), did not build and left the
-table, and a later draw added the third ingress row. The migration rows (M28, M29) run against
-the engine's own testbench. Two bank rows were drawn for the migration wiring when its bank tests
-first passed. M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed
-by ``bank_random16_seed11``, which its row now names. M32 (the busy ways of a migration dropped
-from the P3 victim choice) survived ``bank_o2`` and every bank test of migration at first,
-because a fill that takes a busy way only makes the swap's commit cancel.
-``bank_migrate_fill_busy`` drives a store miss into a set whose only empty way of the core's SRAM
-mask is the partner of a swap in flight and checks that the swap commits. Its row names that
-test, which killed the row in a run on a mutated copy (the swap did not commit). The bank checker
-also asserts that no pass but the swap's own commit writes the tag of a way a swap holds
-(``a_busy_way_kept``) and that no miss reserves such a way for its fill
-(``a_busy_way_not_reserved``). The second assertion was added after that mutant run, and the
-row was not run against it. Two rows are
-waived, each with its reason in the table: an out-of-range loop iteration that reads an unknown
-value, and a fault on the early bank wake. When a row survived its first test, a directed test
-that reaches its line was written and named in the row (``bank_refetch`` and
-``top_ecc_errors``), or an existing test that reaches it was named (``place_ties`` for the
-read-only ratio test, which ``place_random_s1`` did not reach).
+The test column of a row says how it is caught:
 
-A survivor can also be proved equivalent to the design with eqy (``make equiv``, which runs
-``scripts/equiv.py``). The script applies the row to a copy of ``rtl/`` under ``build/equiv``
-with the same text replacement as ``make mutants``, and eqy compares the copy with the tree
-through the unit's flat-port wrapper in ``syn/eqy``. Only the wrapper ports are matched, so the
-whole state of both copies sits in one partition. The wrapper resets the unit in the first cycle
-and holds the outputs at zero in that cycle, and every input is free after it, ``rst_n``
-included. The abc ``pdr`` engine then proves that the outputs agree in every later cycle, with
-no depth bound. As usual in eqy, an output bit that is unknown in the tree's copy (a data flop
-without reset before its first write) is not compared. A failed, undecided or timed-out run
-fails the target. A row whose waiver begins with ``equivalent:`` has been proved this way, and
-``make mutants`` reports it as equivalent rather than waived, so it does not count toward the
-two waivers.
+.. list-table::
+   :header-rows: 1
 
-M31, the reset value of the flush flag in the maintenance sequencer, is proved equivalent by
-``make equiv`` in about two minutes. As a check that the set-up can fail, ``make equiv ROWS=M30`` (a row that
-``maint_random_s5`` kills) ends in a counterexample. The two waived rows are not proved.
+   * - test column
+     - run
+     - caught by
+   * - a test of ``dv/tests.txt``
+     - the testbench of that test is rebuilt in the copy and the test runs
+     - a failing test, including the testbench's cycle watchdog
+   * - ``formal:<proof>``
+     - the proof of ``dv/formal/proofs.tsv`` runs unchanged on the copy, within its limit
+     - a counterexample only
+   * - any, with a waiver that begins with ``equivalent:``
+     - the eqy proof of ``make equiv`` runs on the row instead of the test
+     - a passing proof (counted as proved equivalent)
+
+A build error, a missing line, the runner's wall-clock limit (900 s), a proof error, a proof
+time-out and an undecided equivalence proof are never a kill, and each fails the target. At the
+end ``make mutants`` prints how many rows were killed, proved equivalent, waived, survived and
+not built, and the rows whose line is gone, that timed out or that a proof did not decide.
+``make lint`` checks that every row still finds its text on its line, that its test is on the
+list or its proof exists and reads the row's file, and that an ``equivalent:`` row has an eqy
+configuration.
+
+Mutant builds
+~~~~~~~~~~~~~
+
+A row rebuilds only the testbench of its test, with the flags of ``make test`` (with coverage
+in ``make ci``), so every generated C++ file that the fault leaves unchanged comes from the
+compiler cache that the test build filled. The generated files are compared with those of the
+test build in ``build/test``, and the files that differ are compiled at -O0 instead of -O1.
+These are the only files a row compiles.
+
+Whether a file is unchanged depends on how Verilator splits its output. By default it inlines
+the modules of the design into the class that instantiates them and splits each class into
+files of about 20,000 statements. A fault edits only the expressions that read the mutated
+signal, and no numbering moves, so the other files stay byte for byte the same. We compared the
+generated C++ of the tree with that of a mutated copy (Verilator only, no C++ compile):
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench, row
+     - Verilator options
+     - files
+     - files changed
+     - MB changed of all
+   * - ``tb_maint``, M30
+     - as ``make test``
+     - 10
+     - 3
+     - 0.82 of 0.83
+   * - ``tb_top`` small, M15
+     - as ``make test COVERAGE=1``
+     - 141
+     - 1
+     - 4.4 of 147.6
+   * - ``tb_bank`` (tests in line), M09
+     - as ``make test``
+     - 63
+     - 1
+     - 1.7 of 51.2
+   * - ``tb_bank`` (tests in line), M09
+     - ``--output-split 3000 --output-split-cfuncs 1000``
+     - 160
+     - 1
+     - 0.17 of 50.7
+   * - ``tb_bank`` (tests in line), M09
+     - ``-fno-inline``
+     - 308
+     - 1
+     - 0.25 of 47.2
+
+In ``tb_maint`` the whole design is inlined into the root class, so a fault there recompiles
+all of it, which is small. In ``tb_bank`` the fault in ``bt_mshr`` changes one file. Finer
+splitting or no inlining would cut that file to a tenth, but adds hundreds of files that each
+read the 0.37 MB header of the testbench class in every test build, so ``make test`` keeps the
+default.
+
+Each row names the test it runs, which killed it in a run on a mutated copy. Five of the seven
+rows at the top run ``top_random_small_s21`` on the small configuration, and M20 and M21 run
+``top_regs`` and ``top_ecc_errors`` on the full one. We have not run every row against every
+shorter test, so a shorter test that also kills a row may exist.
+
+We measured one row of each kind with ``make mutants ROWS=<id> COVERAGE=1 JOBS=2`` (``JOBS=1``
+for M30) after ``make test COVERAGE=1`` had built the same testbench, on a machine shared with
+several other builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - testbench
+     - mutant build
+     - C++ files from the cache
+     - outcome
+   * - M09 (bank)
+     - ``tb_bank``, tests in line
+     - 152 CPU s, of which Verilator 140 CPU s (the test build took 1,690 CPU s)
+     - 79 of 80, the changed file is 1.7 of 54.0 MB
+     - killed by ``bank_random16_seed11`` in 1 s
+   * - M09 (bank)
+     - ``tb_bank``, tests out of line
+     - 28 CPU s, of which Verilator 16 CPU s (the test build took 496 CPU s)
+     - 80 of 81, the changed file is 1.7 of 25.1 MB
+     - killed by ``bank_random16_seed11`` in 1 s
+   * - M30 (unit)
+     - ``tb_maint``
+     - 3 CPU s, and 16 CPU s in an earlier trial of the row that compiled its three changed
+       files (the test build took 76 CPU s)
+     - 20 of 20, because the trial had put the three changed files there
+     - killed by ``maint_random_s5`` in 0.2 s
+   * - M15 (top)
+     - ``tb_top``, small
+     - Verilator only, 83 CPU s (the C++ compile was not run)
+     - 140 of 141 unchanged, the changed file is 4.4 of 147.6 MB
+     - not run
+   * - M31
+     - eqy
+     - 146 s of process time
+     - none
+     - proved equivalent
+
+A row's build is now mostly the Verilator run itself, which the cache cannot save. The
+``formal:<proof>`` path was tried with a table of two trial faults on ``bt_rr_arbiter`` against
+``formal:rr_arbiter`` (not rows of the table), and both ended in a counterexample within 3 s.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+We went through ``git log -p dv/mutants.tsv`` and compared every row of today's table with its
+first version. Every row faults the same statement with the same operator as when it was
+drawn, so no row has been redrawn. The changes were these:
+
+* Line numbers followed edits of their files, and rows followed their statement when a file
+  was split: M05 and M06 (``bt_mramc.sv`` to ``bt_mramc_read.sv``), M12 (``bt_bank_atomic.sv``
+  to ``rtl/maint/bt_maint_atomic.sv``), M23 (``bt_pwr_shadow.sv`` to
+  ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
+  some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
+  back.
+* The test of a row was changed to one that reaches its line and kills it: M08 and M36
+  (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
+  (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
+  ``bank_random16_seed11``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
+* Waivers were added to M14 (the out-of-range loop iteration), M16 (the early bank wake, whose
+  reason was rewritten when bank clock gating was built and again when the scrub interval moved
+  to the ungated clock) and M31 (proved equivalent).
+* Later draws added M22 to M42.
+
+Two rows left the table:
+
+* M32 (``way_held | way_busy`` to ``way_held``, the busy ways of a migration dropped from the P3
+  victim choice) survived ``bank_o2`` and every bank test of migration, because a fill that
+  takes a busy way only makes the swap's commit cancel. It was taken out of the table and listed
+  as a known issue, which the table's rule does not allow. It came back, on the same statement,
+  with ``bank_migrate_fill_busy``, which drives a store miss into a set whose only empty way of
+  the core's SRAM mask is the partner of a swap in flight and checks that the swap commits. The
+  bank checker also asserts that no pass but the swap's own commit writes the tag of a way a
+  swap holds (``a_busy_way_kept``) and that no miss reserves such a way for its fill
+  (``a_busy_way_not_reserved``). The second assertion was added after the mutant run
+  that killed the row, and the row has not been run against it.
+* M17 (``bank < NUM_BANKS`` to ``bank <= NUM_BANKS`` on the header of the ``g_msg_bank`` loop
+  of ``rtl/ingress/bt_ingress.sv``) left the table in the commit that added the bank refetch
+  test, with no reason in the table or the commit. We applied the same fault to the same loop
+  header of today's file (line 370) in a copy. Verilator lint of ``bt_l2`` and the Verilator
+  run of the top-level testbench build (``dv/top/tb_small.f``) both stop with
+  ``Can't find definition of 'port_if[4]'``, because the extra iteration selects a fifth bank
+  port that does not exist. The row does not build, which is its reason to stay out.
+
+M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed by
+``bank_random16_seed11``, which its row names.
+
+Equivalent and waived rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/equiv.py`` applies a row to a copy of ``rtl/`` with the same text replacement as
+``make mutants``, and eqy compares the copy with the tree through the unit's flat-port wrapper
+in ``syn/eqy``. Only the wrapper ports are matched, so the whole state of both copies sits in
+one partition. The wrapper resets the unit in the first cycle and holds the outputs at zero in
+that cycle, and every input is free after it, ``rst_n`` included. The abc ``pdr`` engine then
+proves that the outputs agree in every later cycle, with no depth bound. As usual in eqy, an
+output bit that is unknown in the tree's copy (a data flop without reset before its first
+write) is not compared. ``make mutants`` runs this proof for every row whose waiver begins with
+``equivalent:``, and ``make equiv ROWS=<id>`` runs it for any row. As a check that the set-up can
+fail, ``make equiv ROWS=M30`` (a row that ``maint_random_s5`` kills) ends in a counterexample.
+
+M31, the reset value of the flush flag in the maintenance sequencer, is proved equivalent.
+Run as ``make mutants`` runs it (``scripts/mutants.py run`` on the row), the proof passed in
+502 s of wall-clock time and 146 s of process time, on a machine shared with several other
+builds.
+
+Two rows are waived and not proved: M14, an out-of-range loop iteration, and M16, a fault on the
+early bank wake.
 
 M14 reads ``evict_valid[8]`` and ``evict_line[8]``, past the end of their arrays. eqy makes an
 unknown value in the mutated copy a free input in every cycle. With the full configuration

@@ -107,9 +107,15 @@ variant pipeline_migration_scrub pipeline \
 variant pipeline_back_invalidation pipeline \
   '  QUEUE_SLOTS: 1; ' '  QUEUE_SLOTS: 2; ' \
   '  MIGRATION: true; ' '  MIGRATION: false;' \
-  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  ' \
+  '  DIRTY_ANSWERS: true; ' '  DIRTY_ANSWERS: false;'
 variant pipeline_migration_back_invalidation pipeline \
   '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
+variant pipeline_scrub_back_invalidation pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  MIGRATION: true; ' '  MIGRATION: false;' \
+  '  SCRUB: false; ' '  SCRUB: true;  ' \
   '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  '
 
 # REVIEW FINDINGS WITHOUT THEIR FIXES
@@ -151,6 +157,13 @@ mutant mram_hit_without_hazard pipeline \
 mutant demotion_state_from_buffer pipeline \
   '  ways[1].exclusive := exclusive[v].valid;' \
   '  ways[1].exclusive := false;'
+mutant scrub_over_back_invalidation pipeline \
+  '  REQUESTERS: 2;' '  REQUESTERS: 1;' \
+  '  MIGRATION: true; ' '  MIGRATION: false;' \
+  '  SCRUB: false; ' '  SCRUB: true;  ' \
+  '  BACK_INVALIDATION: false; ' '  BACK_INVALIDATION: true;  ' \
+  '        mshr.superseded := true;' \
+  '        mshr.superseded := false;'
 
 # DELIBERATE MIGRATION FAULTS
 mutant victim_in_busy_way pipeline \

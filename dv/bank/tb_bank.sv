@@ -5,8 +5,27 @@ module tb_bank #(
     parameter bit GATED = 0  // the bank clock runs through a clock gate
 );
   import bt_pkg::*;
-  import tb_bank_pkg::*;
 
+  // A wildcard import gives way silently to a declaration of the same name in an included test
+  // file, so the package's helpers are imported by name and the memory model's controls and
+  // counters always carry the package prefix.
+  import tb_bank_pkg::line_t;
+  import tb_bank_pkg::data_t;
+  import tb_bank_pkg::cycle;
+  import tb_bank_pkg::fail;
+  import tb_bank_pkg::trace;
+  import tb_bank_pkg::rng_seed;
+  import tb_bank_pkg::rng;
+  import tb_bank_pkg::below;
+  import tb_bank_pkg::chance;
+  import tb_bank_pkg::initial_line;
+  import tb_bank_pkg::memory_line;
+
+  // An out-of-line task that uses module variables is reported as IMPURE, because Verilator does
+  // not order other logic around the task's writes. The tests drive the bank's inputs from the
+  // initial block between clock edges, and the functions called by the clocked monitor and
+  // driver change testbench state only, so the warning is waived here and in the included files.
+  /* verilator lint_off IMPURE */
 
   localparam int SET_W = $clog2(SETS);
   localparam int MAX_IDS = 1 << REQ_ID_W;
@@ -232,10 +251,12 @@ module tb_bank #(
   int unsigned     place_stalls = 0;
   int unsigned     p0_passes = 0;
   place_event_t    place_log[$];
+  logic            [SIG_INDEX_W-1:0] first_sig[line_t];  // signature of a line's first request
   int unsigned     messages_to[NUM_CORES];
 
   // GOLDEN LINE VALUES
   function automatic data_t golden_line(input line_t line);
+    /*verilator no_inline_task*/
     if (golden.exists(line)) return golden[line];
     return initial_line(line);
   endfunction
@@ -254,6 +275,7 @@ module tb_bank #(
   endfunction
 
   function automatic string line_diff(input data_t expected, input data_t seen);
+    /*verilator no_inline_task*/
     for (int word = 0; word < WORDS_PER_LINE; word++)
       if (expected[word*64+:64] != seen[word*64+:64])
         return $sformatf("word %0d expected %h seen %h", word, expected[word*64+:64],
@@ -263,6 +285,7 @@ module tb_bank #(
 
   function automatic void check_data(input int core, input line_t line, input data_t seen,
                                      input string what);
+    /*verilator no_inline_task*/
     data_t expected = golden_line(line);
     if (poison_expected.exists(line)) return;
     if (seen !== expected)
@@ -274,6 +297,7 @@ module tb_bank #(
   // the snoop and store paths, so checking at each change covers every cycle.
   function automatic void install(input int core, input line_t line, input l1_state_e state,
                                   input data_t data);
+    /*verilator no_inline_task*/
     key_t k = key(core, line);
     for (int other = 0; other < NUM_CORES; other++) begin
       l1_state_e held;
@@ -292,6 +316,7 @@ module tb_bank #(
   endfunction
 
   function automatic void drop(input int core, input line_t line);
+    /*verilator no_inline_task*/
     key_t k = key(core, line);
     if (l1_state.exists(k)) begin
       l1_state.delete(k);
@@ -301,6 +326,7 @@ module tb_bank #(
   endfunction
 
   function automatic void store_word(input int core, input op_t op);
+    /*verilator no_inline_task*/
     key_t k = key(core, op.line);
     if (!(l1_state.exists(k) && (l1_state[k] == ST_E || l1_state[k] == ST_M)))
       fail($sformatf("core %0d stores line %h without E or M", core, op.line));
@@ -315,6 +341,7 @@ module tb_bank #(
   function automatic logic [63:0] atomic_result(input amo_op_e amo, input logic size64,
                                                 input logic [63:0] old, input logic [63:0] operand,
                                                 input logic [63:0] swap);
+    /*verilator no_inline_task*/
     logic [63:0] result;
     if (size64) begin
       case (amo)
@@ -358,6 +385,7 @@ module tb_bank #(
 
   // OPERATION START
   function automatic int unsigned allocate_id(input int core);
+    /*verilator no_inline_task*/
     for (int tries = 0; tries < MAX_IDS; tries++) begin
       int unsigned id = next_id[core];
       next_id[core] = (next_id[core] + 1) % MAX_IDS;
@@ -369,12 +397,14 @@ module tb_bank #(
   endfunction
 
   function automatic bit other_core_busy(input int core, input line_t line);
+    /*verilator no_inline_task*/
     for (int other = 0; other < NUM_CORES; other++)
       if (other != core && pending.exists(key(other, line))) return 1;
     return 0;
   endfunction
 
   function automatic void issue(input int core, input op_t op, input req_op_e opcode);
+    /*verilator no_inline_task*/
     bank_req_t req;
     request_t record;
     int unsigned id = allocate_id(core);
@@ -385,6 +415,7 @@ module tb_bank #(
     req.id = REQ_ID_W'(id);
     req.addr = {op.line, 6'b0};
     req.pc = PC_W'(rng());
+    if (!first_sig.exists(op.line)) first_sig[op.line] = {req.core, req.pc[7:0] ^ {4'b0, req.pc[11:8]}};
     if (opcode == REQ_WRITE_BACK) req.data = wb_buffer[k];
     if (opcode == REQ_ATOMIC) begin
       req.addr[5:0] = 6'(op.offset);
@@ -410,6 +441,7 @@ module tb_bank #(
   endfunction
 
   function automatic void try_start(input int core);
+    /*verilator no_inline_task*/
     op_t op;
     key_t k;
     l1_state_e state;
@@ -460,6 +492,7 @@ module tb_bank #(
 
   // RESPONSES
   function automatic void handle_response(input int core, input core_msg_t msg);
+    /*verilator no_inline_task*/
     int index = core * MAX_IDS + int'(msg.id);
     request_t record;
     op_t op;
@@ -564,6 +597,7 @@ module tb_bank #(
 
   // SNOOPS
   function automatic void handle_snoop(input int core, input core_msg_t msg);
+    /*verilator no_inline_task*/
     line_t line = msg.line_addr;
     key_t k = key(core, line);
     snoop_answer_t answer;
@@ -607,7 +641,7 @@ module tb_bank #(
                          events.write_hit_mram, events.demand_miss, events.write_back,
                          events.mem_write, events.snoop_sent != '0, events.back_invalidation,
                          events.mram_writes != '0, events.migration, events.bypass,
-                         events.ecc_corrected, events.ecc_uncorrectable, events.tag_read,
+                         events.ecc_corrected != '0, events.ecc_uncorrectable != '0, events.tag_read,
                          events.tag_write};
 
   // MONITOR
@@ -767,6 +801,7 @@ module tb_bank #(
 
   // TEST HELPERS
   task automatic tick(input int count = 1);
+    /*verilator no_inline_task*/
     repeat (count) begin
       @(posedge clk);
       #1;
@@ -774,6 +809,7 @@ module tb_bank #(
   endtask
 
   function automatic op_t new_op(input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     op_t op;
     op.kind = kind;
     op.line = line;
@@ -790,11 +826,13 @@ module tb_bank #(
   endfunction
 
   task automatic push(input int core, input op_t op);
+    /*verilator no_inline_task*/
     op_queue[core].push_back(op);
     ops_pushed[core]++;
   endtask
 
   task automatic push_kind(input int core, input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     push(core, new_op(kind, line));
   endtask
 
@@ -805,6 +843,7 @@ module tb_bank #(
   endfunction
 
   task automatic wait_core(input int core);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (!core_idle(core)) begin
       if (cycle - start > 64'(request_timeout))
@@ -814,16 +853,19 @@ module tb_bank #(
   endtask
 
   task automatic wait_all();
+    /*verilator no_inline_task*/
     for (int core = 0; core < NUM_CORES; core++) wait_core(core);
     while (outstanding.size() != 0) tick();
   endtask
 
   task automatic do_op(input int core, input op_kind_e kind, input line_t line);
+    /*verilator no_inline_task*/
     push_kind(core, kind, line);
     wait_core(core);
   endtask
 
   task automatic evict_all();
+    /*verilator no_inline_task*/
     for (int core = 0; core < NUM_CORES; core++) begin
       line_t held[$];
       foreach (l1_state[k]) if (int'(k[CORE_W+LINE_ADDR_W-1-:CORE_W]) == core) held.push_back(k[LINE_ADDR_W-1:0]);
@@ -833,6 +875,7 @@ module tb_bank #(
   endtask
 
   function automatic void clear_models();
+    /*verilator no_inline_task*/
     l1_state.delete();
     l1_data.delete();
     wb_buffer.delete();
@@ -855,6 +898,7 @@ module tb_bank #(
   endfunction
 
   task automatic start_bank();
+    /*verilator no_inline_task*/
     rst_n = 0;
     clear_models();
     tick(5);
@@ -865,6 +909,7 @@ module tb_bank #(
 
   // Every line read back by one core after the traffic, so stale L2 or memory data shows.
   task automatic read_back(input line_t lines[$]);
+    /*verilator no_inline_task*/
     foreach (lines[i]) push_kind(i % NUM_CORES, OP_LOAD, lines[i]);
     wait_all();
   endtask
@@ -875,6 +920,7 @@ module tb_bank #(
   int unsigned clean_percent = 4;
 
   function automatic op_t random_op(input int core, input line_t footprint[$]);
+    /*verilator no_inline_task*/
     op_t op;
     line_t line = footprint[below(footprint.size())];
     int unsigned roll = below(100);
@@ -902,6 +948,7 @@ module tb_bank #(
 
   task automatic random_traffic(input int unsigned operations, input line_t footprint[$],
                                 input int unsigned rate);
+    /*verilator no_inline_task*/
     int unsigned issued = 0;
     while (issued < operations) begin
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -916,6 +963,7 @@ module tb_bank #(
 
   function automatic void footprint_of(input int unsigned sets[$], input int unsigned tags,
                                        output line_t lines[$]);
+    /*verilator no_inline_task*/
     lines.delete();
     foreach (sets[i]) for (int unsigned tag = 1; tag <= tags; tag++)
       lines.push_back(make_line(sets[i], tag * 7 + 3));
@@ -938,19 +986,25 @@ module tb_bank #(
   localparam int EV_BYPASS = 11;
 
   function automatic void print_summary(input string name);
+    /*verilator no_inline_task*/
     $display("%s: %0d requests, %0d responses, %0d snoops (%0d answered from a write-back buffer)",
              name, requests_sent, responses, snoops, buffer_answers);
     $display("%s: memory reads %0d, memory writes %0d, read hits SRAM %0d MRAM %0d, misses %0d, back-invalidations %0d, migrations %0d, bypasses %0d",
-             name, total_reads, total_writes, event_count[15], event_count[14], event_count[11],
-             event_count[7], event_count[5], event_count[4]);
+             name, tb_bank_pkg::total_reads, tb_bank_pkg::total_writes, event_count[15],
+             event_count[14], event_count[11], event_count[7], event_count[5], event_count[4]);
   endfunction
 
   // DIRECTED TESTS
+  // A test file adds its include here and one line to the case in run_test. Each test, and each
+  // task or larger function it calls, carries /*verilator no_inline_task*/, because Verilator
+  // otherwise inlines a task at every call and builds every test into one coroutine.
   `include "tb_bank_tests.svh"
   `include "tb_bank_power.svh"
   `include "tb_bank_migrate.svh"
   `include "tb_bank_scrub.svh"
+  `include "tb_bank_races.svh"
   `include "tb_bank_cover.svh"
+  `include "tb_bank_bounds.svh"
   `include "tb_bank_p5.svh"
 
   // MAIN
@@ -968,10 +1022,10 @@ module tb_bank #(
     rng_seed(seed);
     void'($value$plusargs("msg_ready=%d", msg_ready_percent));
     void'($value$plusargs("capacity=%d", capacity));
-    if ($value$plusargs("trace_line=%h", trace_line)) trace_on = 1;
+    if ($value$plusargs("trace_line=%h", tb_bank_pkg::trace_line)) tb_bank_pkg::trace_on = 1;
     if ($test$plusargs("trace_all")) begin
-      trace_on = 1;
-      trace_all = 1;
+      tb_bank_pkg::trace_on = 1;
+      tb_bank_pkg::trace_all = 1;
     end
     void'($value$plusargs("atomic_percent=%d", atomic_percent));
     gate_on = 1'b0;

@@ -3,19 +3,21 @@
 // response, and the lines are read back at the end.
 
   task automatic restore_memory();
-    fill_latency_min = 20;
-    fill_latency_max = 60;
-    done_latency_min = 4;
-    done_latency_max = 40;
-    rd_ready_percent = 80;
-    wr_ready_percent = 80;
+    /*verilator no_inline_task*/
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
+    tb_bank_pkg::done_latency_min = 4;
+    tb_bank_pkg::done_latency_max = 40;
+    tb_bank_pkg::rd_ready_percent = 80;
+    tb_bank_pkg::wr_ready_percent = 80;
   endtask
 
   // Sixteen loads of new lines in different sets against fills of 300 cycles.
   task automatic cover_mshr_full(ref line_t every[$]);
-    int unsigned reads_before = total_reads;
-    fill_latency_min = 300;
-    fill_latency_max = 400;
+    /*verilator no_inline_task*/
+    int unsigned reads_before = tb_bank_pkg::total_reads;
+    tb_bank_pkg::fill_latency_min = 300;
+    tb_bank_pkg::fill_latency_max = 400;
     for (int core = 0; core < NUM_CORES; core++)
       for (int i = 0; i < 4; i++) begin
         line_t line = make_line(4 * core + i, 1100 + i);
@@ -24,17 +26,19 @@
       end
     wait_all();
     restore_memory();
-    expect_that(total_reads - reads_before == 16, $sformatf(
-                "cover_mshr_full: %0d memory reads for 16 new lines", total_reads - reads_before));
+    expect_that(tb_bank_pkg::total_reads - reads_before == 16, $sformatf(
+                "cover_mshr_full: %0d memory reads for 16 new lines",
+                tb_bank_pkg::total_reads - reads_before));
   endtask
 
   // Core 0 stores four new lines, and the other cores store the same lines while the fills are
   // out, so twelve requests wait in replay behind the MSHRs.
   task automatic cover_replay_full(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned responses_before = responses;
     line_t lines[4];
-    fill_latency_min = 300;
-    fill_latency_max = 400;
+    tb_bank_pkg::fill_latency_min = 300;
+    tb_bank_pkg::fill_latency_max = 400;
     foreach (lines[i]) begin
       lines[i] = make_line(2 + 4 * i, 1200);
       every.push_back(lines[i]);
@@ -53,6 +57,7 @@
   // memory takes no write, and once it does, every write response is held back for 800 cycles.
   // A request leaves one eviction entry spare, so cleans by set/way of set 15 take the last one.
   task automatic cover_evictions(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned writes_before;
     int unsigned last_set = SETS < 16 ? SETS - 1 : 15;
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = 12'b0000_0000_0011;
@@ -67,10 +72,10 @@
       end
     wait_all();
 
-    writes_before = total_writes;
-    wr_ready_percent = 0;
-    done_latency_min = 800;
-    done_latency_max = 900;
+    writes_before = tb_bank_pkg::total_writes;
+    tb_bank_pkg::wr_ready_percent = 0;
+    tb_bank_pkg::done_latency_min = 800;
+    tb_bank_pkg::done_latency_max = 900;
     for (int unsigned set = 0; set < last_set; set++)
       for (int tag = 3; tag <= 4; tag++) begin
         line_t line = make_line(set, 1300 + tag);
@@ -87,20 +92,21 @@
       end
       begin
         tick(200);
-        wr_ready_percent = 100;
+        tb_bank_pkg::wr_ready_percent = 100;
       end
     join
     wait_all();
     restore_memory();
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
-    expect_that(total_writes - writes_before >= 2 * last_set, $sformatf(
+    expect_that(tb_bank_pkg::total_writes - writes_before >= 2 * last_set, $sformatf(
                 "cover_evictions: %0d memory writes for %0d dirty victims",
-                total_writes - writes_before, 2 * last_set));
+                tb_bank_pkg::total_writes - writes_before, 2 * last_set));
   endtask
 
   // Eight lines of one filter set are each held by a core, and four new lines of the set are
   // read while no core answers a snoop, so four back-invalidations wait at once.
   task automatic cover_backinv_full(ref line_t every[$]);
+    /*verilator no_inline_task*/
     int unsigned snoops_before;
     int unsigned filter_sets = SETS / SF_SETS_DIVISOR;
     evict_all();
@@ -131,6 +137,7 @@
   // the fill is out. A prefetch of a new line and of a resident line follow. With every MRAM way
   // masked, reads fill SRAM.
   task automatic cover_merges(ref line_t every[$]);
+    /*verilator no_inline_task*/
     for (int sram = 0; sram < 2; sram++) begin
       line_t line = make_line(7, 1500 + sram);
       line_t fresh = make_line(11, 1510 + sram);
@@ -138,8 +145,8 @@
       if (sram) foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '0;
       every.push_back(line);
       every.push_back(fresh);
-      fill_latency_min = 300;
-      fill_latency_max = 400;
+      tb_bank_pkg::fill_latency_min = 300;
+      tb_bank_pkg::fill_latency_max = 400;
       reads_before = memory_reads(line);
       push_kind(0, OP_LOAD, line);
       tick(30);
@@ -168,11 +175,13 @@
   // while cores still hold it. SRAM is masked for the atomic and the WriteBack, so both fill
   // MRAM, and MRAM is masked for the CleanUnique, so it fills SRAM.
   task automatic one_way(input bit mram);
+    /*verilator no_inline_task*/
     foreach (cfg.sram_way_mask[core]) cfg.sram_way_mask[core] = mram ? 4'b0000 : 4'b0001;
     foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = mram ? 12'b0000_0000_0001 : '0;
   endtask
 
   task automatic cover_one_way(ref line_t every[$]);
+    /*verilator no_inline_task*/
     line_t x, y, z;
     op_t op;
     int unsigned responses_before;
@@ -217,6 +226,7 @@
   endtask
 
   task automatic test_cover();
+    /*verilator no_inline_task*/
     line_t every[$];
     send_percent = 100;
     cover_mshr_full(every);

@@ -56,6 +56,7 @@
   end
 
   task automatic wait_migrate_idle();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     tick();
     while (!dut.u_pipe.u_migrate.mig_if.idle) begin
@@ -68,6 +69,7 @@
 
   // Queued MRAM writes finish some time after the write-back that queued them is answered.
   task automatic wait_failures_used(input int unsigned set, input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (bt_mram_inject_pkg::fail_writes[mram_macro(set)] != 0) begin
       if (cycle - start > 5000) fail($sformatf("%s: the injected verify failures were not used", what));
@@ -76,6 +78,7 @@
   endtask
 
   task automatic wait_migrate_busy(input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (dut.u_pipe.u_migrate.mig_if.idle) begin
       if (cycle - start > 2000) fail($sformatf("%s: no migration started", what));
@@ -85,6 +88,7 @@
 
   // One write hit: the core reads the line, writes a word and writes it back.
   task automatic write_round(input int core, input line_t line);
+    /*verilator no_inline_task*/
     do_op(core, OP_LOAD, line);
     do_op(core, OP_STORE, line);
     do_op(core, OP_EVICT, line);
@@ -93,6 +97,7 @@
   // Lines written by a core and written back, so they sit dirty and reused in SRAM.
   task automatic fill_sram(input int core, input int unsigned set, input int unsigned first,
                            output line_t lines[$]);
+    /*verilator no_inline_task*/
     lines.delete();
     for (int i = 0; i < SRAM_WAYS; i++) begin
       lines.push_back(make_line(set, first + i));
@@ -102,12 +107,12 @@
   endtask
 
   function automatic int unsigned writes_one(input line_t line);
-    return writes_of.exists(line) ? writes_of[line] : 0;
+    return tb_bank_pkg::writes_of.exists(line) ? tb_bank_pkg::writes_of[line] : 0;
   endfunction
 
   function automatic int unsigned writes_to(input line_t lines[$]);
     int unsigned total = 0;
-    foreach (lines[i]) if (writes_of.exists(lines[i])) total += writes_of[lines[i]];
+    foreach (lines[i]) total += writes_one(lines[i]);
     return total;
   endfunction
 
@@ -116,6 +121,7 @@
   // SRAM partner. Afterwards the hot line is read from SRAM and exactly one of the partners from
   // MRAM, and more writes of the line in SRAM migrate nothing.
   task automatic test_migrate_swap();
+    /*verilator no_inline_task*/
     send_percent = 100;
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 3 + 4 * round;
@@ -168,6 +174,7 @@
   // cycles and the demotion is given up: a dirty line goes to memory, a clean one is dropped.
   task automatic demote_and_check(input int unsigned set, input line_t live[$], input bit give_up,
                                   input bit dirty, input string what);
+    /*verilator no_inline_task*/
     line_t newcomer = make_line(set, 2400 + set);
     int unsigned writes_before = writes_to(live);
     int unsigned line_writes[line_t];
@@ -216,6 +223,7 @@
   endtask
 
   task automatic test_migrate_demote();
+    /*verilator no_inline_task*/
     line_t live[$];
     send_percent = 100;
     fill_sram(1, 5, 2300, live);
@@ -243,15 +251,20 @@
   // commit must write its state from the snoop filter (M, one exclusive holder), which the bank
   // checker asserts. A read of every line by a third core then snoops the holder.
   task automatic test_migrate_demote_read();
+    /*verilator no_inline_task*/
     int unsigned set = 11;
     line_t live[$];
     line_t newcomer = make_line(set, 2460);
+    int reads_from;
+    int read_events = 0;
+    int expected_sigs[int];
     send_percent = 100;
     fill_sram(1, set, 2440, live);
     give_up_armed = 1;
     do_op(2, OP_STORE, newcomer);
     wait_migrate_busy("migrate_demote_read");
     mark_events();
+    reads_from = place_log.size();
     foreach (live[i]) do_op(3, OP_LOAD, live[i]);
     $display("migrate_demote_read: %0d SRAM hits, %0d MRAM hits, %0d misses while the line is in its buffer",
              events_since(EV_READ_HIT_SRAM), events_since(EV_READ_HIT_MRAM),
@@ -265,6 +278,35 @@
     foreach (live[i])
       expect_that(state_of(3, live[i]) == ST_E,
                   $sformatf("migrate_demote_read: core 3 did not get %h in E", live[i]));
+
+    // each read trains the signature of the line's fill as a read hit in SRAM, the demoted one too
+    tick(50);
+    foreach (live[i]) expected_sigs[int'(first_sig[live[i]])]++;
+    for (int i = reads_from; i < place_log.size(); i++) begin
+      int signature;
+      if (place_log[i].eviction || place_log[i].is_write) continue;
+      signature = int'(place_log[i].sig_index);
+      read_events++;
+      expect_that(place_log[i].reuse == REUSE_SHORT, $sformatf(
+                  "migrate_demote_read: read event of signature %0d trains with reuse %0d, not as an SRAM hit",
+                  signature,
+                  place_log[i].reuse
+                  ));
+      if (expected_sigs.exists(signature) && expected_sigs[signature] > 0)
+        expected_sigs[signature]--;
+      else
+        expect_that(0, $sformatf(
+                    "migrate_demote_read: read event for signature %0d, which no live line holds",
+                    signature
+                    ));
+    end
+    $display("migrate_demote_read: %0d read training events for %0d reads", read_events,
+             live.size());
+    expect_that(read_events == live.size(), $sformatf(
+                "migrate_demote_read: %0d read training events for %0d reads, the buffer read trains nothing",
+                read_events,
+                live.size()
+                ));
     give_up_armed = 0;
     cfg.wq_threshold = 5'd12;
     wait_migrate_idle();
@@ -280,6 +322,7 @@
   // filter pressure on the set, meet a swap in flight. The requests wait, the filter skips the
   // lines in migration, and every core sees the latest data.
   task automatic test_migrate_snoop();
+    /*verilator no_inline_task*/
     int unsigned set = 4;
     line_t hot;
     line_t cold[$];
@@ -347,6 +390,7 @@
   // forwarded from the queue, once for a line not in migration and once for the write that
   // starts its swap, whose read step then forwards the retried write.
   task automatic test_migrate_verify();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 2 + 4 * round;
       line_t x = make_line(set, 2700 + round);
@@ -387,6 +431,7 @@
   // while the core rewrites the line. The way retires, and clean-invalidates of the line and
   // its partners then find the newest data in memory.
   task automatic test_migrate_retire();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t hot = make_line(set, 2800);
     line_t cold[$];
@@ -428,6 +473,7 @@
   // None is accepted before the migration ends, and afterwards memory holds the latest data
   // of every dirty line of the set.
   task automatic test_migrate_setway();
+    /*verilator no_inline_task*/
     int unsigned set = 10;
     line_t hot = make_line(set, 2900);
     line_t lines[$];
@@ -462,6 +508,7 @@
   // PAIR DRAIN AGAINST A SWAP
   // A swap whose partner is in pair 0 keeps the pair busy, so the drain steps of the set wait.
   task automatic pair_drain_during_swap();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     line_t hot = make_line(set, 1820);
     line_t cold[$];
@@ -507,6 +554,7 @@
   // of another core in the set while the swap is in flight must fill elsewhere, and the swap
   // must commit.
   task automatic test_migrate_fill_busy();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 2; round++) begin
       int unsigned set = 7 + 4 * round;
       line_t hot = make_line(set, 3000 + round);
@@ -567,6 +615,7 @@
   // only one that victim choice could take. An eighth load miss of the filter set must then
   // wait, and must not back-invalidate C while the swap is in flight.
   task automatic test_migrate_backinv();
+    /*verilator no_inline_task*/
     int unsigned set = 1;
     line_t hot = make_line(set, 3100);
     line_t partner = make_line(set, 3101);
@@ -602,8 +651,8 @@
     expect_that(!dut.u_pipe.u_migrate.mig_if.idle,
                 "migrate_backinv: the swap ended before the misses");
 
-    fill_latency_min = 250;
-    fill_latency_max = 300;
+    tb_bank_pkg::fill_latency_min = 250;
+    tb_bank_pkg::fill_latency_max = 300;
     for (int i = 0; i < SF_WAYS - 1; i++) begin
       misses.push_back(make_line(set + 4 * (i % 4), 3110 + i));
       push_kind(i % NUM_CORES, OP_LOAD, misses[i]);
@@ -629,8 +678,8 @@
     wait_migrate_idle();
     expect_that(event_count[15-EV_MIGRATION] == 1, "migrate_backinv: the swap did not commit");
     expect_that(watch_snoops == 0, "migrate_backinv: the partner was snooped during the swap");
-    fill_latency_min = 20;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
     cfg.sram_way_mask[0] = '1;
     every = misses;
     every.push_back(hot);

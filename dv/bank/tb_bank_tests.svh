@@ -1,11 +1,13 @@
 // Directed and random tests of tb_bank, included inside the module.
 
   task automatic expect_that(input bit condition, input string message);
+    /*verilator no_inline_task*/
     if (!condition) fail(message);
   endtask
 
   // SMOKE
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     line_t x = make_line(2, 11);
     line_t y = make_line(2, 12);
     send_percent = 100;
@@ -50,11 +52,12 @@
 
   // O1: WRITE RESPONSE AGAINST A READ OF THE SAME LINE
   task automatic test_o1_write();
+    /*verilator no_inline_task*/
     int unsigned set = 3;
     bit covered[int];
     send_percent = 100;
-    done_latency_min = 2;
-    done_latency_max = 8;
+    tb_bank_pkg::done_latency_min = 2;
+    tb_bank_pkg::done_latency_max = 8;
     for (int offset = -6; offset <= 6; offset++) begin
       line_t x = make_line(set, 100 + offset + 6);
       longint unsigned release_at;
@@ -62,12 +65,12 @@
       int achieved;
 
       do_op(0, OP_STORE, x);
-      hold_line = x;
-      hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
-      hold_armed = 1;
+      tb_bank_pkg::hold_line = x;
+      tb_bank_pkg::hold_release = 64'hFFFF_FFFF_FFFF_FFFF;
+      tb_bank_pkg::hold_armed = 1;
       push_kind(0, OP_EVICT, x);
-      while (!hold_active && !core_idle(0)) tick();
-      while (!hold_active) begin
+      while (!tb_bank_pkg::hold_active && !core_idle(0)) tick();
+      while (!tb_bank_pkg::hold_active) begin
         line_t filler = make_line(set, 1000 + (offset + 6) * 64 + fills);
         do_op(1, OP_STORE, filler);
         do_op(1, OP_EVICT, filler);
@@ -77,12 +80,12 @@
       end
 
       release_at = cycle + 12;
-      hold_release = release_at;
+      tb_bank_pkg::hold_release = release_at;
       while (longint'(cycle) + 1 < longint'(release_at) + longint'(offset)) tick();
       push_kind(2, OP_LOAD, x);
       wait_core(2);
-      while (hold_active) tick();
-      achieved = int'(last_sent[2]) - int'(done_cycle_of[x]);
+      while (tb_bank_pkg::hold_active) tick();
+      achieved = int'(last_sent[2]) - int'(tb_bank_pkg::done_cycle_of[x]);
       covered[achieved] = 1;
       $display("o1_write: line %h, ReadShared sampled %0d cycles after its wr_done, latency %0d",
                x, achieved, last_latency[2]);
@@ -98,6 +101,7 @@
 
   // O1: SNOOP RESPONSE AGAINST A READ OF THE SAME LINE
   task automatic test_o1_snoop();
+    /*verilator no_inline_task*/
     int unsigned set = 6;
     bit covered[int];
     send_percent = 100;
@@ -145,6 +149,7 @@
   // after the WriteBack that queued the write, with the fill's own write either still queued or
   // already done.
   task automatic test_o1_mram();
+    /*verilator no_inline_task*/
     send_percent = 100;
     for (int gap = 0; gap <= 80; gap += 80) begin
       for (int delay = 0; delay <= 60; delay++) begin
@@ -170,12 +175,13 @@
 
   // O2: ONE SET UNDER FILLS AND WRITEBACKS
   task automatic test_o2();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t owned[NUM_CORES][$];
     line_t every[$];
     send_percent = 100;
-    fill_latency_min = 120;
-    fill_latency_max = 220;
+    tb_bank_pkg::fill_latency_min = 120;
+    tb_bank_pkg::fill_latency_max = 220;
 
     for (int core = 0; core < 2; core++)
       for (int i = 0; i < 4; i++) begin
@@ -201,8 +207,8 @@
     end
     wait_all();
 
-    fill_latency_min = 80;
-    fill_latency_max = 200;
+    tb_bank_pkg::fill_latency_min = 80;
+    tb_bank_pkg::fill_latency_max = 200;
     send_percent = 85;
     begin
       line_t footprint[$];
@@ -217,14 +223,15 @@
 
   // O2: SWAPS FORCED IN ONE SET WHILE OTHER LINES OF IT ARE FILLED AND WRITTEN BACK
   task automatic test_o2_migrate();
+    /*verilator no_inline_task*/
     int unsigned set = 5;
     line_t every[$];
     line_t hot;
     int unsigned migrations_before = event_count[5];
     send_percent = 100;
     // an MRAM line written past the migrate threshold while the set is busy
-    fill_latency_min = 30;
-    fill_latency_max = 90;
+    tb_bank_pkg::fill_latency_min = 30;
+    tb_bank_pkg::fill_latency_max = 90;
     for (int round = 0; round < 3; round++) begin
       hot = make_line(set, 700 + round);
       every.push_back(hot);
@@ -252,9 +259,10 @@
 
   // O4: SAME-LINE READSHARED FROM SEVERAL CORES, THEN STORES
   task automatic test_o4();
+    /*verilator no_inline_task*/
     send_percent = 100;
-    fill_latency_min = 60;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 60;
+    tb_bank_pkg::fill_latency_max = 60;
     for (int round = 0; round < 8; round++) begin
       int cores = (round % 2 == 0) ? 2 : 4;
       line_t x = make_line(round, 900 + round);
@@ -269,9 +277,9 @@
         if (last_grant[core] == GRANT_E) grants_e++;
       end
       $display("o4: %0d cores read line %h together: %0d S, %0d E, %0d snoops, %0d memory reads",
-               cores, x, grants_s, grants_e, snooped, reads_of.exists(x) ? reads_of[x] : 0);
+               cores, x, grants_s, grants_e, snooped, memory_reads(x));
       // One memory read and no snoop means every target was answered by the same fill.
-      if (snooped == 0 && reads_of.exists(x) && reads_of[x] == 1)
+      if (snooped == 0 && tb_bank_pkg::reads_of.exists(x) && tb_bank_pkg::reads_of[x] == 1)
         expect_that(grants_e == 0, $sformatf("o4: merged fill of %h granted E", x));
       expect_that(grants_e <= 1, $sformatf("o4: %0d cores granted E on %h", grants_e, x));
 
@@ -285,6 +293,7 @@
 
   // O5: WRITEBACK CROSSING SNPSHARED
   task automatic test_o5();
+    /*verilator no_inline_task*/
     int unsigned crossings = 0;
     send_percent = 100;
     for (int offset = -2; offset <= 4; offset++) begin
@@ -318,6 +327,7 @@
 
   // RANDOM TRAFFIC
   task automatic random_footprint(output line_t footprint[$]);
+    /*verilator no_inline_task*/
     int unsigned tags;
     if (SETS <= 16) begin
       tags = 14;
@@ -329,15 +339,16 @@
   endtask
 
   task automatic test_random();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     int unsigned operations = 4000;
     void'($value$plusargs("ops=%d", operations));
-    fill_latency_min = 10;
-    fill_latency_max = 80;
-    done_latency_min = 4;
-    done_latency_max = 60;
-    rd_ready_percent = 75;
-    wr_ready_percent = 75;
+    tb_bank_pkg::fill_latency_min = 10;
+    tb_bank_pkg::fill_latency_max = 80;
+    tb_bank_pkg::done_latency_min = 4;
+    tb_bank_pkg::done_latency_max = 60;
+    tb_bank_pkg::rd_ready_percent = 75;
+    tb_bank_pkg::wr_ready_percent = 75;
     random_footprint(footprint);
     random_traffic(operations, footprint, 60);
     wait_all();
@@ -345,7 +356,7 @@
     read_back(footprint);
 
     // the footprint is sized so that these happen, so none of them means the run missed its aim
-    expect_that(total_writes != 0, "random: no dirty line left the bank");
+    expect_that(tb_bank_pkg::total_writes != 0, "random: no dirty line left the bank");
     expect_that(array_stalls != 0, "random: P0 never waited for a single-port array");
     $display("random: %0d passes, %0d cycles held for an array port (%0.1f%% of pass and held cycles), %0d held for the event FIFO",
              p0_passes, array_stalls, 100.0 * real'(array_stalls) / real'(p0_passes + array_stalls),
@@ -356,6 +367,7 @@
 
   // RESET IN MID-TRAFFIC
   task automatic test_reset();
+    /*verilator no_inline_task*/
     line_t footprint[$];
     line_t first;
     int unsigned operations = 1500;
@@ -391,6 +403,7 @@
 
   // IDLE LATENCY
   task automatic test_latency();
+    /*verilator no_inline_task*/
     longint unsigned worst_sram = 0;
     longint unsigned worst_mram = 0;
     msg_ready_percent = 100;
@@ -435,6 +448,7 @@
 
   // WAY MASKS
   task automatic test_masks();
+    /*verilator no_inline_task*/
     line_t x = make_line(4, 31);
     line_t y = make_line(4, 32);
     line_t z = make_line(4, 33);
@@ -470,9 +484,9 @@
                 $sformatf("masks: core 2 has no ways, yet its fill of %h was not bypassed", z));
     do_op(2, OP_EVICT, z);
     tick(100);
-    reads_before = reads_of.exists(z) ? reads_of[z] : 0;
+    reads_before = tb_bank_pkg::reads_of.exists(z) ? tb_bank_pkg::reads_of[z] : 0;
     do_op(2, OP_LOAD, z);
-    expect_that(reads_of.exists(z) && reads_of[z] == reads_before + 1,
+    expect_that(tb_bank_pkg::reads_of.exists(z) && tb_bank_pkg::reads_of[z] == reads_before + 1,
                 $sformatf("masks: bypassed line %h was found in the L2", z));
     evict_all();
 
@@ -492,6 +506,7 @@
 
   // ILLEGAL REQUESTS AND POISON
   task automatic test_errors();
+    /*verilator no_inline_task*/
     line_t x = make_line(9, 41);
     line_t y = make_line(9, 42);
     op_t op;
@@ -526,12 +541,12 @@
     do_op(1, OP_LOAD, x);
     evict_all();
 
-    fill_error_line = y;
-    fill_error_armed = 1;
+    tb_bank_pkg::fill_error_line = y;
+    tb_bank_pkg::fill_error_armed = 1;
     poison_expected[y] = 1;
     do_op(1, OP_LOAD, y);
     expect_that(last_poison[1], $sformatf("errors: fill of %h with fill_error was not poisoned", y));
-    fill_error_armed = 0;
+    tb_bank_pkg::fill_error_armed = 0;
     evict_all();
   endtask
 
@@ -544,6 +559,7 @@
   endfunction
 
   function automatic logic [MRAM_ROW_W-1:0] random_flips(input int unsigned count);
+    /*verilator no_inline_task*/
     logic [MRAM_ROW_W-1:0] mask = '0;
     while ($countones(mask) < count) mask[below(MRAM_ROW_W)] = 1'b1;
     return mask;
@@ -552,6 +568,7 @@
   // The way of a line is not visible at the ports, so every MRAM row of its set gets the same
   // flips. The model takes one stored flip per clock edge.
   task automatic flip_set_rows(input int unsigned set, input logic [MRAM_ROW_W-1:0] mask);
+    /*verilator no_inline_task*/
     for (int way = 0; way < MRAM_WAYS; way++) begin
       bt_mram_inject_pkg::flip_stored(mram_macro(set), (set / 4) * MRAM_WAYS + way, mask);
       tick();
@@ -560,6 +577,7 @@
   endtask
 
   task automatic wait_mram_write(input int unsigned set, input longint previous, input string what);
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     while (bt_mram_inject_pkg::writes_done[mram_macro(set)] == previous) begin
       if (cycle - start > 5000) fail($sformatf("refetch: no MRAM write of set %0d after %s", set, what));
@@ -569,12 +587,13 @@
   endtask
 
   function automatic int unsigned memory_reads(input line_t line);
-    return reads_of.exists(line) ? reads_of[line] : 0;
+    return tb_bank_pkg::reads_of.exists(line) ? tb_bank_pkg::reads_of[line] : 0;
   endfunction
 
   // A clean MRAM line with the given number of flipped bits, read by a core that did not hold it.
   task automatic clean_line_flips(input int unsigned set, input int unsigned tag,
                                   input int unsigned flips);
+    /*verilator no_inline_task*/
     line_t x = make_line(set, tag);
     longint writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
     logic [MRAM_ROW_W-1:0] mask = random_flips(flips);
@@ -615,6 +634,7 @@
   endtask
 
   task automatic test_refetch();
+    /*verilator no_inline_task*/
     int unsigned set = 12;
     line_t z = make_line(set, 1300);
     longint writes_before;
@@ -658,6 +678,7 @@
   // Two clean lines with uncorrectable errors read back to back: the second reply waits for the
   // one refetch entry and is answered with data read again.
   task automatic test_refetch_busy();
+    /*verilator no_inline_task*/
     line_t lines[4];
     int unsigned sets[4] = '{13, 14, 13, 15};
     int unsigned reads_before[4];
@@ -709,6 +730,7 @@
   // PREFETCHES
   // A prefetch takes an input-queue slot and its credit like any request, and gets no message.
   task automatic send_prefetch(input int core, input line_t line);
+    /*verilator no_inline_task*/
     bank_req_t req = '0;
     req.core = CORE_W'(core);
     req.opcode = REQ_READ_SHARED;
@@ -720,6 +742,7 @@
   endtask
 
   task automatic wait_credits();
+    /*verilator no_inline_task*/
     longint unsigned start = cycle;
     for (int core = 0; core < NUM_CORES; core++) begin
       while (send_queue[core].size() != 0 || credits[core] != INPUT_QUEUE_DEPTH) begin
@@ -732,6 +755,7 @@
   // The line's memory reads, and every message to any core, across one quiet prefetch.
   task automatic prefetch_alone(input int core, input line_t line, input int unsigned reads,
                                 input string what);
+    /*verilator no_inline_task*/
     int unsigned messages_before[NUM_CORES] = messages_to;
     int unsigned reads_before = memory_reads(line);
     send_prefetch(core, line);
@@ -750,6 +774,7 @@
 
   // Reuse class of the latest access event, which the demand read just sent.
   function automatic reuse_e last_access_reuse();
+    /*verilator no_inline_task*/
     for (int i = place_log.size() - 1; i >= 0; i--)
       if (!place_log[i].eviction) return place_log[i].reuse;
     fail("prefetch: no access event reached the predictor");
@@ -764,6 +789,7 @@
       prefetch_merges++;
 
   task automatic test_prefetch();
+    /*verilator no_inline_task*/
     line_t in_l2 = make_line(3, 1401);
     line_t in_filter = make_line(4, 1402);
     line_t missed = make_line(5, 1403);
@@ -811,8 +837,8 @@
                 $sformatf("prefetch: second hit on %h still trained as long", missed));
 
     // merge into a demand ReadShared miss
-    fill_latency_min = 150;
-    fill_latency_max = 150;
+    tb_bank_pkg::fill_latency_min = 150;
+    tb_bank_pkg::fill_latency_max = 150;
     messages_before = messages_to;
     merges_before = prefetch_merges;
     push_kind(1, OP_LOAD, merged);
@@ -857,8 +883,8 @@
     expect_that(prefetch_merges == merges_before + 1,
                 "prefetch: a conflicting prefetch merged into an MSHR");
 
-    fill_latency_min = 20;
-    fill_latency_max = 60;
+    tb_bank_pkg::fill_latency_min = 20;
+    tb_bank_pkg::fill_latency_max = 60;
     evict_all();
     read_back('{in_l2, in_filter, missed, merged, unique_line, own});
   endtask
@@ -869,6 +895,7 @@
   localparam int EV_WRITE_HIT_MRAM = 3;
 
   task automatic test_write_hits();
+    /*verilator no_inline_task*/
     line_t x = make_line(6, 1601);
     line_t y = make_line(7, 1602);
     int unsigned crossings = 0;
@@ -924,6 +951,7 @@
   // PREDICTOR EVENT FIFO STALL
   // With the predictor refusing events the FIFO fills, P0 stops and counts each held cycle.
   task automatic test_stalls();
+    /*verilator no_inline_task*/
     int unsigned passes_before;
     int unsigned stalls_before;
     send_percent = 100;
@@ -946,6 +974,7 @@
   endtask
 
   task automatic run_test(input string name);
+    /*verilator no_inline_task*/
     start_bank();
     case (name)
       "smoke": test_smoke();
@@ -979,6 +1008,7 @@
       "pwr_pairs": test_pwr_pairs();
       "pwr_step_replay": test_pwr_step_replay();
       "pwr_drain_busy": test_pwr_drain_busy();
+      "bound_maint": test_bound_maint();
       "pwr_quiesce": test_pwr_quiesce();
       "pwr_sf_empty": test_pwr_sf_empty();
       "pwr_steps": test_pwr_steps();
@@ -989,6 +1019,7 @@
       "scrub": test_scrub();
       "cover": test_cover();
       "scrub_gated": test_scrub_gated();
+      "race_scrub_backinv": test_race_scrub_backinv();
       "p5": test_p5();
       "p5_demote_error": test_p5_demote_error();
       default: fail($sformatf("unknown test %s", name));

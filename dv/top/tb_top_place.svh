@@ -29,6 +29,7 @@ end
 
 function automatic void place_cfg_write(input logic [11:0] addr, input logic [31:0] data,
                                         input logic [3:0] strobe);
+  /*verilator no_inline_task*/
   logic [31:0] word;
   case (addr)
     WINDOW_ADDR: if (strobe[0]) place_cfg.window = data[7:0];
@@ -81,6 +82,7 @@ always @(posedge clk) begin
 end
 
 task automatic set_learned();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit error;
   apb_read(CTRL_ADDR, value, error);
@@ -89,6 +91,7 @@ task automatic set_learned();
 endtask
 
 function automatic int signature_of(input int core, input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   return (core << 8) | int'(pc[7:0] ^ {4'b0, pc[11:8]});
 endfunction
 
@@ -96,6 +99,7 @@ endfunction
 // Every entry the model touched, or a sample of at most +PRED_SAMPLES of them, and a few it
 // never touched. Training must have stopped.
 task automatic check_pred_data(input int samples);
+  /*verilator no_inline_task*/
   int touched_entries[$];
   int untouched[$];
   int picks[$];
@@ -156,6 +160,7 @@ line_t kind_pool[PC_KINDS][$];
 longint scan_next = 0;
 
 function automatic void build_place_pcs();
+  /*verilator no_inline_task*/
   bit used[int];
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < PC_KINDS; k++) begin
@@ -170,6 +175,7 @@ function automatic void build_place_pcs();
 endfunction
 
 function automatic void build_kind_pools(input int lines_per_kind);
+  /*verilator no_inline_task*/
   for (int k = 0; k < PC_KINDS; k++) begin
     kind_pool[k].delete();
     for (int i = 0; i < lines_per_kind; i++) begin
@@ -180,6 +186,7 @@ function automatic void build_kind_pools(input int lines_per_kind);
 endfunction
 
 function automatic cmd_t legal_atomic(input line_t line, input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   cmd_t cmd;
   int offset;
   cmd = new_cmd(CMD_ATOMIC, line);
@@ -193,6 +200,7 @@ function automatic cmd_t legal_atomic(input line_t line, input logic [PC_W-1:0] 
 endfunction
 
 function automatic cmd_t place_cmd(input int core);
+  /*verilator no_inline_task*/
   pc_kind_e kind;
   logic [PC_W-1:0] pc;
   line_t line;
@@ -227,6 +235,7 @@ function automatic cmd_t place_cmd(input int core);
 endfunction
 
 task automatic place_traffic(input int ops_per_core);
+  /*verilator no_inline_task*/
   int remaining[NUM_CORES];
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
@@ -257,8 +266,11 @@ localparam int PROBE_COUNTERS = 16;
 int dead_probes = 0;
 int dead_allocations = 0;
 int probes_done = 0;
+int round_probes[NUM_BANKS];
+int round_dead_allocations[NUM_BANKS];
 
 task automatic read_counters_lo(output logic [31:0] values[PROBE_COUNTERS]);
+  /*verilator no_inline_task*/
   bit error;
   for (int n = 0; n < PROBE_COUNTERS; n++) apb_read(event_lo_addr(n), values[n], error);
 endtask
@@ -271,18 +283,21 @@ typedef enum int {
 } region_e;
 
 function automatic string decision_text(input place_decision_t d);
+  /*verilator no_inline_task*/
   return $sformatf("valid %0d mram %0d dead %0d", d.valid, d.mram, d.dead);
 endfunction
 
 // The queues of a quiet block drain within a few cycles, the decision copies follow the entry
 // and the counters follow the events, all well inside the wait.
 task automatic probe_settle();
+  /*verilator no_inline_task*/
   wait_idle();
   tick(100);
 endtask
 
 // kind 0: ReadShared miss, 1: Atomic miss, 2: ReadUnique miss
 task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int kind);
+  /*verilator no_inline_task*/
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   place_decision_t decision;
   region_e expected, seen;
@@ -338,10 +353,14 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
   else seen = REGION_UNKNOWN;
 
   probes_done++;
+  round_probes[bank_of_line(x)]++;
   if (expected == REGION_BYPASS) begin
     // one bypass decision in 16 of a bank allocates by the static rule
     dead_probes++;
-    if (seen != REGION_BYPASS) dead_allocations++;
+    if (seen != REGION_BYPASS) begin
+      dead_allocations++;
+      round_dead_allocations[bank_of_line(x)]++;
+    end
     soft_check(seen == REGION_BYPASS || seen == (static_mram ? REGION_MRAM : REGION_SRAM),
                $sformatf(
                "probe %0d core %0d pc %h (entry %0d, %s) kind %0d: fill seen as %s",
@@ -372,7 +391,25 @@ task automatic probe_fill(input int core, input logic [PC_W-1:0] pc, input int k
   end
 endtask
 
+// A probe makes at most two bypass decisions in its bank, the fill and the other core's access,
+// and nothing else fills while the probes run. With p probes of a bank in one round its 4-bit
+// bypass counter therefore advances at most 2p times and passes 15 at most ceil(2p / 16) times,
+// wherever the traffic before the round left it, so no more dead fills may allocate.
+task automatic check_round_allocations();
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    soft_check(round_dead_allocations[b] <= (2 * round_probes[b] + 15) / 16, $sformatf(
+               "bank %0d: %0d dead-signature fills allocated in a round of %0d probes",
+               b,
+               round_dead_allocations[b],
+               round_probes[b]
+               ));
+    round_probes[b] = 0;
+    round_dead_allocations[b] = 0;
+  end
+endtask
+
 task automatic probe_every_signature();
+  /*verilator no_inline_task*/
   for (int c = 0; c < NUM_CORES; c++) begin
     for (int k = 0; k < PC_KINDS; k++) begin
       for (int i = 0; i < PCS_PER_KIND; i++) begin
@@ -380,10 +417,67 @@ task automatic probe_every_signature();
       end
     end
   end
+  check_round_allocations();
+endtask
+
+// READ REUSE
+// Each core gets one more PC whose lines are filled by a load and then read by two other cores,
+// one line at a time with the block quiet, so every fill of the PC is followed by two L2 read
+// hits. At the reset weights a fill favours SRAM (its window ends with the long terms) and a read
+// hit favours MRAM, so with a window of one access the log weights move one increment towards
+// SRAM per fill and one towards MRAM per hit, and the PC must end trained towards MRAM. A longer
+// window sums a fill with its two hits, and at the reset weights the MRAM write of the fill
+// costs more than the two hits save, so the expected region then comes from the reference model
+// alone, which the probes and the PRED_DATA comparison check.
+localparam int REUSE_LINES = 4;
+
+logic [PC_W-1:0] reuse_pc[NUM_CORES];
+
+task automatic read_reuse(input int window);
+  bit used[int];
+  result_t r;
+  foreach (place_pc[c, k, i]) used[signature_of(c, place_pc[c][k][i])] = 1;
+  for (int c = 0; c < NUM_CORES; c++) begin
+    do reuse_pc[c] = PC_W'($urandom); while (used.exists(signature_of(c, reuse_pc[c])));
+    used[signature_of(c, reuse_pc[c])] = 1;
+    for (int n = 0; n < REUSE_LINES; n++) begin
+      line_t x;
+      cmd_t cmd;
+      x = fresh_line();
+      cmd = new_cmd(CMD_LOAD, x);
+      cmd.pc = reuse_pc[c];
+      run(c, cmd, r);
+      evict(c, x, r);
+      for (int k = 1; k <= 2; k++) begin
+        load((c + k) % NUM_CORES, x, r);
+        evict((c + k) % NUM_CORES, x, r);
+      end
+    end
+  end
+  probe_settle();
+  for (int c = 0; c < NUM_CORES; c++) begin
+    place_decision_t decision;
+    decision = place_model.decision(signature_of(c, reuse_pc[c]));
+    if (window == 1)
+      soft_check(decision.valid && decision.mram && !decision.dead, $sformatf(
+               "read reuse: core %0d pc %h (entry %0d) is %s, expected trained towards MRAM",
+               c,
+               reuse_pc[c],
+               signature_of(
+                   c, reuse_pc[c]
+               ),
+               decision_text(
+                   decision
+               )
+               ));
+    probe_fill(c, reuse_pc[c], 0);
+  end
+  check_round_allocations();
 endtask
 
 // LEARNED PLACEMENT
 task automatic test_place();
+  /*verilator no_inline_task*/
   int ops, rounds, window;
   bit error;
   place_decision_t decision;
@@ -397,6 +491,10 @@ task automatic test_place();
   build_kind_pools(SETS_PER_BANK <= 64 ? 96 : 256);
 
   // an untrained predictor places by the static rule
+  foreach (round_probes[b]) begin
+    round_probes[b] = 0;
+    round_dead_allocations[b] = 0;
+  end
   probe_every_signature();
   for (int round = 0; round < rounds; round++) begin
     place_traffic(ops);
@@ -416,10 +514,13 @@ task automatic test_place();
   end
   $display("%s: decisions (valid,mram,dead) %p, %0d probes, %0d dead, %0d of them allocated",
            test_name, kinds_seen, probes_done, dead_probes, dead_allocations);
-  soft_check(kinds_seen[3'b110] + kinds_seen[3'b111] > 0, "no signature trained towards MRAM");
+  // With a window of one access a read PC of the random rounds ends towards MRAM only if its
+  // lines are hit in the L2 more often than they are filled, which these rounds do not make
+  // sure of, so then only the read reuse PCs must be trained towards MRAM.
+  if (window > 1)
+    soft_check(kinds_seen[3'b110] + kinds_seen[3'b111] > 0, "no signature trained towards MRAM");
   soft_check(kinds_seen[3'b100] + kinds_seen[3'b101] > 0, "no signature trained towards SRAM");
-  soft_check(dead_allocations * 16 <= dead_probes + 16, $sformatf(
-             "%0d of %0d dead-signature fills allocated", dead_allocations, dead_probes));
+  read_reuse(window);
   check_pred_data(0);
   end_check();
 endtask
@@ -436,15 +537,18 @@ longint  demand_seen[line_t];  // first cycle a demand request for the line was 
 longint  ar_seen[line_t];  // first AR for the line
 
 function automatic int stream_of(input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   return bt_ref_prefetch_pkg::bt_ref_prefetch::stream_of(pc);
 endfunction
 
 function automatic void prefetch_clear();
+  /*verilator no_inline_task*/
   prefetch_model.clear();
 endfunction
 
 function automatic void prefetch_train(input int core, input line_t line,
                                        input logic [PC_W-1:0] pc);
+  /*verilator no_inline_task*/
   longint target;
   if (prefetch_model.train(core, longint'(line), pc, target)) begin
     prefetch_asked++;
@@ -484,6 +588,7 @@ end
 // Stride load streams, one load per stream at a time and the block idle between steps, so that
 // every prefetch that was sent has filled before its line is demanded.
 task automatic read_perf(input int n, output logic [31:0] value);
+  /*verilator no_inline_task*/
   bit error;
   apb_read(PERF_ADDR + 12'(4 * n), value, error);
 endtask
@@ -497,6 +602,7 @@ typedef struct {
 
 // A PC for each wanted stream index, distinct per core
 function automatic logic [PC_W-1:0] pc_for_stream(input int s, input int salt);
+  /*verilator no_inline_task*/
   logic [PC_W-1:0] pc;
   do pc = PC_W'($urandom); while (stream_of(pc) != s || pc[1:0] == 2'(salt));
   return pc;
@@ -504,6 +610,7 @@ endfunction
 
 task automatic play_streams(ref load_stream_t streams[$], input int steps,
                             output int demanded, output int expected_hits);
+  /*verilator no_inline_task*/
   demanded = 0;
   expected_hits = 0;
   for (int step = 0; step < steps; step++) begin
@@ -528,10 +635,12 @@ endtask
 function automatic void add_stream(ref load_stream_t streams[$], input int core,
                                    input logic [PC_W-1:0] pc, input longint page,
                                    input int start, input int stride);
+  /*verilator no_inline_task*/
   streams.push_back('{core: core, pc: pc, next: page * 64 + start, stride: stride});
 endfunction
 
 task automatic test_prefetch();
+  /*verilator no_inline_task*/
   load_stream_t streams[$], later[$];
   logic [31:0] sent[2], dropped[2];
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
@@ -669,6 +778,7 @@ endtask
 // and must not end it. The useful prefetches are the model's targets that the stream demands
 // later: each of those loads must be a read hit, and every other demanded line a miss.
 task automatic serial_streams();
+  /*verilator no_inline_task*/
   logic [31:0] sent[2], dropped[2];
   logic [31:0] start_counts[PROBE_COUNTERS], end_counts[PROBE_COUNTERS];
   longint asked_before;

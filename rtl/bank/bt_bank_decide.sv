@@ -17,7 +17,7 @@ module bt_bank_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       over_threshold,
     input logic      [    WORD_W-1:0] amo_old,         // atomic old value from the P2 ALU
-    input step_first_t                step_first,      // way of a power step refused eight times
+    input step_first_t                step_first,      // ways of set/way steps refused eight times
     input logic      [SRAM_PAIRS-1:0] pair_off,        // pairs out of allocation
 
     // L2 row
@@ -61,6 +61,7 @@ module bt_bank_decide
     input logic [MIGRATE_BUFFERS-1:0]                     migrate_line,
     input logic [MIGRATE_BUFFERS-1:0]                     migrate_set,
     input logic                                           migrate_data,
+    input logic [    SIG_INDEX_W-1:0]                     migrate_sig,
     input logic                                           migrate_room,     // a buffer is free
 
     // tables and resources
@@ -263,6 +264,8 @@ module bt_bank_decide
       .exclusive       (exclusive),
       .backinv_last    (backinv[pass.index[BACKINV_W-1:0]].pending == core_bit),
       .backinv_clean   (backinv[pass.index[BACKINV_W-1:0]].clean),
+      .scrub_held      (mshr_match != '0 && match_entry.scrub),
+      .scrub_index     (match_index),
       .evict_spare     (evict_spare),
       .evict_next_index(evict_next_index),
       .next_write_seq  (next_write_seq),
@@ -343,6 +346,7 @@ module bt_bank_decide
       .migrate_line         (migrate_line != '0),
       .migrate_buffer       (!migrate_line[0]),
       .migrate_data         (migrate_data),
+      .migrate_sig          (migrate_sig),
       .demote_ok            (demote_ok),
       .mshr_free_found      (mshr_free_found),
       .mshr_index           (mshr_index),

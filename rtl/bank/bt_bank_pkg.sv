@@ -92,6 +92,7 @@ package bt_bank_pkg;
     logic [MIGRATE_BUFFERS-1:0] migrate_line;  // a migration buffer holds the line
     logic [MIGRATE_BUFFERS-1:0] migrate_set;   // a migration buffer holds the set
     logic                       migrate_data;  // the line's data came from its buffer
+    logic [SIG_INDEX_W-1:0]     migrate_sig;   // signature of a demoted line in its buffer
   } match_t;
 
   // WAITS
@@ -105,7 +106,7 @@ package bt_bank_pkg;
     BLOCK_ANY_EVICT   = 4'd6,
     BLOCK_ANY_BACKINV = 4'd7,
     BLOCK_MIGRATE     = 4'd8,  // a busy migration buffer
-    BLOCK_STEP        = 4'd9   // a power step refused too often on the line's way
+    BLOCK_STEP        = 4'd9   // a set/way step refused too often on the line's way, id 1 for maintenance
   } block_e;
 
   typedef struct packed {
@@ -119,14 +120,19 @@ package bt_bank_pkg;
     logic [REPLAY_ENTRIES-1:0]  replay;
     logic                       evict;
     logic [MIGRATE_BUFFERS-1:0] migrate;  // buffer became free
-    logic                       step;     // the power step that requests wait behind ended
+    logic [1:0]                 step;     // a step that requests wait behind ended: power, maintenance
   } release_t;
 
-  // A power step refused eight times: new requests that hit its way wait behind it.
+  // A set/way step refused eight times: new requests that hit its way wait behind it.
   typedef struct packed {
     logic                   valid;
     logic [LINE_ADDR_W-1:0] line;  // set bits only
     logic [WAY_W-1:0]       way;
+  } step_bound_t;
+
+  typedef struct packed {
+    step_bound_t power;  // step of the power sequencer
+    step_bound_t maint;  // set/way maintenance step
   } step_first_t;
 
   // A write with sequence number seq has its response once done_count has moved past it.
@@ -147,7 +153,7 @@ package bt_bank_pkg;
       BLOCK_ANY_EVICT: return events.evict;
       BLOCK_ANY_BACKINV: return |events.backinv;
       BLOCK_MIGRATE: return events.migrate[blocker.id[0]];
-      BLOCK_STEP: return events.step;
+      BLOCK_STEP: return events.step[blocker.id[0]];
       BLOCK_WRITE: return 1'b0;  // compared with the write-response count instead
       default: return 1'b0;
     endcase
@@ -188,6 +194,7 @@ package bt_bank_pkg;
     logic poison;
     logic corrected;  // the L2 copy read into the buffer had a corrected error
     logic scrub;  // scrub read, rewritten, poisoned or dropped by its completion
+    logic superseded;  // scrub whose line took newer data, so its completion writes nothing
     logic write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
   } mshr_t;
@@ -198,7 +205,8 @@ package bt_bank_pkg;
     MSHR_CMD_FREE       = 3'd2,
     MSHR_CMD_MERGE      = 3'd3,
     MSHR_CMD_SNOOP_DONE = 3'd4,
-    MSHR_CMD_PHASE      = 3'd5
+    MSHR_CMD_PHASE      = 3'd5,
+    MSHR_CMD_SUPERSEDE  = 3'd6
   } mshr_cmd_e;
 
   typedef struct packed {

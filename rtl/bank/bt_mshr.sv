@@ -146,6 +146,7 @@ module bt_mshr
             entry[cmd.index].write_seq  <= cmd.write_seq;
           end
         end
+        MSHR_CMD_SUPERSEDE: entry[cmd.index].superseded <= 1'b1;
         MSHR_CMD_NONE: ;
         default: ;
       endcase
