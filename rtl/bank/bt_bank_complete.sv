@@ -248,7 +248,7 @@ module bt_bank_complete
                 reply[c].valid = 1'b1;
                 reply[c].msg = response(RSP_DATA, current.target_id[c], grant, 1'b0);
                 reply[c].msg.data = pass.data;
-                reply[c].msg.poison = pass.poison;
+                reply[c].msg.poison = pass.poison || (from_l2 && state[hit_way].poison);
                 if (from_l2) begin
                   reply[c].source = hit_source(hit_mram);
                   access_read = 1'b1;

@@ -66,6 +66,8 @@ module bt_bank_egress
   logic [NUM_CORES-1:0] sram_second;
   logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] sram_first_slot;
   logic [NUM_CORES-1:0][EGRESS_SLOT_W-1:0] sram_second_slot;
+  logic [NUM_CORES-1:0] sram_first_poison;  // poison bit of the way, from P4
+  logic [NUM_CORES-1:0] sram_second_poison;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,8 +83,10 @@ module bt_bank_egress
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      sram_first_slot[c]  <= write_ptr[c];
+      sram_first_slot[c] <= write_ptr[c];
       sram_second_slot[c] <= write_ptr[c] + EGRESS_SLOT_W'(alloc_first[c].valid);
+      sram_first_poison[c] <= alloc_first[c].msg.poison;
+      sram_second_poison[c] <= alloc_second[c].msg.poison;
     end
   end
 
@@ -123,17 +127,19 @@ module bt_bank_egress
       second_slot = write_ptr[c] + EGRESS_SLOT_W'(alloc_first[c].valid);
       if (alloc_first[c].valid) entry[c][write_ptr[c]] <= alloc_first[c].msg;
       if (alloc_second[c].valid) entry[c][second_slot] <= alloc_second[c].msg;
+      // A line that is poisoned in its way state answers with poison even when its code is
+      // good, as after a demotion or a poisoning scrub.
       if (sram_first[c]) begin
         entry[c][sram_first_slot[c]].data   <= sram_data;
-        entry[c][sram_first_slot[c]].poison <= sram_poison;
+        entry[c][sram_first_slot[c]].poison <= sram_first_poison[c] || sram_poison;
       end
       if (sram_second[c]) begin
         entry[c][sram_second_slot[c]].data   <= sram_data;
-        entry[c][sram_second_slot[c]].poison <= sram_poison;
+        entry[c][sram_second_slot[c]].poison <= sram_second_poison[c] || sram_poison;
       end
       if (mram_valid && mram_core_select[c]) begin
         entry[c][mram_slot].data   <= mram_data;
-        entry[c][mram_slot].poison <= mram_poison;
+        entry[c][mram_slot].poison <= entry[c][mram_slot].poison || mram_poison;
       end
       if (late_valid && late_core_select[c]) begin
         entry[c][late_slot].data   <= late_data;

@@ -41,7 +41,7 @@ module bt_bank_migrate
     output logic [    SIG_INDEX_W-1:0] lookup_sig,
 
     // P2 ways named by a swap of the set, and every line in a buffer
-    output logic [       NUM_WAYS-1:0]            busy_ways,
+    output logic [         NUM_WAYS-1:0]            busy_ways,
     output logic [2*MIGRATE_BUFFERS-1:0]            key_valid,
     output logic [2*MIGRATE_BUFFERS-1:0][KEY_W-1:0] key,
     output logic                                    room,       // a buffer for a P3 demotion
@@ -51,16 +51,16 @@ module bt_bank_migrate
     /* verilator lint_off UNUSEDSIGNAL */
     input  pass_t                     p4_pass,
     input  migrate_req_t              p4_request,
-    output logic         [LINE_W-1:0] cold_data,           // partner line of the P4 swap commit
+    output logic         [LINE_W-1:0] cold_data,   // partner line of the P4 swap commit
 
     // P5 pass with the SRAM line it read in P4, its result and its request
-    input  pass_t                     p5_pass,
+    input pass_t                     p5_pass,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      p5_commit,
-    input  migrate_req_t              p5_request,
-    input  logic         [       1:0] p5_result,
-    input  logic         [LINE_W-1:0] sram_line,
-    input  logic                      sram_uncorrectable,
+    input logic                      p5_commit,
+    input migrate_req_t              p5_request,
+    input logic         [       1:0] p5_result,
+    input logic         [LINE_W-1:0] sram_line,
+    input logic                      sram_uncorrectable,
 
     // status
     output logic [MIGRATE_BUFFERS-1:0]            freed,
@@ -118,13 +118,34 @@ module bt_bank_migrate
   assign step_data = mig_if.step_data;
   assign mig_if.step_ready = step_take;
 
+  // POISONED DEMOTIONS
+  // A demoted line with its poison bit is never answered from its buffer, whose copy carries
+  // no poison, so a read of it waits for the commit. The engine takes the lowest free buffer.
+  logic [MIGRATE_BUFFERS-1:0] poisoned;
+  logic [$clog2(MIGRATE_BUFFERS)-1:0] next_buffer;
+
+  always_comb begin
+    next_buffer = '0;
+    for (int b = MIGRATE_BUFFERS - 1; b >= 0; b--) begin
+      if (!mig_if.buffer_valid[b]) next_buffer = ($clog2(MIGRATE_BUFFERS))'(b);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poisoned <= '0;
+    end else if (mig_if.req_valid && mig_if.req_ready) begin
+      poisoned[next_buffer] <= mig_if.req_demote && mig_if.req_cold_state.poison;
+    end
+  end
+
   // LOOKUPS
   // P3 subtracts the requests in P4 and P5, which the engine has not yet taken, from the
   // registered free count.
   assign mig_if.lookup_key = p1_line[LINE_ADDR_W-1:2];
   assign lookup_line = mig_if.lookup_line;
   assign lookup_set = mig_if.lookup_set;
-  assign lookup_data_valid = mig_if.lookup_data_valid;
+  assign lookup_data_valid = mig_if.lookup_data_valid && (mig_if.lookup_line & poisoned) == '0;
   assign lookup_data = mig_if.lookup_data;
   assign lookup_sig = mig_if.lookup_sig;
   assign mig_if.busy_set = p2_line[2+:SET_W];
@@ -176,13 +197,6 @@ module bt_bank_migrate
   assign cold_data = mig_if.cold_data[p4_pass.migrate.buffer];
 
   // STATUS
-  // Every buffer with a line is busy, so buffer_valid adds nothing to the lines' valid bits.
-  `pragma diagnostic push
-  `pragma diagnostic ignore="-Wunused-but-set-variable"
-  logic unused;
-  `pragma diagnostic pop
-
-  assign unused = ^mig_if.buffer_valid;
   assign freed = mig_if.released;
   assign idle = mig_if.idle;
   assign migration = mig_if.migration;

@@ -319,6 +319,7 @@ module bt_bank_request
               grant = (pass.opcode == REQ_READ_SHARED && others != '0) ? GRANT_S : GRANT_E;
               reply[pass.core].valid = 1'b1;
               reply[pass.core].msg = response(RSP_DATA, pass.id, grant, 1'b0);
+              reply[pass.core].msg.poison = hit_state.poison;
               reply[pass.core].source = hit_source(hit_mram);
               read_hit = 1'b1;
               filter_touched = 1'b1;

@@ -305,7 +305,7 @@ module bt_mshr
     end
     if (mram_valid) begin
       evict_buffer[mram_index] <= mram_data;
-      evict_poison[mram_index] <= mram_poison;
+      evict_poison[mram_index] <= evict_poison[mram_index] || mram_poison;
     end
     if (write_take) begin
       await_line[await_write_ptr] <= evict_line[evict_read_ptr];
