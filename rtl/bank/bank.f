@@ -13,6 +13,7 @@ rtl/bank/bt_bank_refetch.sv
 rtl/bank/bt_bank_data.sv
 rtl/bank/bt_bank_select.sv
 rtl/bank/bt_bank_stages.sv
+rtl/bank/bt_bank_candidates.sv
 rtl/bank/bt_bank_match.sv
 rtl/bank/bt_bank_victim.sv
 rtl/bank/bt_bank_step.sv

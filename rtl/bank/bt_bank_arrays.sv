@@ -17,8 +17,10 @@ module bt_bank_arrays
     input logic [SET_W-1:0] read_set,
 
     // P2 view of the row for the way compare
-    output logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
-    output logic [NUM_WAYS-1:0]            lookup_valid,
+    output logic       [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
+    output logic       [NUM_WAYS-1:0]            lookup_valid,
+    output way_state_t [NUM_WAYS-1:0]            lookup_state,
+    output logic       [NUM_WAYS-1:0][WAY_W-1:0] lookup_age,
 
     // P3 view of the row
     output logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
@@ -239,6 +241,8 @@ module bt_bank_arrays
     for (int w = 0; w < NUM_WAYS; w++) begin
       lookup_tag[w] = tag_fixed[w][TAG_ENTRY_W-1-:TAG_W];
       lookup_valid[w] = state_fixed[w].state != MESI_I && !state_double[w] && !tag_double[w];
+      lookup_state[w] = state_double[w] ? '0 : state_fixed[w];
+      lookup_age[w] = age_stage[w*WAY_W+:WAY_W];
     end
   end
 

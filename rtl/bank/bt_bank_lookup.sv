@@ -1,4 +1,4 @@
-// P3 row lookup of a pass: hit way, snoop-filter view, victim choice and table picks.
+// P3 row lookup of a pass: hit, snoop-filter view, placement region, victim and table picks.
 module bt_bank_lookup
   import bt_pkg::*;
   import bt_bank_pkg::*;
@@ -13,14 +13,12 @@ module bt_bank_lookup
     input logic      [SRAM_PAIRS-1:0] pair_off,
     input logic      [ NUM_CORES-1:0] core_bit,
 
-    // L2 row
-    input way_state_t [NUM_WAYS-1:0]            state,
-    input logic       [NUM_WAYS-1:0][WAY_W-1:0] age,
-    input logic       [NUM_WAYS-1:0]            tag_uncorrectable,
-    input logic       [NUM_WAYS-1:0]            way_match,
-    input logic       [NUM_WAYS-1:0]            way_held,
-    input logic       [NUM_WAYS-1:0]            way_busy,
-    input logic       [NUM_WAYS-1:0]            way_backinv,
+    // L2 row, hit way and victim candidates registered in P2
+    input way_state_t         [NUM_WAYS-1:0] state,
+    input logic               [NUM_WAYS-1:0] tag_uncorrectable,
+    input logic               [NUM_WAYS-1:0] way_match,
+    input logic               [   WAY_W-1:0] match_way,
+    input victim_candidates_t                candidates,
 
     // snoop-filter row
     input logic [ SF_WAYS-1:0]                sf_exclusive,
@@ -89,11 +87,10 @@ module bt_bank_lookup
       way_valid[w] = state[w].state != MESI_I && !tag_uncorrectable[w];
       row_state[w] = tag_uncorrectable[w] ? '0 : state[w];
     end
-    l2_hit  = |way_match;
-    hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) if (way_match[w]) hit_way = WAY_W'(w);
+    l2_hit = |way_match;
+    hit_way = match_way;
     hit_state = state[hit_way];
-    hit_mram  = hit_way >= WAY_W'(SRAM_WAYS);
+    hit_mram = hit_way >= WAY_W'(SRAM_WAYS);
   end
 
   // SNOOP-FILTER VIEW
@@ -125,7 +122,6 @@ module bt_bank_lookup
   assign move_to_sram = pass.opcode == REQ_WRITE_BACK && l2_hit && hit_mram && over_threshold;
 
   bt_bank_victim u_victim (
-      .core           (pass.core),
       .static_mram    (static_mram),
       .force_sram     (move_to_sram || partner_choice),
       .mram_only      (demote_pass),
@@ -134,11 +130,9 @@ module bt_bank_lookup
       .pair_off       (pair_off),
       .decision       (decision),
       .bypass_count   (bypass_count),
+      .candidates     (candidates),
       .state          (state),
-      .age            (age),
       .way_valid      (way_valid),
-      .way_held       (way_held | way_busy),
-      .way_backinv    (way_backinv),
       .bypass         (bypass),
       .victim_found   (victim_found),
       .held_by_backinv(held_by_backinv),
@@ -192,15 +186,8 @@ module bt_bank_lookup
   end
 
   // DEMOTION
-  logic [MRAM_WAYS-1:0] mram_usable;
-
   // A demotion must be taken by the engine, so it needs a free buffer, none for this set, room
   // in the write queue and an MRAM way that the core may use.
-  always_comb begin
-    for (int w = 0; w < MRAM_WAYS; w++) begin
-      mram_usable[w] = cfg.mram_way_mask[pass.core][w] && !state[SRAM_WAYS+w].retired;
-    end
-    demote_ok = migrate_room && migrate_set == '0 && !over_threshold && mram_usable != '0;
-  end
+  assign demote_ok = migrate_room && migrate_set == '0 && !over_threshold && candidates.mram.usable;
 
 endmodule

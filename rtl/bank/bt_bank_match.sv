@@ -18,8 +18,14 @@ module bt_bank_match
     /* verilator lint_on UNUSEDSIGNAL */
 
     // P2 row
-    input logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
-    input logic [NUM_WAYS-1:0]            lookup_valid,
+    input logic       [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
+    input logic       [NUM_WAYS-1:0]            lookup_valid,
+    input way_state_t [NUM_WAYS-1:0]            lookup_state,
+    input logic       [NUM_WAYS-1:0][WAY_W-1:0] lookup_age,
+    // Only the way masks are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_cfg_t                            cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // tables
     input mshr_t    [          MSHRS-1:0]                  mshr,
@@ -43,12 +49,16 @@ module bt_bank_match
 
     output match_t p1_match,
 
+    // P2 filter entries held by MSHRs of the set, for the filter victim
+    output logic [SF_WAYS-1:0] sf_held,
+
     // P3 registers
-    output logic [NUM_WAYS-1:0] way_match,
-    output logic [NUM_WAYS-1:0] way_held,
-    output logic [NUM_WAYS-1:0] way_busy,     // named by a swap of the set
-    output logic [NUM_WAYS-1:0] way_backinv,  // line under back-invalidation
-    output logic [ SF_WAYS-1:0] sf_held,
+    output logic               [NUM_WAYS-1:0] way_match,
+    output logic               [   WAY_W-1:0] match_way,
+    output logic               [NUM_WAYS-1:0] way_held,
+    output logic               [NUM_WAYS-1:0] way_busy,     // named by a swap of the set
+    output logic               [NUM_WAYS-1:0] way_backinv,  // line under back-invalidation
+    output victim_candidates_t                candidates,
     output logic                step_busy,    // a table holds the line of a set/way step
     output logic                scrub_found,  // the scrub pass has a valid way to read
     output logic [   WAY_W-1:0] scrub_way,
@@ -102,10 +112,11 @@ module bt_bank_match
   logic d_scrub_found;
   logic [WAY_W-1:0] d_scrub_way;
   logic [NUM_WAYS-1:0] d_way_match;
+  logic [WAY_W-1:0] d_match_way;
   logic [NUM_WAYS-1:0] d_way_held;
   logic [NUM_WAYS-1:0] d_way_backinv;
-  logic [SF_WAYS-1:0] d_sf_held;
   logic d_step_busy;
+  victim_candidates_t d_candidates;
 
   assign set = p2_pass.line[2+:SET_W];
   assign line_tag = p2_pass.line[LINE_ADDR_W-1-:TAG_W];
@@ -115,6 +126,8 @@ module bt_bank_match
     for (int w = 0; w < NUM_WAYS; w++) begin
       d_way_match[w] = lookup_valid[w] && lookup_tag[w] == line_tag;
     end
+    d_match_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) if (d_way_match[w]) d_match_way = WAY_W'(w);
   end
 
   always_comb begin
@@ -145,14 +158,14 @@ module bt_bank_match
 
     // Ways and filter entries named by an MSHR of this set are never victims.
     d_way_held = '0;
-    d_sf_held  = '0;
+    sf_held    = '0;
     for (int m = 0; m < MSHRS; m++) begin
       if (mshr[m].valid && mshr[m].hold_way && mshr[m].line[2+:SET_W] == set) begin
         d_way_held[mshr[m].way] = 1'b1;
       end
       if (mshr[m].valid && mshr[m].hold_sf
           && mshr[m].line[2+:SF_SET_W] == p2_pass.line[2+:SF_SET_W]) begin
-        d_sf_held[mshr[m].sf_way] = 1'b1;
+        sf_held[mshr[m].sf_way] = 1'b1;
       end
     end
 
@@ -185,12 +198,27 @@ module bt_bank_match
     end
   end
 
+  // VICTIM CANDIDATES
+  // Victim choice searches the ways here, so P3 only picks the region and compares two
+  // registered pair winners. The row and the held vectors cannot change between P2 and P3.
+  bt_bank_candidates u_candidates (
+      .core       (p2_pass.core),
+      .cfg        (cfg),
+      .state      (lookup_state),
+      .age        (lookup_age),
+      .way_valid  (lookup_valid),
+      .way_held   (d_way_held | migrate_ways),
+      .way_backinv(d_way_backinv),
+      .candidates (d_candidates)
+  );
+
   always_ff @(posedge clk) begin
     way_match <= d_way_match;
+    match_way <= d_match_way;
     way_held <= d_way_held;
     way_busy <= migrate_ways;
     way_backinv <= d_way_backinv;
-    sf_held <= d_sf_held;
+    candidates <= d_candidates;
     step_busy <= d_step_busy;
     scrub_found <= d_scrub_found;
     scrub_way <= d_scrub_way;

@@ -292,6 +292,10 @@ module bt_bank_pipe
   logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag;
   logic [NUM_WAYS-1:0] lookup_valid;
   logic [NUM_WAYS-1:0] way_match;
+  logic [WAY_W-1:0] match_way;
+  victim_candidates_t candidates;
+  way_state_t [NUM_WAYS-1:0] lookup_state;
+  logic [NUM_WAYS-1:0][WAY_W-1:0] lookup_age;
   logic [NUM_WAYS-1:0] way_held;
   logic [NUM_WAYS-1:0] way_busy;
   logic [NUM_WAYS-1:0] way_backinv;
@@ -309,6 +313,9 @@ module bt_bank_pipe
       .p2_pass       (p2.pass),
       .lookup_tag    (lookup_tag),
       .lookup_valid  (lookup_valid),
+      .lookup_state  (lookup_state),
+      .lookup_age    (lookup_age),
+      .cfg           (cfg),
       .mshr          (mshr),
       .evict_valid   (evict_valid),
       .evict_line    (evict_line),
@@ -327,6 +334,8 @@ module bt_bank_pipe
       .migrate_ways  (busy_ways),
       .p1_match      (p1_match),
       .way_match     (way_match),
+      .match_way     (match_way),
+      .candidates    (candidates),
       .way_held      (way_held),
       .way_busy      (way_busy),
       .way_backinv   (way_backinv),
@@ -398,6 +407,8 @@ module bt_bank_pipe
       .read_set           (p0_set),
       .lookup_tag         (lookup_tag),
       .lookup_valid       (lookup_valid),
+      .lookup_state       (lookup_state),
+      .lookup_age         (lookup_age),
       .tag                (row_tag),
       .sig                (row_sig),
       .tag_corrected      (row_tag_corrected),
@@ -531,8 +542,9 @@ module bt_bank_pipe
       .age                 (row_age),
       .way_match           (way_match),
       .way_held            (way_held),
-      .way_busy            (way_busy),
       .way_backinv         (way_backinv),
+      .match_way           (match_way),
+      .candidates          (candidates),
       .step_busy           (step_line_busy),
       .scrub_found         (p3_scrub_found),
       .scrub_way           (p3_scrub_way),

@@ -95,6 +95,23 @@ package bt_bank_pkg;
     logic [SIG_INDEX_W-1:0]     migrate_sig;   // signature of a demoted line in its buffer
   } match_t;
 
+  // VICTIM CANDIDATES
+  // The best way of one group (an SRAM pair or the MRAM region) for a pass, found in P2.
+  typedef struct packed {
+    logic             usable;     // the core may allocate in the group
+    logic             found;      // a usable way is neither held nor under back-invalidation
+    logic             backinv;    // a usable way waits for a back-invalidation
+    logic [WAY_W-1:0] way;
+    logic             invalid;
+    logic [1:0]       frequency;
+    logic [WAY_W-1:0] age;
+  } victim_group_t;
+
+  typedef struct packed {
+    victim_group_t                  mram;
+    victim_group_t [SRAM_PAIRS-1:0] pair;
+  } victim_candidates_t;
+
   // WAITS
   typedef enum logic [3:0] {
     BLOCK_NONE        = 4'd0,

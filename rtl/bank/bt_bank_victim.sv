@@ -1,9 +1,9 @@
 // P3 placement region and victim way of an allocating pass.
 module bt_bank_victim
   import bt_pkg::*;
+  import bt_bank_pkg::*;
 (
     // request
-    input logic [CORE_W-1:0] core,
     input logic static_mram,  // the static rule places the line in MRAM
     input logic force_sram,  // moves an MRAM line into SRAM
     input logic mram_only,  // a demoted line, which has no other place than MRAM
@@ -16,12 +16,10 @@ module bt_bank_victim
     input place_decision_t decision,
     input logic [3:0] bypass_count,
 
-    // row, with the held vectors registered in P2
-    input way_state_t [NUM_WAYS-1:0]            state,
-    input logic       [NUM_WAYS-1:0][WAY_W-1:0] age,
-    input logic       [NUM_WAYS-1:0]            way_valid,
-    input logic       [NUM_WAYS-1:0]            way_held,    // named by an MSHR of the set
-    input logic       [NUM_WAYS-1:0]            way_backinv, // line under back-invalidation
+    // candidates registered in P2, and the row for the victim's own state
+    input victim_candidates_t                candidates,
+    input way_state_t         [NUM_WAYS-1:0] state,
+    input logic               [NUM_WAYS-1:0] way_valid,
 
     // choice
     output logic             bypass,
@@ -42,8 +40,9 @@ module bt_bank_victim
   // REGION
   region_e preferred;
   region_e region;
-  logic [SRAM_WAYS-1:0] sram_usable;
-  logic [MRAM_WAYS-1:0] mram_usable;
+  logic [SRAM_PAIRS-1:0] pair_usable;
+  logic sram_usable;
+  logic mram_usable;
 
   // A dead signature bypasses whether or not its weights are trained, and the one bypass
   // decision in 16 that allocates follows the static rule.
@@ -61,79 +60,63 @@ module bt_bank_victim
     if (force_sram) preferred = REGION_SRAM;
     if (mram_only) preferred = REGION_MRAM;
 
-    for (int w = 0; w < SRAM_WAYS; w++) begin
-      sram_usable[w] = cfg.sram_way_mask[core][w] && !state[w].retired && !pair_off[w/2];
-    end
-    for (int w = 0; w < MRAM_WAYS; w++) begin
-      mram_usable[w] = cfg.mram_way_mask[core][w] && !state[SRAM_WAYS+w].retired;
-    end
+    // A pair taken out of allocation after P2 is dropped here.
+    for (int p = 0; p < SRAM_PAIRS; p++) pair_usable[p] = candidates.pair[p].usable && !pair_off[p];
+    sram_usable = pair_usable != '0;
+    mram_usable = candidates.mram.usable;
 
     // A region with no usable way falls back to the other one, then to bypass.
     region = preferred;
-    if (preferred == REGION_SRAM && sram_usable == '0) begin
-      region = (mram_usable != '0) ? REGION_MRAM : REGION_BYPASS;
-    end else if (preferred == REGION_MRAM && mram_usable == '0) begin
-      region = (sram_usable != '0 && !mram_only) ? REGION_SRAM : REGION_BYPASS;
+    if (preferred == REGION_SRAM && !sram_usable) begin
+      region = mram_usable ? REGION_MRAM : REGION_BYPASS;
+    end else if (preferred == REGION_MRAM && !mram_usable) begin
+      region = (sram_usable && !mram_only) ? REGION_SRAM : REGION_BYPASS;
     end
   end
 
   assign bypass = region == REGION_BYPASS;
 
-  // HELD WAYS
-  logic [NUM_WAYS-1:0] usable;
-  logic [NUM_WAYS-1:0] candidates;
-
-  always_comb begin
-    case (region)
-      REGION_SRAM:   usable = {{MRAM_WAYS{1'b0}}, sram_usable};
-      REGION_MRAM:   usable = {mram_usable, {SRAM_WAYS{1'b0}}};
-      REGION_BYPASS: usable = '0;
-      default:       usable = '0;
-    endcase
-    candidates = usable & ~way_held & ~way_backinv;
-    held_by_backinv = (usable & way_backinv) != '0;
-  end
-
   // VICTIM
-  // Invalid ways first, then the oldest of the ways with the lowest frequency, highest way on
-  // a tie. Each way is tested against all others at once, so the choice is a flat tree.
-  logic [NUM_WAYS-1:0] invalid_candidates;
-  logic [2:0] frequency_present;
-  logic [1:0] lowest;
-  logic [NUM_WAYS-1:0] lowest_candidates;
-  logic [NUM_WAYS-1:0] oldest;
-  logic [NUM_WAYS-1:0] chosen;
+  // The two pair winners are compared in the order of the P2 choice: invalid first (pair 0
+  // ahead), then lower frequency, then the older way, and pair 1 on a tie.
+  logic first_found;
+  logic second_found;
+  logic second_wins;
 
   always_comb begin
-    invalid_candidates = candidates & ~way_valid;
-    frequency_present  = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      for (int f = 0; f < 3; f++) begin
-        if (candidates[w] && state[w].frequency == 2'(f)) frequency_present[f] = 1'b1;
-      end
-    end
-    lowest = frequency_present[0] ? 2'd0 : frequency_present[1] ? 2'd1
-        : frequency_present[2] ? 2'd2 : 2'd3;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      lowest_candidates[w] = candidates[w] && state[w].frequency == lowest;
-    end
+    first_found  = candidates.pair[0].found && !pair_off[0];
+    second_found = candidates.pair[1].found && !pair_off[1];
+    if (!first_found) second_wins = 1'b1;
+    else if (!second_found) second_wins = 1'b0;
+    else if (candidates.pair[0].invalid || candidates.pair[1].invalid)
+      second_wins = !candidates.pair[0].invalid;
+    else if (candidates.pair[0].frequency != candidates.pair[1].frequency)
+      second_wins = candidates.pair[1].frequency < candidates.pair[0].frequency;
+    else second_wins = candidates.pair[1].age >= candidates.pair[0].age;
 
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      oldest[w] = lowest_candidates[w];
-      for (int v = 0; v < NUM_WAYS; v++) begin
-        if (v < w && lowest_candidates[v] && age[v] > age[w]) oldest[w] = 1'b0;
-        if (v > w && lowest_candidates[v] && age[v] >= age[w]) oldest[w] = 1'b0;
+    case (region)
+      REGION_SRAM: begin
+        victim_found = first_found || second_found;
+        victim_way = second_wins ? candidates.pair[1].way : candidates.pair[0].way;
+        held_by_backinv = (candidates.pair[0].backinv && !pair_off[0]) || (candidates.pair[1].backinv && !pair_off[1]);
       end
-    end
-    chosen = invalid_candidates != '0 ? invalid_candidates & ~(invalid_candidates - 1'b1) : oldest;
-
-    victim_found = candidates != '0;
-    victim_way = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      logic [WAY_W-1:0] index;
-      index = WAY_W'(w);
-      if (chosen[w]) victim_way = victim_way | index;
-    end
+      REGION_MRAM: begin
+        victim_found = candidates.mram.found;
+        victim_way = candidates.mram.way;
+        held_by_backinv = candidates.mram.backinv;
+      end
+      REGION_BYPASS: begin
+        victim_found = 1'b0;
+        victim_way = '0;
+        held_by_backinv = 1'b0;
+      end
+      default: begin
+        victim_found = 1'b0;
+        victim_way = '0;
+        held_by_backinv = 1'b0;
+      end
+    endcase
+    if (!victim_found) victim_way = '0;
     victim_valid = way_valid[victim_way];
     victim_dirty = victim_valid && state[victim_way].dirty;
   end

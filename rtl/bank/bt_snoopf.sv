@@ -19,12 +19,12 @@ module bt_snoopf
     input logic                read_valid,
     input logic [SF_SET_W-1:0] read_set,
 
-    // P2 compare for the pass in P2, P3 view and victim for the pass in P3
+    // P2 compare, free entry and victim for the pass in P2, registered for P3
     // Only the tag bits of the line are compared, the set is the one read in P0.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LINE_ADDR_W-1:0]                lookup_line,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [    SF_WAYS-1:0]                held,  // registered in P2
+    input  logic [    SF_WAYS-1:0]                held,  // entries held by MSHRs, P2
     input  logic [2*MIGRATE_BUFFERS-1:0]                  migrate_valid,  // lines in migration
     input  logic [2*MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] migrate_key,
     output logic [    SF_WAYS-1:0]                entry_valid,
@@ -151,7 +151,6 @@ module bt_snoopf
   // An uncorrectable entry is dropped: its holders are no longer tracked, which is logged.
   logic [SF_TAG_W-1:0] lookup_tag;
   logic [ SF_WAYS-1:0] p2_match;
-  logic [ SF_WAYS-1:0] match;
 
   assign lookup_tag = lookup_line[LINE_ADDR_W-1-:SF_TAG_W];
 
@@ -164,8 +163,6 @@ module bt_snoopf
   // An entry whose line is in a migration buffer is never a victim, so no back-invalidation
   // starts for it.
   logic [SF_WAYS-1:0] p2_migrating;
-  logic [SF_WAYS-1:0] migrating;
-  logic [SF_WAYS-1:0] victim_held;
 
   always_comb begin
     for (int w = 0; w < SF_WAYS; w++) begin
@@ -179,21 +176,62 @@ module bt_snoopf
     end
   end
 
+  // P2 HIT, FREE ENTRY AND VICTIM
+  // The victim pointer moves with every P4 write, so P2 starts from the value it will have
+  // when the pass is in P3.
+  logic [ SF_WAY_W-1:0] victim_start;
+  logic [ SF_WAY_W-1:0] next_start;
+  logic [ SF_WAYS-1:0]  victim_held;
+  logic [2*SF_WAYS-1:0] victim_doubled;
+  logic                 p2_hit;
+  logic [ SF_WAY_W-1:0] p2_hit_way;
+  logic                 p2_free_found;
+  logic [ SF_WAY_W-1:0] p2_free_way;
+  logic                 p2_victim_found;
+  logic [ SF_WAY_W-1:0] p2_victim_way;
+
+  assign next_start = victim_start + SF_WAY_W'(write_valid);
+
+  always_comb begin
+    victim_held = held | p2_migrating;
+    p2_hit = |p2_match;
+    p2_hit_way = '0;
+    p2_free_found = 1'b0;
+    p2_free_way = '0;
+    for (int w = SF_WAYS - 1; w >= 0; w--) begin
+      if (p2_match[w]) p2_hit_way = SF_WAY_W'(w);
+      if ((!fixed[w][ENTRY_W-1] || double[w]) && !held[w]) begin
+        p2_free_found = 1'b1;
+        p2_free_way   = SF_WAY_W'(w);
+      end
+    end
+    victim_doubled = {~victim_held, ~victim_held};
+    p2_victim_found = |(~victim_held);
+    p2_victim_way = '0;
+    for (int i = 2 * SF_WAYS - 1; i >= 0; i--) begin
+      if (i >= int'(next_start) && victim_doubled[i]) p2_victim_way = SF_WAY_W'(i);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    p3_fixed  <= fixed;
-    p3_single <= single;
-    p3_double <= double;
-    match     <= p2_match;
-    migrating <= p2_migrating;
+    p3_fixed     <= fixed;
+    p3_single    <= single;
+    p3_double    <= double;
+    hit          <= p2_hit;
+    hit_way      <= p2_hit_way;
+    free_found   <= p2_free_found;
+    free_way     <= p2_free_way;
+    victim_found <= p2_victim_found;
+    victim_way   <= p2_victim_way;
     for (int w = 0; w < SF_WAYS; w++) entry_syndrome[w] <= 16'(syndrome[w]);
   end
 
-  assign victim_held = held | migrating;
+  always_ff @(posedge clk) begin
+    if (!rst_n) victim_start <= '0;
+    else if (write_valid) victim_start <= victim_start + SF_WAY_W'(1);
+  end
 
-  // P3 VIEW AND VICTIM
-  logic [ SF_WAY_W-1:0] victim_start;
-  logic [2*SF_WAYS-1:0] victim_doubled;
-
+  // P3 VIEW
   assign corrected = |p3_single;
   assign uncorrectable = |p3_double;
   assign entry_corrected = p3_single;
@@ -204,28 +242,6 @@ module bt_snoopf
       {entry_valid[w], entry_exclusive[w], entry_presence[w], entry_tag[w]} = p3_fixed[w];
       if (p3_double[w]) entry_valid[w] = 1'b0;
     end
-    hit = |match;
-    hit_way = '0;
-    free_found = 1'b0;
-    free_way = '0;
-    for (int w = SF_WAYS - 1; w >= 0; w--) begin
-      if (match[w]) hit_way = SF_WAY_W'(w);
-      if (!entry_valid[w] && !held[w]) begin
-        free_found = 1'b1;
-        free_way   = SF_WAY_W'(w);
-      end
-    end
-    victim_doubled = {~victim_held, ~victim_held};
-    victim_found = |(~victim_held);
-    victim_way = '0;
-    for (int i = 2 * SF_WAYS - 1; i >= 0; i--) begin
-      if (i >= int'(victim_start) && victim_doubled[i]) victim_way = SF_WAY_W'(i);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) victim_start <= '0;
-    else if (write_valid) victim_start <= victim_start + SF_WAY_W'(1);
   end
 
   // BACK-INVALIDATION ENTRIES
