@@ -69,13 +69,49 @@ localparam int P5_SETS = 5;
 line_t p5_line[NUM_CORES][P5_SETS];
 
 task automatic p5_round(input op_kind_e kind);
+  /*verilator no_inline_task*/
   for (int i = 0; i < P5_SETS; i++)
     for (int core = 0; core < NUM_CORES; core++) push_kind(core, kind, p5_line[core][i]);
   wait_all();
 endtask
 
+// HITS IN FOUR FILTER SETS AT ONCE
+// Each core has one line in each of sets 1 to 4, which are the four snoop-filter sets of a
+// 16-set bank, and starts its round in its own set. The heads of the four input queues are
+// then in different filter sets, so a pass can follow the one ahead in every cycle that the
+// set-conflict window allows, and the SRAM line of one pass is read while the pass ahead is in
+// P5. Loads and stores read the line, and write-backs write it between the reads.
+localparam int P5_STREAM_SETS = 4;
+line_t p5_stream[NUM_CORES][P5_STREAM_SETS];
+
+task automatic p5_stream_round(input op_kind_e kind);
+  /*verilator no_inline_task*/
+  for (int i = 0; i < P5_STREAM_SETS; i++)
+    for (int core = 0; core < NUM_CORES; core++)
+      push_kind(core, kind, p5_stream[core][(i+core)%P5_STREAM_SETS]);
+  wait_all();
+endtask
+
+task automatic p5_stream_traffic(output line_t lines[$]);
+  /*verilator no_inline_task*/
+  lines.delete();
+  for (int core = 0; core < NUM_CORES; core++)
+    for (int i = 0; i < P5_STREAM_SETS; i++) begin
+      p5_stream[core][i] = make_line(1 + i, 3400 + 16 * core + i);
+      lines.push_back(p5_stream[core][i]);
+    end
+  p5_stream_round(OP_STORE);
+  p5_stream_round(OP_EVICT);
+  for (int round = 0; round < 24; round++) begin
+    p5_stream_round(round % 3 == 2 ? OP_STORE : OP_LOAD);
+    p5_stream_round(OP_EVICT);
+  end
+endtask
+
 task automatic test_p5();
-  line_t every[$];
+  /*verilator no_inline_task*/
+  line_t every [$];
+  line_t stream[$];
   msg_ready_percent = 100;
   send_percent = 100;
   answer_delay_max = 0;
@@ -105,12 +141,17 @@ task automatic test_p5();
   wait_all();
   evict_all();
 
+  // back-to-back hits and write-backs in the four filter sets
+  p5_stream_traffic(stream);
+  evict_all();
+
   // random traffic on the same lines at full rate
   atomic_percent = 2;
   random_traffic(3000, every, 100);
   wait_all();
   evict_all();
   read_back(every);
+  read_back(stream);
   $display(
       "p5: %0d SRAM reads, %0d of them in the cycle after another, %0d SRAM writes and %0d memory writes checked",
       p5_sram_reads, p5_adjacent_reads, p5_sram_writes, p5_mem_writes);
@@ -131,6 +172,7 @@ function automatic int p5_data_ram(input int way);
 endfunction
 
 task automatic p5_flip_set(input int unsigned set);
+  /*verilator no_inline_task*/
   bt_sram_inject_pkg::row_mask_t mask;
   mask = '0;
   mask[0] = 1'b1;
@@ -144,6 +186,7 @@ task automatic p5_flip_set(input int unsigned set);
 endtask
 
 task automatic p5_demote_error(input int unsigned set, input bit dirty);
+  /*verilator no_inline_task*/
   line_t live[$];
   line_t newcomer = make_line(set, 3200 + set);
   int unsigned requests_before = demote_requests;
@@ -217,8 +260,228 @@ task automatic p5_demote_error(input int unsigned set, input bit dirty);
   read_back(live);
 endtask
 
+// POISON KEPT IN THE WAY STATE
+// A fill whose memory read failed is poisoned, and its line is written with a good code. A
+// later hit must still answer with poison, from SRAM and from MRAM.
+task automatic p5_poisoned_hit(input int unsigned set, input bit sram);
+  /*verilator no_inline_task*/
+  line_t line = make_line(set, 3300 + set);
+  string where = sram ? "SRAM" : "MRAM";
+  if (sram) cfg.mram_way_mask[1] = '0;
+  tb_bank_pkg::fill_error_line = line;
+  tb_bank_pkg::fill_error_armed = 1;
+  poison_expected[line] = 1;
+  do_op(1, OP_LOAD, line);
+  tb_bank_pkg::fill_error_armed = 0;
+  cfg.mram_way_mask[1] = '1;
+  expect_that(last_poison[1], $sformatf("p5_demote_error: fill of %h was not poisoned", line));
+  do_op(1, OP_EVICT, line);
+  mark_events();
+  do_op(3, OP_LOAD, line);
+  expect_that(events_since(sram ? EV_READ_HIT_SRAM : EV_READ_HIT_MRAM) == 1, $sformatf(
+              "p5_demote_error: read of %h was not an %s hit", line, where));
+  expect_that(
+      last_poison[3], $sformatf(
+      "p5_demote_error: %s hit of poisoned line %h with a good code returned no poison", where, line
+      ));
+  $display("p5_demote_error: poisoned %s line %h read back with poison %0d", where, line,
+           last_poison[3]);
+  evict_all();
+endtask
+
 task automatic test_p5_demote_error();
+  /*verilator no_inline_task*/
   send_percent = 100;
   p5_demote_error(5, 0);
   p5_demote_error(9, 1);
+  p5_poisoned_hit(6, 1);
+  p5_poisoned_hit(7, 0);
+endtask
+
+// TWO MIGRATIONS IN NEIGHBOURING SETS
+// Swaps of sets 1 and 2 run in the two buffers at once. Every step pass must give exactly one
+// result, in the order the passes entered P1 and a fixed few cycles later, and no two
+// migration passes may be in P4 and P5 together.
+bit p5_order_watch = 0;
+int unsigned p5_step_issued[$];  // buffer of each step pass, in P1 order
+int unsigned p5_step_done[$];  // buffer of each result, in arrival order
+longint unsigned p5_step_cycle[$];
+int unsigned p5_both_busy = 0;  // cycles with both buffers in use
+int unsigned p5_p4_p5_meet = 0;  // cycles with step passes in P4 and in P5
+int unsigned p5_request_meet = 0;  // cycles with a request in P5 and a step pass in P4
+
+always @(posedge clk) begin
+  if (rst_n && p5_order_watch) begin
+    if (dut.p1.pass.valid && dut.p1.pass.source == bt_bank_pkg::SOURCE_MIGRATE) begin
+      p5_step_issued.push_back(int'(dut.p1.pass.migrate.buffer));
+      p5_step_cycle.push_back(cycle);
+    end
+    if (dut.u_pipe.u_migrate.mig_if.done_valid) begin
+      int index;
+      index = p5_step_done.size();
+      p5_step_done.push_back(int'(dut.u_pipe.u_migrate.mig_if.done_buffer));
+      if (index >= p5_step_issued.size())
+        fail("p5_migrate_order: a step result reached the engine with no step pass");
+      else if (p5_step_issued[index] != p5_step_done[index])
+        fail($sformatf(
+             "p5_migrate_order: result %0d is of buffer %0d at cycle %0d, its pass was of buffer %0d in P1 at cycle %0d",
+             index,
+             p5_step_done[index],
+             cycle,
+             p5_step_issued[index],
+             p5_step_cycle[index]
+             ));
+      else if (cycle - p5_step_cycle[index] > 8)
+        fail($sformatf(
+             "p5_migrate_order: result %0d came %0d cycles after its pass entered P1",
+             index,
+             cycle - p5_step_cycle[index]
+             ));
+    end
+    if (dut.u_pipe.u_migrate.u_engine.phase_q[0] != bt_migrate_pkg::PHASE_FREE
+        && dut.u_pipe.u_migrate.u_engine.phase_q[1] != bt_migrate_pkg::PHASE_FREE)
+      p5_both_busy++;
+    if (dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_MIGRATE) begin
+      if (dut.p5.pass.valid && dut.p5.pass.source == bt_bank_pkg::SOURCE_MIGRATE) p5_p4_p5_meet++;
+      if (dut.u_pipe.u_migrate.mig_if.req_valid) p5_request_meet++;
+    end
+  end
+end
+
+task automatic test_p5_migrate_order();
+  /*verilator no_inline_task*/
+  line_t cold_a[$];
+  line_t cold_b[$];
+  line_t every[$];
+  line_t hot_a = make_line(1, 3500);
+  line_t hot_b = make_line(2, 3501);
+  int unsigned swaps_before;
+  send_percent = 100;
+  msg_ready_percent = 100;
+
+  // hot MRAM lines written twice, their sets full of reused SRAM lines
+  fill_sram(1, 1, 3510, cold_a);
+  fill_sram(3, 2, 3520, cold_b);
+  write_round(0, hot_a);
+  write_round(2, hot_b);
+  write_round(0, hot_a);
+  write_round(2, hot_b);
+  wait_migrate_idle();
+
+  // the third write of both lines at once, so both swaps are in flight together
+  swaps_before = swap_requests;
+  mark_events();
+  p5_order_watch = 1;
+  push_kind(0, OP_LOAD, hot_a);
+  push_kind(2, OP_LOAD, hot_b);
+  wait_all();
+  push_kind(0, OP_STORE, hot_a);
+  push_kind(2, OP_STORE, hot_b);
+  wait_all();
+  push_kind(0, OP_EVICT, hot_a);
+  push_kind(2, OP_EVICT, hot_b);
+  wait_all();
+  wait_migrate_idle();
+  p5_order_watch = 0;
+
+  $display(
+      "p5_migrate_order: %0d swaps, %0d migrations, %0d step passes, %0d results, %0d cycles with both buffers busy, %0d with step passes in P4 and P5, %0d with a request in P5 beside a step in P4",
+      swap_requests - swaps_before, events_since(EV_MIGRATION), p5_step_issued.size(),
+      p5_step_done.size(), p5_both_busy, p5_p4_p5_meet, p5_request_meet);
+  expect_that(swap_requests == swaps_before + 2 && events_since(EV_MIGRATION) == 2, $sformatf(
+              "p5_migrate_order: %0d swaps and %0d migrations, expected 2 of each",
+              swap_requests - swaps_before,
+              events_since(
+                  EV_MIGRATION
+              )
+              ));
+  expect_that(p5_both_busy > 0, "p5_migrate_order: the two swaps were never in flight together");
+  expect_that(p5_step_issued.size() >= 4 && p5_step_done.size() == p5_step_issued.size(), $sformatf(
+              "p5_migrate_order: %0d step passes and %0d results",
+              p5_step_issued.size(),
+              p5_step_done.size()
+              ));
+  expect_that(p5_p4_p5_meet == 0, $sformatf(
+              "p5_migrate_order: step passes in P4 and P5 together in %0d cycles", p5_p4_p5_meet));
+
+  every = cold_a;
+  foreach (cold_b[i]) every.push_back(cold_b[i]);
+  every.push_back(hot_a);
+  every.push_back(hot_b);
+  evict_all();
+  read_back(every);
+endtask
+
+// DEMOTION ONTO A QUEUED WRITE
+// Every core may use only MRAM way 7, which holds dirty D, and the macro is held busy so that
+// D's write-back stays in the write queue. A demotion into the set then evicts D and writes the
+// demoted line into way 7 in one P4: the eviction read is forwarded from D's entry while the
+// demoted line merges into the same entry. The read must return D, and D must reach memory.
+int unsigned p5_same_row = 0;  // P4 cycles of a migration pass with an MRAM read and write
+
+always @(posedge clk) begin
+  if (rst_n && dut.p4.pass.valid && dut.p4.pass.source == bt_bank_pkg::SOURCE_MIGRATE
+      && dut.q_mram_write && dut.u_pipe.mram_read)
+    p5_same_row++;
+end
+
+task automatic test_p5_demote_queued();
+  /*verilator no_inline_task*/
+  int unsigned set = 6;
+  line_t live[$];
+  line_t every[$];
+  line_t dirty_line = make_line(set, 3610);
+  line_t newcomer = make_line(set, 3620);
+  int unsigned requests_before;
+  int unsigned writes_before;
+  longint unsigned start;
+  send_percent = 100;
+  msg_ready_percent = 100;
+  foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = 12'b0000_0000_1000;
+
+  fill_sram(1, set, 3600, live);
+  mram_line(dirty_line, set, 1);
+
+  // D written again while the macro is busy, so its write waits in the queue
+  do_op(0, OP_LOAD, dirty_line);
+  do_op(0, OP_STORE, dirty_line);
+  bt_mram_inject_pkg::force_busy(mram_macro(set), 100_000);
+  do_op(0, OP_EVICT, dirty_line);
+  tick(10);
+
+  requests_before = demote_requests;
+  writes_before   = writes_one(dirty_line);
+  mark_events();
+  do_op(2, OP_STORE, newcomer);
+  start = cycle;
+  while (p5_same_row == 0) begin
+    if (cycle - start > 5000) fail("p5_demote_queued: no demotion commit evicted D");
+    tick();
+  end
+  tick(20);
+  bt_mram_inject_pkg::busy_cycles[mram_macro(set)] = 0;
+  wait_migrate_idle();
+  start = cycle;
+  while (writes_one(
+      dirty_line
+  ) == writes_before) begin
+    if (cycle - start > 5000)
+      fail($sformatf("p5_demote_queued: %h was not written back", dirty_line));
+    tick();
+  end
+  tick(20);
+  $display(
+      "p5_demote_queued: %0d demotions, %0d migrations, %0d commit cycles with an MRAM read and write",
+      demote_requests - requests_before, events_since(EV_MIGRATION), p5_same_row);
+  expect_that(demote_requests == requests_before + 1 && events_since(EV_MIGRATION) == 1,
+              "p5_demote_queued: the demotion did not commit once");
+  expect_that(memory_line(dirty_line) === golden_line(dirty_line), $sformatf(
+              "p5_demote_queued: memory copy of %h is not its last write", dirty_line));
+
+  foreach (cfg.mram_way_mask[core]) cfg.mram_way_mask[core] = '1;
+  evict_all();
+  every = live;
+  every.push_back(dirty_line);
+  every.push_back(newcomer);
+  read_back(every);
 endtask

@@ -1022,6 +1022,8 @@
       "race_scrub_backinv": test_race_scrub_backinv();
       "p5": test_p5();
       "p5_demote_error": test_p5_demote_error();
+      "p5_migrate_order": test_p5_migrate_order();
+      "p5_demote_queued": test_p5_demote_queued();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
