@@ -191,11 +191,14 @@ turn the step and the request would wait on each other for ever.
        buffers and replay buffer
    * - P2
      - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
-       compares; ways and filter entries held by MSHRs of the set, ways named by a swap of the
-       set, filter entries of lines in migration, ways whose line is under back-invalidation,
-       and the table compare of a step's line, all registered for P3
+       compares and the hit ways; ways and filter entries held by MSHRs of the set, ways named
+       by a swap of the set, filter entries of lines in migration, ways whose line is under
+       back-invalidation, and the table compare of a step's line; victim candidates of each
+       SRAM pair and of the MRAM region, the free filter entry and the filter victim; all
+       registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors
+     - hazard resolution and decision from the registered vectors, placement region and the
+       victim picked from the registered candidates
    * - P4
      - SRAM data read or write, MRAM read issue, array writes, table allocation, response, snoop
        and event issue
@@ -211,6 +214,17 @@ The vectors registered in P2 stay exact in P3 for the same reason. Only a pass o
 can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry for a line of the
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
 safe direction, and the blocker compare catches it as it catches the P1 matches.
+
+No search over the ways starts in P3. ``bt_bank_candidates`` finds in P2, for each SRAM pair
+and for the MRAM region, the way that victim choice would take there (see Replacement), with
+its frequency and age, whether the group has a way the core may use, and whether such a way is
+under back-invalidation. P3 picks the region from the placement decision, the write-queue
+threshold and these flags, and in the SRAM region compares the two pair winners in the order
+of the choice itself. The pairs stay apart until P3 because ``pair_off_req`` can rise between
+P2 and P3, and a pair counts as gated from that cycle. The snoop filter finds its hit way, a
+free entry and its victim in P2 as well. Its victim pointer moves with every P4 row write, so P2
+starts from the value the pointer will have in the pass's P3. The way masks are read in P2, so
+a mask written through APB applies to passes from P2 on.
 
 P3 ends at registers on every side. The MRAM read leaves from P4 registers (``q_mram_read``, its
 tag, way and line), and P0 counts the passes in P1 to P4 against the read queue's free entries
@@ -234,8 +248,9 @@ from P5.
      - P4
      - P5
    * - egress (``bt_bank_egress``)
-     - slot allocated with its message, not ready
-     - line and poison written, slot ready unless the refetch entry holds the reply
+     - slot allocated with its message and the way's poison bit, not ready
+     - line written, its uncorrectable flag added to the poison, slot ready unless the refetch
+       entry holds the reply
    * - eviction entry (``bt_mshr``)
      - entry allocated with the victim's line address and poison, not ready
      - line written, its uncorrectable flag added to the poison, entry ready
@@ -258,15 +273,31 @@ set-conflict window covers P5. An atomic, a scrub correction and the drop or poi
 with an uncorrectable error need the line before they act, so they go through an MSHR and a
 completion pass as before.
 
-Every migration request and step result reaches the engine from P5, one pass per cycle, so a
-result from P4 and one from P5 never meet in a cycle. The demotion of a clean victim whose line
-is uncorrectable is dropped there, and a dirty victim goes to its buffer with its poison bit set,
-so the demotion commit writes the poison bit with the line. The commit still gives the line a
-fresh BCH code, and an MRAM hit takes its poison from the BCH check alone, so reads of such a
-line return no poison yet (``bank_p5_demote_error`` fails on this). The engine's free count is
-registered, and P3 subtracts the requests in P4 and P5 from it. A buffer is allocated a cycle
-later than before, which only passes of its set could notice, and no other pass of the set is
-in P1 to P5 at that time.
+Every migration request and step result reaches the engine from P5, where the SRAM line read in
+P4 and its SECDED flags are known. We keep one rule for what meets at the engine:
+
+* The engine takes requests and results only from P5, in pass order. One pass is in P5 at a
+  time, so at most one request or one result arrives in a cycle, and never both.
+* The engine offers its next step only after the previous one has been taken and its offer
+  cleared, so two step passes leave P0 at least two cycles apart and are never in P4 and P5
+  together. A core pass in P5 can carry a request while a step pass is in P4.
+* The one access from P4 is the swap commit's read of its partner line (``cold_data``). It sees
+  the buffer as it was before the cycle, so it does not see a P5 result of the same cycle. A
+  commit is offered only after the result of its own read step has been applied, and a result
+  of the other buffer does not touch this one, so the read is always complete.
+
+``bank_p5_migrate_order`` runs swaps of two neighbouring sets in both buffers at once. It checks
+that every step pass gives exactly one result, in the order the passes entered P1, and that no
+two step passes are in P4 and P5 in the same cycle.
+
+The demotion of a clean victim whose line is uncorrectable is dropped in P5, and a dirty victim
+goes to its buffer with its poison bit set. The commit writes the line into MRAM with a fresh
+BCH code and the poison bit into the way state (see ECC and errors for where poison is kept). A
+demoted line with its poison bit is not answered from its buffer, whose copy carries no poison,
+so a ReadShared of it waits for the commit. The engine's free count is registered, and P3
+subtracts the requests in P4 and P5 from it. A buffer is allocated a cycle later than before,
+which only passes of its set could notice, and no other pass of the set is in P1 to P5 at that
+time.
 
 Arrays
 ~~~~~~
@@ -412,7 +443,7 @@ it when its read is issued.
 order and the awaiting-write-response list is a FIFO. R and B are always ready.
 
 The energy estimate (counter 15) is taken from the array ports, not from the hit events. Each
-bank reports on ``events`` the SRAM data-port access of its P3 (``sram_read``, ``sram_write``),
+bank reports on ``events`` the SRAM data-port access of its P4 (``sram_read``, ``sram_write``),
 the macro reads its MRAM sub-arrays issue, compare reads included (``mram_reads``, from
 ``bt_mramc``), the finished MRAM line writes, its tag reads and writes, and the line reads its
 MSHRs hand to ``bt_mem_if`` (``mem_read``). ``bt_regs_counters`` weighs each of them with its E
@@ -457,7 +488,7 @@ only if it still holds the line. One target waits at a time, and a later one is 
 the patrol reaches its line anyway.
 
 Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
-The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
+The row errors of a pass (tag, way state and filter), the SRAM data read in its P4 and an MRAM
 read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
 a table indexed by the read tag, 32 x 38 bits of flip-flops. A report that finds the queue full
 is dropped, and the bank counts it on ``err_lost`` (up to three in a cycle) in the cycle after,
@@ -517,13 +548,29 @@ flipped code positions p.
 Tag, way-state and filter rows are checked in P2, and their per-way flags and syndromes are
 registered into P3 (16 tag, 16 way-state and 8 filter syndromes per bank, 248 flip-flops of
 syndrome bits at 1,024 sets). ``bt_bank_pipe`` picks the entry to report in P3 and registers the
-row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P4,
+row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P5,
 where the syndrome of the first word with the reported kind of error is picked. The MRAM decoder
 carries its syndrome bits down its pipeline with the line, and ``bt_bank_errors`` adds them to
 the report it builds from the response.
 
 The tag-shadow decoder in ``bt_pwr`` has the same syndrome output, which is not used because
 restore failures are not logged.
+
+Poison is kept in the way state and the checkpoint record, never in a data code. A line is
+written with a good code whatever its poison bit, as after a demotion of a dirty line with an
+uncorrectable error or a fill whose memory read failed. Every user of a line therefore ORs the
+way's poison bit with the result of the line's own check:
+
+* A read hit, and a completion that answers from the L2 copy, takes the poison bit into its
+  egress slot in P4, and the SRAM check in P5 or the MRAM check on the line's return adds its
+  uncorrectable flag.
+* An eviction entry takes the poison bit at allocation, and the SRAM or MRAM line adds its flag
+  when it arrives, so the write-back carries ``wuser`` poison.
+* A demotion carries the poison bit in the cold line's state, with the SRAM flag added in P5.
+
+An atomic loads the L2 copy into its MSHR and takes only the check's flag, so an atomic on a
+poisoned line whose code is good answers without poison and writes the line back unpoisoned.
+This is a known gap, and no test covers it.
 
 Tests reach the stored rows through the RAM models. Each SRAM and register-file model instance
 registers its hierarchical name at time 0 in ``bt_sram_inject_pkg``, and a testbench finds the
@@ -695,7 +742,7 @@ older copy. The answer now marks the scrub MSHR of the line (``MSHR_CMD_SUPERSED
 superseded scrub frees its MSHR without writing.
 
 ``bt_bank_copy_checker``, bound into every bank, checks the MSHR copies in every bank and top
-test. It keeps the stamp of the latest data write of each way (SRAM in P3, MRAM when the write
+test. It keeps the stamp of the latest data write of each way (SRAM in P4, MRAM when the write
 enters the controller) and, for each MSHR, the stamp of the moment its buffer took the line
 (an MRAM read counts from its issue). A completion pass that writes a way from an MSHR whose
 copy is older than the way's latest write fails ``a_sram_copy_not_older`` or
@@ -806,7 +853,7 @@ Write counts and requests
 
 Every MRAM way has a 2-bit ``write_count`` in its way state. A fill sets it to 0, and a write hit
 in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one, saturating at 3. SRAM
-ways keep 0. Two kinds of request go from a pass in P4 to the engine:
+ways keep 0. Two kinds of request go from a pass to the engine, in its P5:
 
 * Swap. A write hit in MRAM way ``m`` whose new count is at or above ``MIGRATE_THRESHOLD`` asks
   to swap its line H with a partner line C in SRAM way ``s``. The partner is the way that victim
@@ -820,14 +867,14 @@ ways keep 0. Two kinds of request go from a pass in P4 to the engine:
   threshold, a usable MRAM way for the requesting core, and an engine that can take the request.
   V takes no eviction entry, sends no eviction training event, and its SRAM way is reserved for
   the fill as usual. Otherwise V is evicted as before. P3 decides before V's data is decoded, so
-  in P4 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
+  in P5 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
   would have dropped it, and a dirty one is handed over with its poison bit set, as its
   write-back would have carried poison.
 
 The engine takes a request when a buffer is free and no buffer holds the request's set, and it
 refuses a swap while ``over_threshold`` is high. The answer (``req_ready``) comes in the cycle of
 the request. A new buffer is the lowest free one. ``free_count`` is registered, so P3 must
-subtract a request made by P4 in the same cycle. A demotion is decided in P3, and the engine
+subtract the requests of the passes in P4 and P5. A demotion is decided in P3, and the engine
 asserts that it never refuses one.
 
 Steps
@@ -835,7 +882,7 @@ Steps
 
 A step is offered on a valid/ready port and stays offered until P0 takes it. The engine offers
 one step at a time, alternating between the buffers when both want one. The pass answers the
-engine in its P4 with a result: done, retry or cancel. A retried step is offered again no sooner
+engine in its P5 with a result: done, retry or cancel. A retried step is offered again no sooner
 than 8 cycles later.
 
 .. list-table::
@@ -848,7 +895,7 @@ than 8 cycles later.
    * - read
      - way ``m`` valid with H's tag and not retired, way ``s`` holding C (or invalid when there
        is no partner) and usable, neither line in M or held
-     - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
+     - SRAM read of way ``s`` in P4 (data in P5, returned with the result), MRAM read of way ``m``
        tagged with the buffer
      - done, or retry or cancel with no read issued
    * - swap commit
@@ -995,7 +1042,7 @@ address above the two bank bits (``{tag, set}``).
    * - group
      - signals
      - use
-   * - request (P4 to engine)
+   * - request (P5 to engine)
      - ``req_valid``, ``req_ready``, ``req_demote``, set, core, the two ways, hot and cold tags,
        and for a demotion the cold line's signature, state and data; ``free_count``
      - one request per cycle, answered in the same cycle
@@ -1003,7 +1050,7 @@ address above the two bank bits (``{tag, set}``).
      - ``step_valid``, ``step_ready``, ``step_kind``, ``step_buffer`` and the buffer's fields,
        ``step_data``
      - ``step_data`` is H for a swap commit and the cold line otherwise
-   * - result (P4 to engine)
+   * - result (P5 to engine)
      - ``done_valid``, ``done_buffer``, ``done_result``, ``done_data``, ``done_error``
      - at most one per cycle, for a step in flight. A read result carries C
    * - MRAM line (bank to engine)
@@ -1336,12 +1383,17 @@ Budgets
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 
+With the P5 data stage, ``top_latency`` (``make test``) measured 10 cycles for the unloaded SRAM
+hit and 24 for the MRAM hit, and ``bank_latency`` 6 and 20 cycles from ``req_valid`` to
+``msg_valid`` in the bank.
+
 At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner. Tag ECC
 and the compares share P2, because a SECDED decode and a 28-bit equality together are well
-below a cycle, and the decision and victim choice in P3 start from registers and end at them.
-The victim is the
-oldest way of the lowest frequency, found by testing every way against all others at once
-rather than by a chain over the 16 ways.
+below a cycle. The victim search also runs in P2, after the decode, and finds the oldest way of
+the lowest frequency by testing every way against all others at once rather than by a chain
+over the 16 ways. The decision in P3 starts from registers and ends at them, and its victim
+choice is a compare of two registered pair winners. No synthesis run has been made of P2 or P3
+since the search moved, so the cost of the longer P2 path is not measured.
 
 The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
 ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every

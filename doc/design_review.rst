@@ -251,9 +251,10 @@ Protocol models
 Data stage
 ----------
 
-The SRAM data access moved from P3 to P4 registers to close timing, and its line is used in a
-new stage P5. We worked the following cases through that change before writing it. The rows are
-labelled D because the second reading already uses R1 to R6.
+The SRAM data access moved from P3 to P4 registers to close timing, and its line is now used in
+a new stage P5. The victim search moved from P3 into P2 at the same time. We worked the
+following cases through the change before writing it, and numbered them on from the sections
+above by the kind of case.
 
 .. list-table::
    :header-rows: 1
@@ -263,41 +264,78 @@ labelled D because the second reading already uses R1 to R6.
      - severity
      - fix
      - covered by
-   * - D1. A store's fill of X leaves its MSHR in P4 with ``load_sram`` set, and the line comes
-       in P5. In the P5 cycle P0 picks the MSHR's completion pass, which takes the old buffer
-       into its pass data.
-     - high
-     - The set-conflict window covers P1 to P5, so no pass of X's set leaves P0 before the line
-       is in the buffer. The MSHR keeps the index of the P4 command for one cycle and takes the
-       line, ``has_data``, ``poison`` and ``corrected`` in P5.
-     - the data checks of bank test ``bank_p5`` and the bank random tests
-   * - D2. Hits of neighbouring sets follow each other, and P5 writes the line read for the pass
-       behind it into the reply of the pass ahead, or into its eviction entry.
+   * - O6. Hits of neighbouring sets follow each other, and P5 writes the line read for the pass
+       behind into the egress slot of the pass ahead, or into its eviction entry.
      - high
      - The egress and the eviction entries keep the slot and entry allocated in P4 for one cycle
        and hold them not ready until the P5 line is written. Slots, entries and sequence numbers
        are still handed out in P4, so P0's reservations do not change.
-     - ``bank_p5`` (data of every reply, SRAM write and memory write against the reference
-       model). A copy with the line taken one pass late was prepared but its build did not
-       finish, so the test has not yet been shown to catch it. The egress and eviction proofs
-       of ``make formal``
-   * - D3. A clean demotion victim V has a double-bit error in its SRAM line. V goes to the
-       engine before the check and is later written into MRAM with a new BCH code, so it reads
-       back as good data.
+     - bank tests ``bank_p5`` and ``bank_p5_sets64`` (at least 100 SRAM reads in the cycle after
+       another, every reply, SRAM write and memory write against the reference model). A copy
+       in which P5 decodes the way of the previous SRAM access fails ``bank_p5``. Proofs
+       ``bank_egress_order`` and ``mshr_evictions``
+   * - O7. A store's fill of X leaves its MSHR in P4 with ``load_sram`` set, and the line comes
+       in P5. In that cycle P0 picks the MSHR's completion pass, which takes the old buffer into
+       its pass data.
      - high
-     - Every demotion request leaves from P5 with the SECDED flags of the line. A clean V is
-       dropped. A dirty V is handed over with its poison bit set, but the commit still writes
-       it with a fresh BCH code and its MRAM hits return no poison, so this half is open.
-     - ``bank_p5_demote_error``: the clean victim is dropped and read again from memory, and
-       the dirty victim's read back from MRAM without poison fails (``dv/known_issues.txt``)
-   * - D4. A read step's result leaves from P5 with its partner line while a commit step's result
-       leaves from P4, and both reach the engine in one cycle.
+     - The set-conflict window covers P1 to P5, so no pass of X's set leaves P0 before the line
+       is in the buffer. The MSHR keeps the index of the P4 command for one cycle and takes the
+       line, ``has_data``, ``poison`` and ``corrected`` in P5.
+     - ``bank_p5``, the bank random tests, and ``bt_bank_copy_checker`` in every bank test
+   * - O8. A dirty write of D is queued for MRAM way 7 when a demotion commit picks way 7 as its
+       victim. In one P4 the eviction read of D is forwarded from D's queue entry while the
+       demoted line merges into the same entry, and a read that sees the merge sends the new
+       line to memory under D's address.
+     - high
+     - A forwarded read copies its entry in the cycle it is accepted, so a merge accepted in the
+       same cycle stays hidden from it (MRAM path in the architecture notes).
+     - bank test ``bank_p5_demote_queued`` (the macro is held busy so that D stays queued, and
+       D must reach memory), and ``a_read_data`` of ``bt_mramc_checker`` in every bank test
+   * - O9. A read step's result leaves from P5 with its partner line while a commit step's
+       result leaves from P4, and both reach the engine in one cycle.
      - medium
-     - Every step result and request reaches the engine from P5. The passes are one cycle
-       apart, so at most one result and one request arrive in a cycle.
-     - migration bank tests and the engine checker in every bank test
-   * - D5. A demotion in P5 has not yet taken its buffer when a pass in P3 decides another
+     - Every step result and request reaches the engine from P5, in pass order. Step passes
+       leave P0 at least two cycles apart, and the swap commit's read of its partner line in P4
+       sees the buffer before that cycle's result. The rule is written under "P5 data stage" in
+       the architecture notes.
+     - bank test ``bank_p5_migrate_order`` (two swaps in flight at once, one result per step
+       pass in pass order, never two step passes in P4 and P5), the engine checker in every
+       bank test
+   * - O10. An atomic or a scrub correction writes its array from P5, after the line arrives,
+       and meets a P0 read of the same RAM that the P4 hold rule never checks.
+     - medium
+     - Every array write stays in P4, and nothing writes an array from P5. What needs the P5
+       line first goes through an MSHR and a completion pass, as atomics and scrub corrections
+       already did.
+     - bank tests ``bank_scrub``, ``bank_race_scrub_backinv``, ``bank_random16_seed11`` (atomics)
+       and ``bt_bank_copy_checker`` in every bank test
+   * - L6. A clean demotion victim V has a double-bit error in its SRAM line. V goes to the
+       engine before its check and is later written into MRAM with a fresh BCH code, so it
+       reads back as good data. A dirty V reads back from MRAM without poison.
+     - high
+     - Every demotion request leaves from P5 with the SECDED flags of its line. A clean V is
+       dropped, and a dirty V is handed over with its poison bit. Poison is kept in the way
+       state, and every hit ORs the way's poison bit with its own check.
+     - bank test ``bank_p5_demote_error`` (clean victim read again from memory, dirty victim
+       read back poisoned from MRAM, and a poisoned fill with a good code read back poisoned
+       from SRAM and from MRAM)
+   * - L7. A demotion in P5 has not yet taken its buffer when a pass in P3 decides another
        demotion against the registered free count, and the engine must refuse it.
      - high
      - P3 subtracts the requests in P4 and in P5 from the engine's free count.
      - the engine checker's assertion that a demotion is never refused, in every bank test
+   * - B6. The SRAM hit gains the P4 register and the MRAM hit has no cycle to spare.
+     - high
+     - SRAM hit: ingress 2, P0 to P3 4, P4 register 1, data array 1, SECDED in P5 1, egress 2,
+       11 of 12 cycles. MRAM hit: unchanged at 24 of 24, since its read already left from a P4
+       register.
+     - ``top_latency`` (10 cycles from SRAM and 24 from MRAM, accept to first beat) and
+       ``bank_latency`` (6 and 20 cycles from ``req_valid`` to ``msg_valid``)
+   * - B7. Victim choice over 16 ways ran in P3 from the registered row and lay on the worst
+       P3 path.
+     - medium
+     - The search runs in P2 and registers one candidate per SRAM pair and one for the MRAM
+       region, and the filter's free entry and victim. P3 only picks the region and compares
+       two pair winners.
+     - every bank test of ``make test`` and the top tests run on this change; no synthesis run
+       of P2 and P3 yet

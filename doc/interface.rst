@@ -533,6 +533,10 @@ Errors
    * - BRESP error
      - ``INT_STATUS.axi_write_error``
 
+A poisoned line answers every later read hit with ``poison``, in either region and after a
+demotion, and its write-back carries ``wuser`` poison, until a taken WriteBack replaces the line
+and its poison bit.
+
 Every error report of a bank (see below) is counted once, a corrected one in counter 12 and an
 uncorrectable or fatal one in counter 13, whether the report reaches the log or is dropped. The
 row read by a pass, the SRAM line it reads and an MRAM line read each give at most one report, of

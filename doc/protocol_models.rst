@@ -79,12 +79,20 @@ Pipeline model
 --------------
 
 The model has one set with one SRAM way and one MRAM way, two lines and two requesters. Every
-pass has the same set, so the set-conflict stall lets one pass at a time into P1 to P4. A pass
+pass has the same set, so the set-conflict stall lets one pass at a time into P1 to P5. A pass
 is selected in P0 by the plan's source priority, samples the address CAMs and the migration
 buffer in P1, and decides and writes in one further step that stands for P2 to P4. No event of
 the model is tied to a cycle count, so an event can fall between any two steps, and separate P2
 and P3 steps would reach the same orderings. P1 stays a step of its own, because a release in
 the P1 cycle is review case P1. There are no bypasses.
+
+The P5 data stage did not change the model. The set-conflict window covers P1 to P5, so a pass
+of the set is still alone in the pipeline, and its decide-and-write step now stands for P2 to
+P5. In P5 the pass only delivers the SRAM line it read in P4, and hands its migration request or
+step result to the engine. No other pass of the set can look at the buffer, the MSHR or the
+egress slot that receives it before then, and a release in P5 finds no pass of the set that
+could wait on it. We did not run ``make model`` again after the change, because the models had
+not changed.
 
 Requests are ReadShared and full-line writes, as a WriteBack makes them. The snoop filter keeps
 the exclusive holder of each line, and the way state of a line in the L2 mirrors it (state M).

@@ -106,6 +106,43 @@ Testbenches
        outputs for counters 0 to 14, and counter 15 is modelled from the accesses that the array
        models and the AXI memory count
 
+Data stage tests
+----------------
+
+These bank tests cover the P5 data stage and the review cases O6 to O10 and L6 of
+doc/design_review.rst. Each checks every reply, SRAM write and memory write it makes against the
+testbench's line values, besides its own checks below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``bank_p5``, ``bank_p5_sets64``
+     - hits, stores, fills and write-backs of neighbouring sets back to back, then rounds in which
+       each core cycles through sets 1 to 4 (the four filter sets of a 16-set bank) from its own
+       starting set, then random traffic at full rate. At least 100 SRAM reads must come in the
+       cycle after another SRAM read
+   * - ``bank_p5_demote_error``
+     - a demotion victim with a double-bit error in the first word of its line: a clean one is
+       dropped and read again from memory, a dirty one is demoted and read back poisoned from
+       MRAM. A fill whose memory read failed is read back poisoned from SRAM and from MRAM,
+       where its code is good
+   * - ``bank_p5_migrate_order``
+     - swaps of sets 1 and 2 in both buffers at once: one result per step pass, in the order
+       the passes entered P1 and at most 8 cycles later, and never two step passes in P4 and P5
+       together
+   * - ``bank_p5_demote_queued``
+     - a demotion commit whose MRAM victim D still has its write queued behind a busy macro, so
+       the eviction read of D and the merge of the demoted line meet in one P4. D's last write
+       must reach memory, and ``a_read_data`` of ``bt_mramc_checker`` checks the read
+
+``bank_p5`` (seed 131) made 998 SRAM reads, 263 of them in the cycle after another, and checked
+368 SRAM writes and 162 memory writes. ``bank_p5_sets64`` (seed 132) made 983 reads, 291 of them
+back to back. We planted one fault on a throwaway copy of the tree: P5 decoded the row with the
+way of the previous SRAM access instead of its own. ``bank_p5`` failed on it at cycle 1,273 with
+a ReadShared whose data was not the latest value.
+
 Top-level tests
 ---------------
 
