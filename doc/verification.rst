@@ -141,7 +141,9 @@ testbench's line values, besides its own checks below.
 368 SRAM writes and 162 memory writes. ``bank_p5_sets64`` (seed 132) made 983 reads, 291 of them
 back to back. We planted one fault on a throwaway copy of the tree: P5 decoded the row with the
 way of the previous SRAM access instead of its own. ``bank_p5`` failed on it at cycle 1,273 with
-a ReadShared whose data was not the latest value.
+a ReadShared whose data was not the latest value. The poisoned-fill half of
+``bank_p5_demote_error``, run first on the tree before hits took the way's poison bit, failed at
+cycle 1,092 with an SRAM hit of a poisoned line that answered without poison.
 
 Top-level tests
 ---------------
@@ -1658,6 +1660,12 @@ drawn, so no row has been redrawn. The changes were these:
   ``bt_pwr_shadow_checkpoint.sv``) and M32 (``bt_bank_decide.sv`` to ``bt_bank_lookup.sv``). On
   some branches M20 and M21 pointed at other lines of ``bt_regs.sv`` until a merge moved them
   back.
+* When victim choice moved into P2, M13 (a victim found with no candidate) followed its
+  statement from ``bt_bank_victim.sv`` to ``bt_bank_candidates.sv``, M37 (the free filter entry
+  found by default) followed it to the P2 search of ``bt_snoopf.sv``, and M32 followed the busy
+  ways of a swap to ``bt_bank_match.sv``, where they join the held ways under the name of the
+  engine's vector, so its old text is now `` | migrate_ways``. All three were killed by their
+  tests after the move (``make mutants ROWS="M13 M32 M37"``).
 * The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
