@@ -224,6 +224,7 @@ module bt_bank_complete
       mshr_cmd.index = pass.index[MSHR_W-1:0];
       mshr_cmd.phase = hit_mram ? MSHR_FETCH : MSHR_READY;
       mshr_cmd.load_sram = !hit_mram;
+      mshr_cmd.poison = state[hit_way].poison;
       mram_tag = tag_mshr(pass.index[MSHR_W-1:0]);
 
     end else begin

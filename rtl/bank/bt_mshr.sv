@@ -108,14 +108,14 @@ module bt_mshr
         if (mram_mshr_valid && mram_mshr_index == MSHR_W'(m)) begin
           entry[m].phase <= MSHR_READY;
           entry[m].has_data <= 1'b1;
-          entry[m].poison <= mram_poison;
+          entry[m].poison <= entry[m].poison || mram_poison;
           entry[m].corrected <= mram_corrected;
         end
       end
       if (read_valid && !read_refetch && mem_if.rd_ready) entry[read_index].phase <= MSHR_FETCH;
       if (load_valid) begin
         entry[load_index].has_data  <= 1'b1;
-        entry[load_index].poison    <= sram_poison;
+        entry[load_index].poison    <= entry[load_index].poison || sram_poison;
         entry[load_index].corrected <= sram_corrected;
       end
 
@@ -141,6 +141,9 @@ module bt_mshr
         end
         MSHR_CMD_PHASE: begin
           entry[cmd.index].phase <= cmd.phase;
+          // A read of the L2 copy starts from the way's poison bit, and the line's check adds
+          // its own flag when the line arrives.
+          if (cmd.phase != MSHR_DRAIN) entry[cmd.index].poison <= cmd.poison;
           if (cmd.write_wait) begin
             entry[cmd.index].write_wait <= 1'b1;
             entry[cmd.index].write_seq  <= cmd.write_seq;
