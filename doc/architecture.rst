@@ -567,10 +567,10 @@ way's poison bit with the result of the line's own check:
 * An eviction entry takes the poison bit at allocation, and the SRAM or MRAM line adds its flag
   when it arrives, so the write-back carries ``wuser`` poison.
 * A demotion carries the poison bit in the cold line's state, with the SRAM flag added in P5.
-
-An atomic loads the L2 copy into its MSHR and takes only the check's flag, so an atomic on a
-poisoned line whose code is good answers without poison and writes the line back unpoisoned.
-This is a known gap, and no test covers it.
+* An atomic's read of the L2 copy sets its MSHR's poison from the way, and the line's check adds
+  its flag when the line arrives, so the atomic answers with poison and writes the line back
+  poisoned. A scrub read starts from a clear flag, because its completion drops or poisons the
+  line on the check's flag alone.
 
 Tests reach the stored rows through the RAM models. Each SRAM and register-file model instance
 registers its hierarchical name at time 0 in ``bt_sram_inject_pkg``, and a testbench finds the

@@ -318,7 +318,7 @@ above by the kind of case.
        state, and every hit ORs the way's poison bit with its own check.
      - bank test ``bank_p5_demote_error`` (clean victim read again from memory, dirty victim
        read back poisoned from MRAM, and a poisoned fill with a good code read back poisoned
-       from SRAM and from MRAM)
+       from SRAM and from MRAM and through an atomic)
    * - L7. A demotion in P5 has not yet taken its buffer when a pass in P3 decides another
        demotion against the registered free count, and the engine must refuse it.
      - high

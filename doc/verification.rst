@@ -127,7 +127,7 @@ testbench's line values, besides its own checks below.
      - a demotion victim with a double-bit error in the first word of its line: a clean one is
        dropped and read again from memory, a dirty one is demoted and read back poisoned from
        MRAM. A fill whose memory read failed is read back poisoned from SRAM and from MRAM,
-       where its code is good
+       where its code is good, and an atomic on it answers with poison and leaves it poisoned
    * - ``bank_p5_migrate_order``
      - swaps of sets 1 and 2 in both buffers at once: one result per step pass, in the order
        the passes entered P1 and at most 8 cycles later, and never two step passes in P4 and P5

@@ -286,6 +286,14 @@ task automatic p5_poisoned_hit(input int unsigned set, input bit sram);
       ));
   $display("p5_demote_error: poisoned %s line %h read back with poison %0d", where, line,
            last_poison[3]);
+
+  // an atomic reads the poisoned copy into its MSHR and writes it back still poisoned
+  do_op(2, OP_ATOMIC, line);
+  expect_that(last_poison[2], $sformatf(
+              "p5_demote_error: atomic on poisoned %s line %h returned no poison", where, line));
+  do_op(0, OP_LOAD, line);
+  expect_that(last_poison[0], $sformatf(
+              "p5_demote_error: %s line %h lost its poison in an atomic", where, line));
   evict_all();
 endtask
 
