@@ -191,16 +191,22 @@ turn the step and the request would wait on each other for ever.
        buffers and replay buffer
    * - P2
      - SECDED check and correction of tag, state and snoop-filter entries; 16-way and 8-way
-       compares; ways and filter entries held by MSHRs of the set, ways named by a swap of the
-       set, filter entries of lines in migration, ways whose line is under back-invalidation,
-       and the table compare of a step's line, all registered for P3
+       compares and the hit ways; ways and filter entries held by MSHRs of the set, ways named
+       by a swap of the set, filter entries of lines in migration, ways whose line is under
+       back-invalidation, and the table compare of a step's line; victim candidates of each
+       SRAM pair and of the MRAM region, the free filter entry and the filter victim; all
+       registered for P3
    * - P3
-     - hazard resolution, decision and victim choice from the registered vectors, SRAM data
-       read or write
+     - hazard resolution and decision from the registered vectors, placement region and the
+       victim picked from the registered candidates
    * - P4
-     - MRAM read issue, array writes, table allocation, response, snoop and event issue
+     - SRAM data read or write, MRAM read issue, array writes, table allocation, response, snoop
+       and event issue
+   * - P5
+     - SECDED check of the SRAM line read in P4, which goes to the egress slot, eviction entry
+       or MSHR allocated in P4, to the refetch entry and to the migration engine
 
-A pass does not leave P0 while any pass in P1 to P4 has the same snoop-filter set, which also
+A pass does not leave P0 while any pass in P1 to P5 has the same snoop-filter set, which also
 covers its L2 set. Every action of a pass concerns lines of its own set, so each pass is atomic
 on its set and the pipeline needs no bypass.
 
@@ -209,12 +215,89 @@ can allocate an MSHR, an eviction entry, a back-invalidation or a replay entry f
 set, and none is ahead of the pass. A release in P2 or later can only make a vector stale in the
 safe direction, and the blocker compare catches it as it catches the P1 matches.
 
-The MRAM read leaves from P4 registers (``q_mram_read``, its tag, way and line), so the P3
-decision ends at registers on the MRAM side and an MRAM hit costs one cycle more. P0 counts the
-passes in P1 to P4 against the read queue's free entries for this reason. The SRAM data enable
-still leaves P3 combinationally. Its data is used in P4 by the egress, the eviction buffer, the
-MSHR line buffer, the migration engine and the refetch entry, and a registered enable would need
-a fifth stage for all of them.
+No search over the ways starts in P3. ``bt_bank_candidates`` finds in P2, for each SRAM pair
+and for the MRAM region, the way that victim choice would take there (see Replacement), with
+its frequency and age, whether the group has a way the core may use, and whether such a way is
+under back-invalidation. P3 picks the region from the placement decision, the write-queue
+threshold and these flags, and in the SRAM region compares the two pair winners in the order
+of the choice itself. The pairs stay apart until P3 because ``pair_off_req`` can rise between
+P2 and P3, and a pair counts as gated from that cycle. The snoop filter finds its hit way, a
+free entry and its victim in P2 as well. Its victim pointer moves with every P4 row write, so P2
+starts from the value the pointer will have in the pass's P3. The way masks are read in P2, so
+a mask written through APB applies to passes from P2 on.
+
+P3 ends at registers on every side. The MRAM read leaves from P4 registers (``q_mram_read``, its
+tag, way and line), and P0 counts the passes in P1 to P4 against the read queue's free entries
+for this reason. A pass in P5 has already pushed its read, which ``mram_read_pushed`` covers
+until the controller's free count shows it. The SRAM data RAM takes its enable, write and way
+from P4 registers (``q_sram_valid``, ``q_sram_write``, ``q_sram_way``) and its set and write
+data from the P4 stage register, so an SRAM hit costs one cycle more than before.
+
+P5 data stage
+~~~~~~~~~~~~~
+
+Every allocation stays in P4, and only the SRAM line arrives a cycle later. P0's reservations
+and the slot, entry and sequence numbers that P3 hands out are therefore unchanged, and a pass
+in P5 reserves nothing. Every array write also stays in P4, and nothing is written to an array
+from P5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - user of the line
+     - P4
+     - P5
+   * - egress (``bt_bank_egress``)
+     - slot allocated with its message and the way's poison bit, not ready
+     - line written, its uncorrectable flag added to the poison, slot ready unless the refetch
+       entry holds the reply
+   * - eviction entry (``bt_mshr``)
+     - entry allocated with the victim's line address and poison, not ready
+     - line written, its uncorrectable flag added to the poison, entry ready
+   * - MSHR line buffer (``bt_mshr``)
+     - command applied (allocation or phase change)
+     - line, ``has_data``, ``poison`` and ``corrected`` written
+   * - refetch entry (``bt_bank_refetch``)
+     -
+     - the reply of a clean hit whose line is uncorrectable is held and its line refetched
+   * - migration engine (``bt_bank_migrate``)
+     -
+     - every step result and every swap or demotion request, with the line and its SECDED flags
+   * - error log (``bt_bank_read_errors``)
+     -
+     - report of a corrected or uncorrectable SRAM word
+
+Nothing can read the line between P4 and P5. The egress slot and the eviction entry are not
+ready, and an MSHR of the pass's set cannot be picked by P0 while the pass is in P5 because the
+set-conflict window covers P5. An atomic, a scrub correction and the drop or poison of a line
+with an uncorrectable error need the line before they act, so they go through an MSHR and a
+completion pass as before.
+
+Every migration request and step result reaches the engine from P5, where the SRAM line read in
+P4 and its SECDED flags are known. We keep one rule for what meets at the engine:
+
+* The engine takes requests and results only from P5, in pass order. One pass is in P5 at a
+  time, so at most one request or one result arrives in a cycle, and never both.
+* The engine offers its next step only after the previous one has been taken and its offer
+  cleared, so two step passes leave P0 at least two cycles apart and are never in P4 and P5
+  together. A core pass in P5 can carry a request while a step pass is in P4.
+* The one access from P4 is the swap commit's read of its partner line (``cold_data``). It sees
+  the buffer as it was before the cycle, so it does not see a P5 result of the same cycle. A
+  commit is offered only after the result of its own read step has been applied, and a result
+  of the other buffer does not touch this one, so the read is always complete.
+
+``bank_p5_migrate_order`` runs swaps of two neighbouring sets in both buffers at once. It checks
+that every step pass gives exactly one result, in the order the passes entered P1, and that no
+two step passes are in P4 and P5 in the same cycle.
+
+The demotion of a clean victim whose line is uncorrectable is dropped in P5, and a dirty victim
+goes to its buffer with its poison bit set. The commit writes the line into MRAM with a fresh
+BCH code and the poison bit into the way state (see ECC and errors for where poison is kept). A
+demoted line with its poison bit is not answered from its buffer, whose copy carries no poison,
+so a ReadShared of it waits for the commit. The engine's free count is registered, and P3
+subtracts the requests in P4 and P5 from it. A buffer is allocated a cycle later than before,
+which only passes of its set could notice, and no other pass of the set is in P1 to P5 at that
+time.
 
 Arrays
 ~~~~~~
@@ -290,7 +373,7 @@ at the priority of power and maintenance steps, and every other hook is a status
   ``restore_busy`` is low, and stays high until reset. Passes of the power port run from the end
   of the walk, so the sequencer restores tags while the core ports are still closed.
 * ``quiesce_req`` stops P0 from taking core requests, which stay in the input queues.
-  ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P4 and no MSHR,
+  ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P5 and no MSHR,
   eviction, awaiting-write-response, back-invalidation, replay, refetch or step is pending and
   the MRAM read and write queues are empty.
 * ``bank_idle`` additionally needs empty input queues, egress streams and predictor event FIFO.
@@ -330,9 +413,9 @@ The protocol models settled a few details of this scheme:
   line replay in arrival order.
 * A pass that lacks an MSHR, eviction entry, queue slot or victim commits nothing. A core request
   stays in its input queue and a replayed one stays in its slot, awake.
-* A read hit takes its place in the core's ordered stream in P4, and the MRAM controller returns
-  the row as it was when the read was accepted, so a later write of the line or of its row
-  cannot change what the read returns.
+* A read hit takes its place in the core's ordered stream in P4, its SRAM line fills the place in
+  P5, and the MRAM controller returns the row as it was when the read was accepted, so a later
+  write of the line or of its row cannot change what the read returns.
 
 Replacement
 ~~~~~~~~~~~
@@ -366,7 +449,7 @@ it when its read is issued.
 order and the awaiting-write-response list is a FIFO. R and B are always ready.
 
 The energy estimate (counter 15) is taken from the array ports, not from the hit events. Each
-bank reports on ``events`` the SRAM data-port access of its P3 (``sram_read``, ``sram_write``),
+bank reports on ``events`` the SRAM data-port access of its P4 (``sram_read``, ``sram_write``),
 the macro reads its MRAM sub-arrays issue, compare reads included (``mram_reads``, from
 ``bt_mramc``), the finished MRAM line writes, its tag reads and writes, and the line reads its
 MSHRs hand to ``bt_mem_if`` (``mem_read``). ``bt_regs_counters`` weighs each of them with its E
@@ -411,7 +494,7 @@ only if it still holds the line. One target waits at a time, and a later one is 
 the patrol reaches its line anyway.
 
 Error reports leave each bank through ``err_report`` from a four-entry queue (``bt_bank_errors``).
-The row errors of a pass (tag, way state and filter), the SRAM data read in its P3 and an MRAM
+The row errors of a pass (tag, way state and filter), the SRAM data read in its P4 and an MRAM
 read response can arrive in one cycle. The line and way of an MRAM read are recorded at issue in
 a table indexed by the read tag, 32 x 38 bits of flip-flops. A report that finds the queue full
 is dropped, and the bank counts it on ``err_lost`` (up to three in a cycle) in the cycle after,
@@ -559,13 +642,29 @@ flipped code positions p.
 Tag, way-state and filter rows are checked in P2, and their per-way flags and syndromes are
 registered into P3 (16 tag, 16 way-state and 8 filter syndromes per bank, 248 flip-flops of
 syndrome bits at 1,024 sets). ``bt_bank_pipe`` picks the entry to report in P3 and registers the
-row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P4,
+row report into P4, so the choice stays off the P3 decision path. SRAM words are checked in P5,
 where the syndrome of the first word with the reported kind of error is picked. The MRAM decoder
 carries its syndrome bits down its pipeline with the line, and ``bt_bank_errors`` adds them to
 the report it builds from the response.
 
 The tag-shadow decoder in ``bt_pwr`` has the same syndrome output, which is not used because
 restore failures are not logged.
+
+Poison is kept in the way state and the checkpoint record, never in a data code. A line is
+written with a good code whatever its poison bit, as after a demotion of a dirty line with an
+uncorrectable error or a fill whose memory read failed. Every user of a line therefore ORs the
+way's poison bit with the result of the line's own check:
+
+* A read hit, and a completion that answers from the L2 copy, takes the poison bit into its
+  egress slot in P4, and the SRAM check in P5 or the MRAM check on the line's return adds its
+  uncorrectable flag.
+* An eviction entry takes the poison bit at allocation, and the SRAM or MRAM line adds its flag
+  when it arrives, so the write-back carries ``wuser`` poison.
+* A demotion carries the poison bit in the cold line's state, with the SRAM flag added in P5.
+* An atomic's read of the L2 copy sets its MSHR's poison from the way, and the line's check adds
+  its flag when the line arrives, so the atomic answers with poison and writes the line back
+  poisoned. A scrub read starts from a clear flag, because its completion drops or poisons the
+  line on the check's flag alone.
 
 Tests reach the stored rows through the RAM models. Each SRAM and register-file model instance
 registers its hierarchical name at time 0 in ``bt_sram_inject_pkg``, and a testbench finds the
@@ -906,7 +1005,7 @@ Write counts and requests
 
 Every MRAM way has a 2-bit ``write_count`` in its way state. A fill sets it to 0, and a write hit
 in MRAM (a taken WriteBack that stays in MRAM, or an Atomic) adds one, saturating at 3. SRAM
-ways keep 0. Two kinds of request go from a pass in P4 to the engine:
+ways keep 0. Two kinds of request go from a pass to the engine, in its P5:
 
 * Swap. A write hit in MRAM way ``m`` whose new count is at or above ``MIGRATE_THRESHOLD`` asks
   to swap its line H with a partner line C in SRAM way ``s``. The partner is the way that victim
@@ -920,14 +1019,14 @@ ways keep 0. Two kinds of request go from a pass in P4 to the engine:
   threshold, a usable MRAM way for the requesting core, and an engine that can take the request.
   V takes no eviction entry, sends no eviction training event, and its SRAM way is reserved for
   the fill as usual. Otherwise V is evicted as before. P3 decides before V's data is decoded, so
-  in P4 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
+  in P5 a clean V with uncorrectable data is dropped instead of handed over, as its eviction
   would have dropped it, and a dirty one is handed over with its poison bit set, as its
   write-back would have carried poison.
 
 The engine takes a request when a buffer is free and no buffer holds the request's set, and it
 refuses a swap while ``over_threshold`` is high. The answer (``req_ready``) comes in the cycle of
 the request. A new buffer is the lowest free one. ``free_count`` is registered, so P3 must
-subtract a request made by P4 in the same cycle. A demotion is decided in P3, and the engine
+subtract the requests of the passes in P4 and P5. A demotion is decided in P3, and the engine
 asserts that it never refuses one.
 
 Steps
@@ -935,7 +1034,7 @@ Steps
 
 A step is offered on a valid/ready port and stays offered until P0 takes it. The engine offers
 one step at a time, alternating between the buffers when both want one. The pass answers the
-engine in its P4 with a result: done, retry or cancel. A retried step is offered again no sooner
+engine in its P5 with a result: done, retry or cancel. A retried step is offered again no sooner
 than 8 cycles later.
 
 .. list-table::
@@ -948,7 +1047,7 @@ than 8 cycles later.
    * - read
      - way ``m`` valid with H's tag and not retired, way ``s`` holding C (or invalid when there
        is no partner) and usable, neither line in M or held
-     - SRAM read of way ``s`` (data in P4, returned with the result), MRAM read of way ``m``
+     - SRAM read of way ``s`` in P4 (data in P5, returned with the result), MRAM read of way ``m``
        tagged with the buffer
      - done, or retry or cancel with no read issued
    * - swap commit
@@ -1095,7 +1194,7 @@ address above the two bank bits (``{tag, set}``).
    * - group
      - signals
      - use
-   * - request (P4 to engine)
+   * - request (P5 to engine)
      - ``req_valid``, ``req_ready``, ``req_demote``, set, core, the two ways, hot and cold tags,
        and for a demotion the cold line's signature, state and data; ``free_count``
      - one request per cycle, answered in the same cycle
@@ -1103,7 +1202,7 @@ address above the two bank bits (``{tag, set}``).
      - ``step_valid``, ``step_ready``, ``step_kind``, ``step_buffer`` and the buffer's fields,
        ``step_data``
      - ``step_data`` is H for a swap commit and the cold line otherwise
-   * - result (P4 to engine)
+   * - result (P5 to engine)
      - ``done_valid``, ``done_buffer``, ``done_result``, ``done_data``, ``done_error``
      - at most one per cycle, for a step in flight. A read result carries C
    * - MRAM line (bank to engine)
@@ -1450,7 +1549,7 @@ Budgets
    * - path
      - cycles
    * - SRAM read hit, accept to first beat
-     - ingress 2, P0-P3 4, data array 1, SECDED 1, egress 2: 10 of 12
+     - ingress 2, P0-P3 4, P4 register 1, data array 1, SECDED in P5 1, egress 2: 11 of 12
    * - MRAM read hit
      - ingress 2, P0-P3 4, P4 read register 1, MRAM issue 1, array 13, BCH check 1, egress 2:
        24 of 24
@@ -1467,11 +1566,17 @@ Budgets
        sets (``make test``, ``pwr_roundtrip``); 9,044 with one word failing past the retry limit
        (``pwr_verify_fail``)
 
+With the P5 data stage, ``top_latency`` (``make test``) measured 10 cycles for the unloaded SRAM
+hit and 24 for the MRAM hit, and ``bank_latency`` 6 and 20 cycles from ``req_valid`` to
+``msg_valid`` in the bank.
+
 At 480 MHz a cycle is 2.08 ns and a 32-bit add takes about 1.1 ns at the slow corner. Tag ECC
 and the compares share P2, because a SECDED decode and a 28-bit equality together are well
-below a cycle, and the decision and victim choice in P3 start from registers. The victim is the
-oldest way of the lowest frequency, found by testing every way against all others at once
-rather than by a chain over the 16 ways.
+below a cycle. The victim search also runs in P2, after the decode, and finds the oldest way of
+the lowest frequency by testing every way against all others at once rather than by a chain
+over the 16 ways. The decision in P3 starts from registers and ends at them, and its victim
+choice is a compare of two registered pair winners. No synthesis run has been made of P2 or P3
+since the search moved, so the cost of the longer P2 path is not measured.
 
 The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
 ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every
@@ -1487,7 +1592,7 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - area (um2)
      - worst setup slack, as synthesized and buffered
      - worst path
-   * - ``bt_bank_decision`` (P3)
+   * - ``bt_bank_decision`` (P3), before the P5 data stage
      - 72,075
      - 8,334.8
      - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
@@ -1503,7 +1608,8 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - 57,932
      - 146,644.4
      - +52.0 ps, +52.0 ps (hold -23.6 ps)
-     - an SRAM data tile's row register through the P4 SECDED decode to ``data_syndrome``
+     - an SRAM data tile's row register through the SECDED decode (now in P5) to
+       ``data_syndrome``
    * - ``bt_bank_select`` (P0)
      - 17,556
      - 1,786.2
@@ -1521,8 +1627,10 @@ buffered slack is the one after OpenROAD's ``repair_design``.
      - ``releases`` through the next-state pick to the address of every RAM tile. Hold
        -42.2 ps at the RAM tiles
 
-The MRAM read now leaves from P4 registers, which took the read queue out of P3, so the worst
-P3 paths end at the SRAM data enable, the only access that still leaves P3 unregistered. The
+The MRAM read now leaves from P4 registers, which took the read queue out of P3. The runs above
+were made while the SRAM data enable still left P3 unregistered, so the worst P3 paths end
+there. The enable, write and way now leave from P4 registers as well, and the
+``bt_bank_decision`` row needs a new run. The
 write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
 is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
 twice, for both values of the filter presence bit, and picked the result late. It made the worst

@@ -116,6 +116,45 @@ Testbenches
        outputs for counters 0 to 14, and counter 15 is modelled from the accesses that the array
        models and the AXI memory count
 
+Data stage tests
+----------------
+
+These bank tests cover the P5 data stage and the review cases O6 to O10 and L6 of
+doc/design_review.rst. Each checks every reply, SRAM write and memory write it makes against the
+testbench's line values, besides its own checks below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - ``bank_p5``, ``bank_p5_sets64``
+     - hits, stores, fills and write-backs of neighbouring sets back to back, then rounds in which
+       each core cycles through sets 1 to 4 (the four filter sets of a 16-set bank) from its own
+       starting set, then random traffic at full rate. At least 100 SRAM reads must come in the
+       cycle after another SRAM read
+   * - ``bank_p5_demote_error``
+     - a demotion victim with a double-bit error in the first word of its line: a clean one is
+       dropped and read again from memory, a dirty one is demoted and read back poisoned from
+       MRAM. A fill whose memory read failed is read back poisoned from SRAM and from MRAM,
+       where its code is good, and an atomic on it answers with poison and leaves it poisoned
+   * - ``bank_p5_migrate_order``
+     - swaps of sets 1 and 2 in both buffers at once: one result per step pass, in the order
+       the passes entered P1 and at most 8 cycles later, and never two step passes in P4 and P5
+       together
+   * - ``bank_p5_demote_queued``
+     - a demotion commit whose MRAM victim D still has its write queued behind a busy macro, so
+       the eviction read of D and the merge of the demoted line meet in one P4. D's last write
+       must reach memory, and ``a_read_data`` of ``bt_mramc_checker`` checks the read
+
+``bank_p5`` (seed 131) made 998 SRAM reads, 263 of them in the cycle after another, and checked
+368 SRAM writes and 162 memory writes. ``bank_p5_sets64`` (seed 132) made 983 reads, 291 of them
+back to back. We planted one fault on a throwaway copy of the tree: P5 decoded the row with the
+way of the previous SRAM access instead of its own. ``bank_p5`` failed on it at cycle 1,273 with
+a ReadShared whose data was not the latest value. The poisoned-fill half of
+``bank_p5_demote_error``, run first on the tree before hits took the way's poison bit, failed at
+cycle 1,092 with an SRAM hit of a poisoned line that answered without poison.
+
 Top-level tests
 ---------------
 
@@ -2000,10 +2039,17 @@ drawn, so no row has been redrawn. The changes were these:
   a forwarded line take a response port that the decoder held. When the read slots moved into
   RAMs that statement went away, and the row now removes the ``!`` of ``!dec_in_valid`` in the
   fetch of a waiting line, the statement that keeps a waiting line off a busy response port.
+* When victim choice moved into P2, M13 (a victim found with no candidate) followed its
+  statement from ``bt_bank_victim.sv`` to ``bt_bank_candidates.sv``, M37 (the free filter entry
+  found by default) followed it to the P2 search of ``bt_snoopf.sv``, and M32 followed the busy
+  ways of a swap to ``bt_bank_match.sv``, where they join the held ways under the name of the
+  engine's vector, so its old text is now `` | migrate_ways``. All three were killed by their
+  tests after the move (``make mutants ROWS="M13 M32 M37"``).
 * The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
-  ``bank_random16_seed11``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
+  ``bank_random16_seed11``, then to ``bank_migrate_demote_read``) and M32 (``bank_o2`` to
+  ``bank_migrate_fill_busy``).
 * Waivers were added to M14 (the out-of-range loop iteration), M16 (the early bank wake, whose
   reason was rewritten when bank clock gating was built and again when the scrub interval moved
   to the ungated clock) and M31 (proved equivalent).
@@ -2029,8 +2075,12 @@ Two rows left the table:
   ``Can't find definition of 'port_if[4]'``, because the extra iteration selects a fifth bank
   port that does not exist. The row does not build, which is its reason to stay out.
 
-M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed by
-``bank_random16_seed11``, which its row names.
+M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and was then killed by
+``bank_random16_seed11``. With the SRAM data access in P4 and its line in P5 it survives
+``bank_random16_seed11`` too, on the tree of that change as well as on later ones, and its row
+now names ``bank_migrate_demote_read``, which kills it: a ReadShared of the demoted line misses
+the buffer and allocates the line in a way while it sits in the buffer, which the bank checker's
+``a_demoted_line_in_no_way`` reports (``make mutants ROWS=M33``).
 
 Equivalent and waived rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1017,6 +1017,7 @@ module tb_bank #(
   `include "tb_bank_poison.svh"
   `include "tb_bank_mramc.svh"
   `include "tb_bank_gaps.svh"
+  `include "tb_bank_p5.svh"
 
   // MAIN
   string test_name;

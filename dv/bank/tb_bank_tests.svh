@@ -1038,6 +1038,10 @@
       "copies_evict_setway": test_copies_evict_setway();
       "mramc_demote_merge": test_mramc_demote_merge();
       "read_evict": test_read_evict();
+      "p5": test_p5();
+      "p5_demote_error": test_p5_demote_error();
+      "p5_migrate_order": test_p5_migrate_order();
+      "p5_demote_queued": test_p5_demote_queued();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

@@ -17,8 +17,10 @@ module bt_bank_arrays
     input logic [SET_W-1:0] read_set,
 
     // P2 view of the row for the way compare
-    output logic [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
-    output logic [NUM_WAYS-1:0]            lookup_valid,
+    output logic       [NUM_WAYS-1:0][TAG_W-1:0] lookup_tag,
+    output logic       [NUM_WAYS-1:0]            lookup_valid,
+    output way_state_t [NUM_WAYS-1:0]            lookup_state,
+    output logic       [NUM_WAYS-1:0][WAY_W-1:0] lookup_age,
 
     // P3 view of the row
     output logic       [NUM_WAYS-1:0][      TAG_W-1:0] tag,
@@ -34,14 +36,14 @@ module bt_bank_arrays
     output logic       [NUM_WAYS-1:0][           15:0] state_syndrome,
     output logic       [NUM_WAYS-1:0][      WAY_W-1:0] age,
 
-    // P3 data access
+    // P4 data access
     input logic              data_valid,
     input logic              data_write,
     input logic [       1:0] data_way,
     input logic [ SET_W-1:0] data_set,
     input logic [LINE_W-1:0] data_in,
 
-    // P4 data out
+    // P5 data out
     output logic [LINE_W-1:0] data_out,
     output logic              data_corrected,
     output logic              data_uncorrectable,
@@ -239,13 +241,15 @@ module bt_bank_arrays
     for (int w = 0; w < NUM_WAYS; w++) begin
       lookup_tag[w] = tag_fixed[w][TAG_ENTRY_W-1-:TAG_W];
       lookup_valid[w] = state_fixed[w].state != MESI_I && !state_double[w] && !tag_double[w];
+      lookup_state[w] = state_double[w] ? '0 : state_fixed[w];
+      lookup_age[w] = age_stage[w*WAY_W+:WAY_W];
     end
   end
 
   // SRAM DATA ARRAYS
   logic [DATA_ROW_W-1:0] data_row;
   logic [SRAM_WAYS-1:0][DATA_ROW_W-1:0] data_read;
-  logic [1:0] data_way_p4;
+  logic [1:0] data_way_p5;
   logic [WORDS_PER_LINE-1:0] word_single;
   logic [WORDS_PER_LINE-1:0] word_double;
   logic [WORDS_PER_LINE-1:0][WORD_CHECK_W-1:0] word_syndrome;
@@ -261,7 +265,7 @@ module bt_bank_arrays
         .check_o(check)
     );
     assign data_row[i*WORD_CODE_W+:WORD_CODE_W] = {check, data_in[i*WORD_W+:WORD_W]};
-    assign word_read = data_read[data_way_p4][i*WORD_CODE_W+:WORD_CODE_W];
+    assign word_read = data_read[data_way_p5][i*WORD_CODE_W+:WORD_CODE_W];
 
     bt_ecc_secded_dec #(
         .DATA_W(WORD_W)
@@ -290,7 +294,7 @@ module bt_bank_arrays
     );
   end
 
-  always_ff @(posedge clk) data_way_p4 <= data_way;
+  always_ff @(posedge clk) data_way_p5 <= data_way;
 
   assign data_corrected = |word_single;
   assign data_uncorrectable = |word_double;

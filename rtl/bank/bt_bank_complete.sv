@@ -224,6 +224,7 @@ module bt_bank_complete
       mshr_cmd.index = pass.index[MSHR_W-1:0];
       mshr_cmd.phase = hit_mram ? MSHR_FETCH : MSHR_READY;
       mshr_cmd.load_sram = !hit_mram;
+      mshr_cmd.poison = state[hit_way].poison;
       mram_tag = tag_mshr(pass.index[MSHR_W-1:0]);
 
     end else begin
@@ -248,7 +249,7 @@ module bt_bank_complete
                 reply[c].valid = 1'b1;
                 reply[c].msg = response(RSP_DATA, current.target_id[c], grant, 1'b0);
                 reply[c].msg.data = pass.data;
-                reply[c].msg.poison = pass.poison;
+                reply[c].msg.poison = pass.poison || (from_l2 && state[hit_way].poison);
                 if (from_l2) begin
                   reply[c].source = hit_source(hit_mram);
                   access_read = 1'b1;

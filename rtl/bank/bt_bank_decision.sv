@@ -14,40 +14,41 @@ module bt_bank_decision
     input logic [BANK_W-1:0] bank_id,  // constant, tied off in bt_l2
 
     // P3 pass and its lookups
-    input pass_t                                                    pass,
-    input bank_cfg_t                                                cfg,
-    input logic                                                     over_threshold,
-    input logic            [    SRAM_PAIRS-1:0]                     pair_off,
-    input logic            [        WORD_W-1:0]                     amo_old,
-    input step_first_t                                              step_first,
-    input logic            [      NUM_WAYS-1:0][         TAG_W-1:0] tag,
-    input logic            [      NUM_WAYS-1:0][   SIG_INDEX_W-1:0] sig,
-    input logic            [      NUM_WAYS-1:0]                     tag_corrected,
-    input logic            [      NUM_WAYS-1:0]                     tag_uncorrectable,
-    input way_state_t      [      NUM_WAYS-1:0]                     state,
-    input logic            [      NUM_WAYS-1:0][         WAY_W-1:0] age,
-    input logic            [      NUM_WAYS-1:0]                     way_match,
-    input logic            [      NUM_WAYS-1:0]                     way_held,
-    input logic            [      NUM_WAYS-1:0]                     way_busy,
-    input logic            [      NUM_WAYS-1:0]                     way_backinv,
-    input logic                                                     step_busy,
-    input logic                                                     scrub_found,
-    input logic            [         WAY_W-1:0]                     scrub_way,
-    input logic            [       SF_WAYS-1:0]                     sf_valid,
-    input logic            [       SF_WAYS-1:0]                     sf_exclusive,
-    input logic            [       SF_WAYS-1:0][     NUM_CORES-1:0] sf_presence,
-    input logic            [       SF_WAYS-1:0][      SF_TAG_W-1:0] sf_tag,
-    input logic                                                     sf_hit,
-    input logic            [      SF_WAY_W-1:0]                     sf_hit_way,
-    input logic                                                     sf_free_found,
-    input logic            [      SF_WAY_W-1:0]                     sf_free_way,
-    input logic                                                     sf_victim_found,
-    input logic            [      SF_WAY_W-1:0]                     sf_victim_way,
-    input place_decision_t                                          decision,
-    input logic            [               3:0]                     bypass_count,
-    input match_t                                                   match,
-    input logic            [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older,
-    input logic                                                     migrate_room,
+    input pass_t                                                       pass,
+    input bank_cfg_t                                                   cfg,
+    input logic                                                        over_threshold,
+    input logic               [    SRAM_PAIRS-1:0]                     pair_off,
+    input logic               [        WORD_W-1:0]                     amo_old,
+    input step_first_t                                                 step_first,
+    input logic               [      NUM_WAYS-1:0][         TAG_W-1:0] tag,
+    input logic               [      NUM_WAYS-1:0][   SIG_INDEX_W-1:0] sig,
+    input logic               [      NUM_WAYS-1:0]                     tag_corrected,
+    input logic               [      NUM_WAYS-1:0]                     tag_uncorrectable,
+    input way_state_t         [      NUM_WAYS-1:0]                     state,
+    input logic               [      NUM_WAYS-1:0][         WAY_W-1:0] age,
+    input logic               [      NUM_WAYS-1:0]                     way_match,
+    input logic               [      NUM_WAYS-1:0]                     way_held,
+    input logic               [      NUM_WAYS-1:0]                     way_backinv,
+    input logic               [         WAY_W-1:0]                     match_way,
+    input victim_candidates_t                                          candidates,
+    input logic                                                        step_busy,
+    input logic                                                        scrub_found,
+    input logic               [         WAY_W-1:0]                     scrub_way,
+    input logic               [       SF_WAYS-1:0]                     sf_valid,
+    input logic               [       SF_WAYS-1:0]                     sf_exclusive,
+    input logic               [       SF_WAYS-1:0][     NUM_CORES-1:0] sf_presence,
+    input logic               [       SF_WAYS-1:0][      SF_TAG_W-1:0] sf_tag,
+    input logic                                                        sf_hit,
+    input logic               [      SF_WAY_W-1:0]                     sf_hit_way,
+    input logic                                                        sf_free_found,
+    input logic               [      SF_WAY_W-1:0]                     sf_free_way,
+    input logic                                                        sf_victim_found,
+    input logic               [      SF_WAY_W-1:0]                     sf_victim_way,
+    input place_decision_t                                             decision,
+    input logic               [               3:0]                     bypass_count,
+    input match_t                                                      match,
+    input logic               [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] replay_older,
+    input logic                                                        migrate_room,
 
     // tables and resources
     input mshr_t    [          MSHRS-1:0]                    mshr,
@@ -58,10 +59,10 @@ module bt_bank_decision
     input logic     [        EVICT_W-1:0]                    evict_next_index,
     input logic     [    WRITE_SEQ_W-1:0]                    next_write_seq,
 
-    // P3 SRAM access
-    output logic       sram_valid,
-    output logic       sram_write,
-    output logic [1:0] sram_way,
+    // P4 SRAM access
+    output logic       q_sram_valid,
+    output logic       q_sram_write,
+    output logic [1:0] q_sram_way,
 
     // P4 MRAM read issue
     output logic                   q_mram_read,
@@ -140,6 +141,9 @@ module bt_bank_decision
   egress_alloc_t [NUM_CORES-1:0] d_egress_first;
   egress_alloc_t [NUM_CORES-1:0] d_egress_second;
   logic d_mram_read;
+  logic d_sram_valid;
+  logic d_sram_write;
+  logic [1:0] d_sram_way;
   logic d_mram_write;
   logic d_mram_full;
   logic [MRAM_WAY_W-1:0] d_mram_way;
@@ -185,8 +189,9 @@ module bt_bank_decision
       .age                  (age),
       .way_match            (way_match),
       .way_held             (way_held),
-      .way_busy             (way_busy),
       .way_backinv          (way_backinv),
+      .match_way            (match_way),
+      .candidates           (candidates),
       .step_busy            (step_busy),
       .scrub_found          (scrub_found),
       .scrub_way            (scrub_way),
@@ -247,9 +252,9 @@ module bt_bank_decision
       .backinv_done         (d_backinv_done),
       .egress_first         (d_egress_first),
       .egress_second        (d_egress_second),
-      .sram_valid           (sram_valid),
-      .sram_write           (sram_write),
-      .sram_way             (sram_way),
+      .sram_valid           (d_sram_valid),
+      .sram_write           (d_sram_write),
+      .sram_way             (d_sram_way),
       .mram_read            (d_mram_read),
       .mram_write           (d_mram_write),
       .mram_full            (d_mram_full),
@@ -269,8 +274,8 @@ module bt_bank_decision
   );
 
   // P4 REGISTERS
-  // The MRAM read leaves from a P4 register, which costs the MRAM hit one cycle and keeps the
-  // P3 decision off the read queue. Its line for the error log is built in P4 from the
+  // The MRAM read and the SRAM data access leave from P4 registers, which keeps the P3 decision
+  // off the read queue and the data RAM pins. The SRAM line is then used in P5. Its line for the error log is built in P4 from the
   // registered tag, so the bank fold stays off P3.
   logic [TAG_W-1:0] q_mram_row_tag;
   logic [SET_W-1:0] q_mram_set;
@@ -289,6 +294,7 @@ module bt_bank_decision
       q_egress_first <= '0;
       q_egress_second <= '0;
       q_mram_read <= 1'b0;
+      q_sram_valid <= 1'b0;
       q_mram_write <= 1'b0;
       q_event_push <= '0;
       q_bypass_tick <= 1'b0;
@@ -308,6 +314,7 @@ module bt_bank_decision
       q_egress_first <= d_egress_first;
       q_egress_second <= d_egress_second;
       q_mram_read <= d_mram_read;
+      q_sram_valid <= d_sram_valid;
       q_mram_write <= d_mram_write;
       q_event_push <= d_event_push;
       q_bypass_tick <= d_bypass_tick;
@@ -335,6 +342,8 @@ module bt_bank_decision
     q_backinv_pending <= d_backinv_pending;
     q_backinv_clean <= d_backinv_clean;
     q_mram_full <= d_mram_full;
+    q_sram_write <= d_sram_write;
+    q_sram_way <= d_sram_way;
     q_mram_way <= d_mram_way;
     q_mram_tag <= d_mram_tag;
     q_mram_row_tag <= tag[SRAM_WAYS+int'(d_mram_way)];

@@ -95,6 +95,23 @@ package bt_bank_pkg;
     logic [SIG_INDEX_W-1:0]     migrate_sig;   // signature of a demoted line in its buffer
   } match_t;
 
+  // VICTIM CANDIDATES
+  // The best way of one group (an SRAM pair or the MRAM region) for a pass, found in P2.
+  typedef struct packed {
+    logic             usable;     // the core may allocate in the group
+    logic             found;      // a usable way is neither held nor under back-invalidation
+    logic             backinv;    // a usable way waits for a back-invalidation
+    logic [WAY_W-1:0] way;
+    logic             invalid;
+    logic [1:0]       frequency;
+    logic [WAY_W-1:0] age;
+  } victim_group_t;
+
+  typedef struct packed {
+    victim_group_t                  mram;
+    victim_group_t [SRAM_PAIRS-1:0] pair;
+  } victim_candidates_t;
+
   // WAITS
   typedef enum logic [3:0] {
     BLOCK_NONE        = 4'd0,
@@ -221,13 +238,13 @@ package bt_bank_pkg;
     mshr_phase_e            phase;       // next phase for snoop-done and phase commands
     logic                   write_wait;
     logic [WRITE_SEQ_W-1:0] write_seq;
-    logic                   load_sram;   // the SRAM line read in P3 goes into the buffer
+    logic                   load_sram;   // the SRAM line read in P4 goes into the buffer in P5
   } mshr_cmd_t;
 
   // EGRESS
   typedef enum logic [1:0] {
     DATA_NONE = 2'd0,  // message carries no data or data is in the pass
-    DATA_SRAM = 2'd1,  // decoded SRAM line arriving in P4
+    DATA_SRAM = 2'd1,  // decoded SRAM line arriving in P5
     DATA_MRAM = 2'd2   // tagged MRAM read returns later
   } data_source_e;
 
