@@ -858,7 +858,15 @@ holds, its own copy of the data the buffer took and a superseded bit. A buffer t
 when it loads, except that an MRAM read counts from its issue, because the controller returns
 the row as it was then. A write of a line into any way sets the superseded bit of every other
 buffer that holds the line. A load in the same cycle clears it again, because it takes the
-written data. A write from a buffer is then checked as follows.
+written data.
+
+The SRAM data RAM is written and read at the end of P4, and the checker takes the way writes
+there from the RAM's own enable and way. A buffer that takes an SRAM line (an MSHR load with
+``load_sram``, a demotion and the cold line of a swap's read step) counts as loaded in P5,
+when the line arrives, but its copy dates from the read in P4. A write of the line in the P5
+cycle therefore marks the new copy superseded. The checker registers the MSHR command, the
+migration request and the step result of P4 itself to meet the line in P5. A write from a
+buffer is then checked as follows.
 
 .. list-table::
    :header-rows: 1
@@ -876,7 +884,7 @@ written data. A write from a buffer is then checked as follows.
      - the buffer loaded again between the pass's P0, where the pass took the data, and P4
    * - ``a_sram_copy_not_older``, ``a_mram_copy_not_older``
      - the way an MSHR writes had a data write after the MSHR's buffer took its line, with each
-       way's latest write stamped in P3 for SRAM and at the controller port for MRAM
+       way's latest write stamped in P4 for SRAM and at the controller port for MRAM
 
 The MRAM side is checked against the latest line the bank sent for each row, as the
 controller's accept stage takes it one cycle after the port.

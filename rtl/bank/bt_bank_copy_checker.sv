@@ -24,16 +24,7 @@ module bt_bank_copy_checker
     input pass_t p0_pass,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // P3 SRAM data write
-    input logic                   p3_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [LINE_ADDR_W-1:0] p3_line,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [     LINE_W-1:0] p3_data,
-    input logic                   sram_write,
-    input logic [            1:0] sram_way,
-
-    // P4 pass and its MRAM write and MSHR command
+    // P4 pass, its SRAM and MRAM writes and its MSHR command
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_t                         p4_pass,
     input mshr_cmd_t                     mshr_cmd,
@@ -44,10 +35,17 @@ module bt_bank_copy_checker
     input migrate_req_t                  migrate_request,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          p4_commit,
+    input logic                          sram_write,
+    input logic         [           1:0] sram_way,
     input logic                          mram_write,
     input logic         [MRAM_WAY_W-1:0] mram_way,
     input logic                          cold_write,
     input logic         [           1:0] migrate_result,
+
+    // P5 pass, which takes the SRAM line read in P4
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pass_t p5_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // MSHR buffer loads outside the pipeline, and the data every buffer load takes
     input logic              mram_read,
@@ -111,22 +109,11 @@ module bt_bank_copy_checker
   logic [MSHRS-1:0][STAMP_W-1:0] read_stamp;
 
   // P4 WAY WRITES
-  logic sram_write_q;
-  logic [1:0] sram_way_q;
-  logic [SET_W-1:0] sram_set_q;
+  // The SRAM data RAM takes its enable, write and way from P4 registers, so the RAM and the
+  // MRAM port both take a pass's write at the end of its P4.
   logic [SET_W-1:0] set;
   logic [MSHR_W-1:0] index;
   logic from_mshr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sram_write_q <= 1'b0;
-    end else begin
-      sram_write_q <= p3_valid && sram_write;
-      sram_way_q   <= sram_way;
-      sram_set_q   <= p3_line[2+:SET_W];
-    end
-  end
 
   assign set = p4_pass.line[2+:SET_W];
   assign index = p4_pass.index[MSHR_W-1:0];
@@ -145,7 +132,7 @@ module bt_bank_copy_checker
   logic [KEY_W-1:0] mram_key;
   logic source_unknown  /*verilator public_flat_rd*/;
 
-  assign sram_way_write = sram_write_q;
+  assign sram_way_write = sram_write;
   assign mram_way_write = p4_pass.valid && mram_write;
   assign fresh = p4_pass.source == SOURCE_CORE || p4_pass.source == SOURCE_REPLAY
       || p4_pass.source == SOURCE_SNOOP_RSP;
@@ -177,11 +164,11 @@ module bt_bank_copy_checker
   logic [WAY_W-1:0] mram_full_way;
 
   assign mram_full_way = WAY_W'(SRAM_WAYS) + WAY_W'(mram_way);
-  assign sram_from_copy = from_mshr && sram_write_q;
+  assign sram_from_copy = from_mshr && sram_write;
   assign mram_from_copy = from_mshr && mram_write;
   // The stamps are compared outside the properties, because a property that indexes the array
   // makes the simulator sample the whole array every cycle.
-  assign sram_stale = copy_stamp[index] < way_stamp[set][WAY_W'(sram_way_q)];
+  assign sram_stale = copy_stamp[index] < way_stamp[set][WAY_W'(sram_way)];
   assign mram_stale = copy_stamp[index] < way_stamp[set][mram_full_way];
 
   a_copy_known :
@@ -198,7 +185,7 @@ module bt_bank_copy_checker
         "bank: MSHR %0d writes line %h into SRAM way %0d from a copy older than the way",
         index,
         p4_pass.line,
-        sram_way_q
+        sram_way
     );
 
   a_mram_copy_not_older :
@@ -280,12 +267,6 @@ module bt_bank_copy_checker
   logic [MSHRS-1:0][LINE_W-1:0] mshr_line;
   logic [MIGRATE_BUFFERS-1:0][LINE_W-1:0] hot_line;
   logic [MIGRATE_BUFFERS-1:0][LINE_W-1:0] cold_line;
-  logic [LINE_W-1:0] sram_data_q;  // SRAM write data, seen in P4
-
-  always_ff @(posedge clk) begin
-    sram_data_q <= p3_data;
-  end
-
   // CHECKS OF A WRITE FROM A COPY
   logic copy_missing  /*verilator public_flat_rd*/;
   logic copy_superseded  /*verilator public_flat_rd*/;
@@ -304,14 +285,14 @@ module bt_bank_copy_checker
       copy_superseded = mshr_superseded[index];
       pass_copy_old = pass_generation[3] != mshr_generation[index];
       copy_data_wrong = mshr_data_checked && copy_valid[index]
-          && ((sram_way_write && sram_data_q != mshr_line[index])
+          && ((sram_way_write && p4_pass.data != mshr_line[index])
               || (mram_way_write && mram_wr_data != mshr_line[index]));
     end
     if (swap && sram_way_write) begin
       copy_missing = !hot_copy[migrate_buffer];
       copy_superseded = hot_superseded[migrate_buffer];
       pass_copy_old = pass_generation[3] != hot_generation[migrate_buffer];
-      copy_data_wrong = hot_copy[migrate_buffer] && sram_data_q != hot_line[migrate_buffer];
+      copy_data_wrong = hot_copy[migrate_buffer] && p4_pass.data != hot_line[migrate_buffer];
     end
     if (swap && mram_way_write) begin
       copy_missing = copy_missing || !cold_copy[migrate_buffer];
@@ -369,29 +350,65 @@ module bt_bank_copy_checker
   // STAMP AND VERSION UPDATES
   // The checks above read the stamps as they were before this cycle's writes. A buffer that
   // loads in the cycle of a write of its line takes the new version.
+  //
+  // An SRAM line is read at the end of P4 and taken in P5, so its copy dates from P4, and a
+  // write of the line in the P5 cycle supersedes it. The buffer counts as loaded in P5.
   logic [MSHR_W-1:0] read_index;
   logic [MSHR_W-1:0] rsp_index;
   logic mshr_read;
   logic mshr_rsp;
   logic mshr_fill;
   logic cmd_load;
+  logic sram_load;
   logic hot_read;
   logic hot_rsp;
   logic cold_read_done;
+  logic p5_sram_load;
+  logic [MSHR_W-1:0] p5_sram_index;
+  logic [STAMP_W-1:0] p5_sram_stamp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  migrate_req_t p5_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] p5_result;
+  logic [KEY_W-1:0] p5_cold_key;
+  logic p5_cold_written;
+  logic [MIGRATE_BUFFERS-1:0] p5_cold_load;
 
   assign read_index = mram_read_tag[MSHR_W-1:0];
   assign rsp_index = mram_rsp_tag[MSHR_W-1:0];
   assign mshr_read = mram_read && mram_read_tag[MRAM_TAG_W-1-:3] == 3'b110;
   assign mshr_rsp = mram_rsp_valid && mram_rsp_tag[MRAM_TAG_W-1-:3] == 3'b110;
   assign mshr_fill = fill_valid && fill_entry < RD_ENTRY_W'(MSHRS);
-  assign cmd_load = (mshr_cmd.cmd == MSHR_CMD_ALLOC && (mshr_cmd.entry.has_data || mshr_cmd.load_sram))
-      || (mshr_cmd.cmd == MSHR_CMD_SNOOP_DONE && mshr_cmd.data_valid)
-      || (mshr_cmd.cmd == MSHR_CMD_PHASE && mshr_cmd.load_sram);
+  assign cmd_load = (mshr_cmd.cmd == MSHR_CMD_ALLOC && mshr_cmd.entry.has_data)
+      || (mshr_cmd.cmd == MSHR_CMD_SNOOP_DONE && mshr_cmd.data_valid);
+  assign sram_load = (mshr_cmd.cmd == MSHR_CMD_ALLOC || mshr_cmd.cmd == MSHR_CMD_PHASE)
+      && mshr_cmd.load_sram;
   assign hot_read = mram_read && mram_read_tag[MRAM_TAG_W-1-:3] == 3'b101;
   assign hot_rsp = mram_rsp_valid && mram_rsp_tag[MRAM_TAG_W-1-:3] == 3'b101;
-  assign cold_read_done = p4_pass.valid && p4_pass.source == SOURCE_MIGRATE
-      && p4_pass.migrate.kind == 2'(STEP_READ) && migrate_result == 2'(RESULT_DONE)
-      && p4_pass.migrate.cold_valid;
+
+  // P5 copies of the command, request and result that take the SRAM line
+  always_ff @(posedge clk) begin
+    if (!rst_n) p5_sram_load <= 1'b0;
+    else p5_sram_load <= sram_load;
+    p5_sram_index <= mshr_cmd.index;
+    p5_sram_stamp <= now;
+    p5_request <= migrate_request;
+    p5_result <= migrate_result;
+  end
+
+  assign cold_read_done = p5_pass.valid && p5_pass.source == SOURCE_MIGRATE
+      && p5_pass.migrate.kind == 2'(STEP_READ) && p5_result == 2'(RESULT_DONE)
+      && p5_pass.migrate.cold_valid;
+  assign p5_cold_key = cold_read_done ? key_of(p5_pass.migrate.cold_line)
+      : key_of(p5_request.cold_line);
+  assign p5_cold_written = (sram_way_write && sram_key == p5_cold_key)
+      || (mram_way_write && mram_key == p5_cold_key);
+
+  always_comb begin
+    p5_cold_load = '0;
+    if (migrate_alloc && p5_request.demote) p5_cold_load[migrate_alloc_buffer] = 1'b1;
+    if (cold_read_done) p5_cold_load[p5_pass.migrate.buffer] = 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,7 +429,7 @@ module bt_bank_copy_checker
       end
     end else begin
       now <= now + STAMP_W'(1);
-      if (sram_write_q) way_stamp[sram_set_q][WAY_W'(sram_way_q)] <= now;
+      if (sram_write) way_stamp[set][WAY_W'(sram_way)] <= now;
       if (p4_pass.valid && mram_write) way_stamp[set][mram_full_way] <= now;
 
       mshr_superseded <= mshr_superseded | mshr_hit;
@@ -426,9 +443,7 @@ module bt_bank_copy_checker
           || (mshr_cmd.cmd == MSHR_CMD_SNOOP_DONE && mshr_cmd.data_valid)) begin
         mshr_line[mshr_cmd.index] <= p4_pass.data;
       end
-      if ((mshr_cmd.cmd == MSHR_CMD_PHASE || mshr_cmd.cmd == MSHR_CMD_ALLOC) && mshr_cmd.load_sram) begin
-        mshr_line[mshr_cmd.index] <= sram_line;
-      end
+      if (p5_sram_load) mshr_line[p5_sram_index] <= sram_line;
 
       if (mshr_read) begin
         read_stamp[read_index] <= now;
@@ -444,6 +459,12 @@ module bt_bank_copy_checker
         mshr_superseded[mshr_cmd.index] <= 1'b0;
         mshr_generation[mshr_cmd.index] <= mshr_generation[mshr_cmd.index] + GEN_W'(1);
       end
+      if (sram_load) mshr_superseded[mshr_cmd.index] <= 1'b0;
+      if (p5_sram_load) begin
+        copy_valid[p5_sram_index] <= 1'b1;
+        copy_stamp[p5_sram_index] <= p5_sram_stamp;
+        mshr_generation[p5_sram_index] <= mshr_generation[p5_sram_index] + GEN_W'(1);
+      end
       if (mshr_rsp) begin
         copy_valid[rsp_index] <= 1'b1;
         copy_stamp[rsp_index] <= read_stamp[rsp_index];
@@ -456,27 +477,22 @@ module bt_bank_copy_checker
             mshr_generation[fill_entry[MSHR_W-1:0]] + GEN_W'(1);
       end
 
-      // migration buffer loads
+      // migration buffer loads, all in P5
       if (migrate_alloc) begin
         hot_copy[migrate_alloc_buffer] <= 1'b0;
         hot_follow[migrate_alloc_buffer] <= 1'b0;
-        cold_copy[migrate_alloc_buffer] <= migrate_request.demote;
-        cold_follow[migrate_alloc_buffer] <= migrate_request.demote;
-        cold_key[migrate_alloc_buffer] <= key_of(migrate_request.cold_line);
-        cold_superseded[migrate_alloc_buffer] <= 1'b0;
-        if (migrate_request.demote) begin
-          cold_line[migrate_alloc_buffer] <= sram_line;
-          cold_generation[migrate_alloc_buffer] <= cold_generation[migrate_alloc_buffer]
-              + GEN_W'(1);
-        end
+        cold_copy[migrate_alloc_buffer] <= 1'b0;
+        cold_follow[migrate_alloc_buffer] <= 1'b0;
       end
-      if (cold_read_done) begin
-        cold_copy[migrate_buffer] <= 1'b1;
-        cold_follow[migrate_buffer] <= 1'b1;
-        cold_key[migrate_buffer] <= key_of(p4_pass.migrate.cold_line);
-        cold_line[migrate_buffer] <= sram_line;
-        cold_superseded[migrate_buffer] <= 1'b0;
-        cold_generation[migrate_buffer] <= cold_generation[migrate_buffer] + GEN_W'(1);
+      for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
+        if (p5_cold_load[b]) begin
+          cold_copy[b] <= 1'b1;
+          cold_follow[b] <= 1'b1;
+          cold_key[b] <= p5_cold_key;
+          cold_line[b] <= sram_line;
+          cold_superseded[b] <= p5_cold_written;
+          cold_generation[b] <= cold_generation[b] + GEN_W'(1);
+        end
       end
       if (hot_read) begin
         hot_follow[mram_read_tag[0]] <= 1'b1;
