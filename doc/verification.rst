@@ -1309,12 +1309,12 @@ faults and what the run on the copy showed.
      - a dirty back-invalidation answer no longer marks the scrub of its line superseded
        (``bt_bank_complete``)
      - ``bank_race_scrub_backinv``
-     - fired first, at time 23500 (the scrub's MSHR completion)
+     - fired first, at time 23510 (the scrub's MSHR completion), on the P5 pipeline
    * - ``a_copy_data``
      - ``bt_migrate`` keeps the cold buffer's old data when a swap's read step returns the
        partner line
-     - ``bank_migrate_swap``, ``bank_random16_seed11``
-     - fired first, at times 13710 and 109430 (the swap commit's MRAM write)
+     - ``bank_migrate_swap``
+     - fired first, at time 13720 (the swap commit's MRAM write), on the P5 pipeline
    * - ``a_mram_read_current``
      - ``bt_mramc`` never forwards a read from the write queue
      - ``bank_random16_seed11``, ``bank_migrate_verify``
@@ -1384,8 +1384,11 @@ properties they test are about the unit's neighbours.
 
 The four faults of ``bt_bank_copy_checker`` were each built in a copy of the tree under
 ``build/plant`` and run with the tree's own ``scripts/run_tests.py`` and no known-issue list,
-one ``tb_bank`` build per fault. The checker in those copies differed from today's only in the
-order of its declarations and the names of one function's arguments. The checker's older
+one ``tb_bank`` build per fault. The two MRAM controller faults ran on the pipeline before the
+P5 data stage, with a checker that differed from today's only in the order of its declarations
+and the names of one function's arguments. The superseded-scrub and cold-buffer faults were
+run again on the P5 pipeline with the checker adapted to it, each with
+``make test TESTS=<test>`` in its own copy. The checker's older
 assertions follow only the MSHRs, so they cannot see the stale cold buffer. The assertions
 ``a_write_source_known``, ``a_copy_known``, ``a_migrate_copy_known``, ``a_pass_copy_current``,
 ``a_mram_retire_current`` and the two way-stamp assertions have no planted fault of their own.
