@@ -223,8 +223,8 @@ module bt_bank_copy_checker
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
       mshr_hit[m] = mshr[m].valid && !(from_mshr && index == MSHR_W'(m))
-          && ((sram_way_write && key_of(mshr[m].line) == sram_key)
-              || (mram_way_write && key_of(mshr[m].line) == mram_key));
+          && ((sram_way_write && key_of(mshr[m].line) == sram_key) ||
+          (mram_way_write && key_of(mshr[m].line) == mram_key));
     end
     for (int b = 0; b < MIGRATE_BUFFERS; b++) begin
       hot_hit[b] = hot_follow[b] && sram_way_write && hot_key[b] == sram_key
@@ -267,6 +267,7 @@ module bt_bank_copy_checker
   logic [MSHRS-1:0][LINE_W-1:0] mshr_line;
   logic [MIGRATE_BUFFERS-1:0][LINE_W-1:0] hot_line;
   logic [MIGRATE_BUFFERS-1:0][LINE_W-1:0] cold_line;
+
   // CHECKS OF A WRITE FROM A COPY
   logic copy_missing  /*verilator public_flat_rd*/;
   logic copy_superseded  /*verilator public_flat_rd*/;
@@ -399,16 +400,19 @@ module bt_bank_copy_checker
   assign cold_read_done = p5_pass.valid && p5_pass.source == SOURCE_MIGRATE
       && p5_pass.migrate.kind == 2'(STEP_READ) && p5_result == 2'(RESULT_DONE)
       && p5_pass.migrate.cold_valid;
-  assign p5_cold_key = cold_read_done ? key_of(p5_pass.migrate.cold_line)
-      : key_of(p5_request.cold_line);
-  assign p5_cold_written = (sram_way_write && sram_key == p5_cold_key)
-      || (mram_way_write && mram_key == p5_cold_key);
 
   always_comb begin
     p5_cold_load = '0;
+    p5_cold_key  = key_of(p5_request.cold_line);
     if (migrate_alloc && p5_request.demote) p5_cold_load[migrate_alloc_buffer] = 1'b1;
-    if (cold_read_done) p5_cold_load[p5_pass.migrate.buffer] = 1'b1;
+    if (cold_read_done) begin
+      p5_cold_load[p5_pass.migrate.buffer] = 1'b1;
+      p5_cold_key = key_of(p5_pass.migrate.cold_line);
+    end
   end
+
+  assign p5_cold_written = (sram_way_write && sram_key == p5_cold_key)
+      || (mram_way_write && mram_key == p5_cold_key);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -433,7 +437,7 @@ module bt_bank_copy_checker
       if (p4_pass.valid && mram_write) way_stamp[set][mram_full_way] <= now;
 
       mshr_superseded <= mshr_superseded | mshr_hit;
-      hot_superseded <= hot_superseded | hot_hit;
+      hot_superseded  <= hot_superseded | hot_hit;
       cold_superseded <= cold_superseded | cold_hit;
 
       // MSHR loads, in the buffer's own order
@@ -538,7 +542,7 @@ module bt_bank_copy_checker
         row_known[accept_row] <= 1'b1;
       end
       if (mram_read) begin
-        read_known[mram_read_tag] <= read_row_known;
+        read_known[mram_read_tag]  <= read_row_known;
         read_expect[mram_read_tag] <= read_row_data;
       end
     end
@@ -553,18 +557,18 @@ module bt_bank_copy_checker
 
   // latest line of a row, with the write in the accept stage
 
-  assign read_row = row_of(mram_read_set, mram_read_way);
+  assign read_row   = row_of(mram_read_set, mram_read_way);
   assign retire_row = row_of(retire_set, retire_way);
 
   always_comb begin
     read_row_known = row_known[read_row];
-    read_row_data = row_data[read_row];
+    read_row_data  = row_data[read_row];
     if (accept_valid && accept_row == read_row) begin
       read_row_known = 1'b1;
       read_row_data  = accept_data;
     end
     retire_row_known = row_known[retire_row];
-    retire_row_data = row_data[retire_row];
+    retire_row_data  = row_data[retire_row];
     if (accept_valid && accept_row == retire_row) begin
       retire_row_known = 1'b1;
       retire_row_data  = accept_data;
@@ -598,7 +602,11 @@ module bt_bank_copy_checker
 
   a_mram_read_current :
   assert property (!read_old)
-  else $error("bank: MRAM read with tag %h returns a line other than the row held at its issue", mram_rsp_tag);
+  else
+    $error(
+        "bank: MRAM read with tag %h returns a line other than the row held at its issue",
+        mram_rsp_tag
+    );
 
   a_mram_retire_current :
   assert property (!retire_old)
@@ -611,7 +619,8 @@ module bt_bank_copy_checker
 
   a_mram_array_current :
   assert property (!array_old)
-  else $error("bank: MRAM sub-array %0d writes a line older than its row's latest write", array_sub);
+  else
+    $error("bank: MRAM sub-array %0d writes a line older than its row's latest write", array_sub);
 
 endmodule
 `endif
