@@ -128,10 +128,10 @@ bind bt_bank bt_bank_copy_checker #(
       u_mramc.g_sub[0].u_subarray.active_row_q
     }),
     .array_data          ({
-      u_mramc.g_sub[3].u_subarray.active_data_q,
-      u_mramc.g_sub[2].u_subarray.active_data_q,
-      u_mramc.g_sub[1].u_subarray.active_data_q,
-      u_mramc.g_sub[0].u_subarray.active_data_q
+      u_mramc.g_sub[3].u_subarray.active_data,
+      u_mramc.g_sub[2].u_subarray.active_data,
+      u_mramc.g_sub[1].u_subarray.active_data,
+      u_mramc.g_sub[0].u_subarray.active_data
     })
 );
 `endif
