@@ -16,6 +16,18 @@ set through_side [expr {0.3 * $period}]
 set input_min 0
 set output_min 0
 
+# REFERENCE LEAF
+# Port delays count from the clock at one leaf register of the unit, not from the clock port.
+# The neighbours' registers sit at the leaves of the same balanced tree, and timed from the
+# port a 0 ps minimum delay charged the whole insertion delay of the unit's own tree (about
+# 300 ps at WC) to every input as hold, which bt_axi could not repair. Before clock tree
+# synthesis the leaf clock is ideal, so the budgets are the same as from the port.
+set leaf_clocks [all_registers -clock_pins -edge_triggered]
+set reference {}
+if {[llength $leaf_clocks] > 0} {
+  set reference [list -reference_pin [lindex $leaf_clocks 0]]
+}
+
 # PORT CLASSES
 # The class file is written from the elaborated RTL by syn/pnr/boundary.py for this run. The
 # flow reads copies of this file from its results folder, so the path comes from config.mk.
@@ -52,8 +64,8 @@ foreach port $input_ports {
   } else {
     set delay $logic_side
   }
-  set_input_delay -clock clk -max $delay $port
-  set_input_delay -clock clk -min $input_min $port
+  set_input_delay -clock clk {*}$reference -max $delay $port
+  set_input_delay -clock clk {*}$reference -min $input_min $port
 }
 
 # A gated bank clock leaves the glue of bt_l2 as the clock of its bank, and the bank's own run
@@ -73,8 +85,8 @@ foreach port [all_outputs] {
   } else {
     set delay $logic_side
   }
-  set_output_delay -clock clk -max $delay $port
-  set_output_delay -clock clk -min $output_min $port
+  set_output_delay -clock clk {*}$reference -max $delay $port
+  set_output_delay -clock clk {*}$reference -min $output_min $port
 }
 
 # DRIVE AND LOAD
