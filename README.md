@@ -286,13 +286,14 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_maint` | 1,348 | 0 | 142.8 | 50.1% | +352.2 | +20.6 | 0 | 0 | pass | ca47515 |
 | `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.0 | +21.2 | 0 | 0 | pass | 191f9be |
 | `bt_regs` | 27,658 | 0 | 3,344.6 | 45.5% | +80.7 | +44.8 | 0 | 0 | pass | c16c9f3 |
+| `bt_pwr_glue` | 4,414 | 0 | 324.4 | 1.5% | +221.6 | +24.2 | 0 | 0 | pass | 9e92ba2 |
 | `bt_axi` | 42,149 | 12 | 6,813.3 | 43.3% | not reached | not reached | not reached | not reached | stopped in detailed routing | ff5661f |
 
-The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. Three of the 30 runs have a result, and 27 have none yet (known issues).
+The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. Four of the 30 runs have a result, and 26 have none yet (known issues).
 
 `bt_regs` took 2 hours 20 minutes and 7.8 GB at most, 93 minutes of it in detailed routing. It ran with the ports timed from the clock port, and its clock tree synthesis added 4,121 hold buffers for the insertion delay (133 to 241 ps). Timed with the leaf reference on its placed tree, before routing, the same netlist has -89.8 ps setup at WC on `paddr` through those buffers to a counter register, so the row holds for the older constraints only. The `bt_axi` row gives the figures after global routing (flow estimates of +38.1 ps setup and +20.0 ps hold), because the run was stopped in the first iteration of detailed routing to end within the working window. Its first run, on c16c9f3 with the ports timed from the clock port, stopped in clock tree synthesis: 7,774 endpoints started with hold slack down to -351.6 ps, the worst on a data pin of a first-beat macro, and the repair reached the flow's buffer limit after 8,197 hold buffers with -304.3 ps left. The second run met hold in clock tree synthesis with 1,156 buffers.
 
-`bt_pwr` at 16 sets per bank synthesizes to 468,436 cells and 73,187.9 um2 with no macro (`make pnr UNIT=bt_pwr PNR_STEP=synth` on ff5661f, while the table still had a whole `bt_pwr` run, 16 minutes, after which the corner checks fail because there is no layout), far above the 60,000 cells a run may have. Each of the four tag shadows holds about 117,000 cells. About 60,600 of them are its four MRAM stand-ins, which at 16 sets map to flip-flops (3,843 per stand-in) rather than to a macro, and 21,500 are its BCH decoder. `bt_pwr` is therefore split like the bank into a glue run with the four shadows as black boxes (`bt_pwr_glue`, about 1,700 cells) and one shadow at the parameters `bt_pwr` gives it, split again into its own glue (`bt_pwr_shadow_glue`, about 34,500 cells), one slot (`bt_pwr_slot`, about 15,200 cells) and its BCH decoder (`bt_pwr_decode`, about 21,500 cells). The estimates come from the hierarchy of that synthesis. `python3 syn/pnr/coverage.py` passes on the new table (77 modules, none left out) and `syn/pnr/boundary.py` classes the ports of all four new runs, but none of them has been laid out, and the utilization of 30% for the shadow glue, which has logic of its own, is a first choice.
+`bt_pwr` at 16 sets per bank synthesizes to 468,436 cells and 73,187.9 um2 with no macro (`make pnr UNIT=bt_pwr PNR_STEP=synth` on ff5661f, while the table still had a whole `bt_pwr` run, 16 minutes, after which the corner checks fail because there is no layout), far above the 60,000 cells a run may have. Each of the four tag shadows holds about 117,000 cells. About 60,600 of them are its four MRAM stand-ins, which at 16 sets map to flip-flops (3,843 per stand-in) rather than to a macro, and 21,500 are its BCH decoder. `bt_pwr` is therefore split like the bank into a glue run with the four shadows as black boxes (`bt_pwr_glue`, about 1,700 cells) and one shadow at the parameters `bt_pwr` gives it, split again into its own glue (`bt_pwr_shadow_glue`, about 34,500 cells), one slot (`bt_pwr_slot`, about 15,200 cells) and its BCH decoder (`bt_pwr_decode`, about 21,500 cells). The estimates come from the hierarchy of that synthesis. `python3 syn/pnr/coverage.py` passes on the new table (77 modules, none left out) and `syn/pnr/boundary.py` classes the ports of all four new runs, and `bt_pwr_glue` passes (above, 12 minutes), while the other three have not been laid out. The utilization of 30% for the shadow glue, which has logic of its own, is a first choice.
 
 ### Gate-level test
 
@@ -307,7 +308,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof at any size. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 154 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free. The new checkers `bt_mshr_checker` and `bt_bank_replay_checker` and the assertion `a_start_in_order` have not been shown to fire against a planted fault (a planted fault in the sub-array order was stopped first by the testbench's own idle check). `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps). The bank pipeline with the SRAM data RAM driven from P4 registers and a P5 data stage is not in this tree.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller (343,959 cells per bank in its last unit run) keeps its write-queue and read-slot data in flip-flops with their read multiplexers, and there is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
-- Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, three pass (`bt_maint`, `bt_l2_glue` and `bt_regs`) and the other 27 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs (`bt_pwr_glue`, `bt_pwr_shadow_glue`, `bt_pwr_slot`, `bt_pwr_decode`), none of which has run. The three passing runs were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
+- Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) watches the MSHR line buffers only, not the migration buffers, the eviction entries, the refetch entry or the MRAM write queue. Fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") have no test.
