@@ -70,11 +70,12 @@ module bt_ecc_bch_dec_checker
   end
 
   // INPUT HANDSHAKE
-  // A refused word must be offered again, but not necessarily in the next cycle. The decoder
-  // keeps nothing of a refused word, and the MRAM read slots offer the lowest parked row, so a
-  // row parked in the cycle of a refusal can go ahead of the refused one.
+  // After a refusal a word must be offered again within two cycles, though not necessarily the
+  // refused one. The decoder keeps nothing of a refused word. The MRAM read slots park a refused
+  // array return in their row RAM and can offer it only from the RAM port two cycles later,
+  // and they offer the lowest parked row first.
   a_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> in_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> ##[0:1] in_valid_i);
 
   a_refused_word_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
