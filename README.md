@@ -315,17 +315,17 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
-- Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) watches the MSHR line buffers only, not the migration buffers, the eviction entries, the refetch entry or the MRAM write queue. Fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") have no test.
-- A dirty SRAM line with an uncorrectable error that is demoted into MRAM is written with a fresh BCH code and reads back without poison (seen in a directed test written for the P5 data stage, which is not in this tree; the same path is in this tree). By reading, a hit answer does not look at the way's stored poison bit, so a poisoned line whose code is good may read back clean. This is not confirmed.
-- Drain bounds. A way-pair drain step is no longer held off by hits (`pair_busy` counted every MSHR holding a way of the pair, and now counts only fills that reserved one and migrations), and set/way maintenance steps have a bound of eight refusals like drain steps. In `bank_pwr_drain_busy` and the new `bank_bound_maint` the step reaches its eighth refusal and is accepted within the bound after the held answer is let go, but both fail their own check that a new request for the line waits behind the step, so the rule that new requests wait is not shown (`dv/known_issues.txt`). `top_drain_bound_small` now starts its drain while traffic holds the line and passes.
-- Counter 15. `top_counters` and `top_migrate_random_full` pass since the test's model leaves out array accesses made before `l2_ready` rises. The specification does not yet say whether the accesses of the initialization walk count in counter 15.
-- A WriteBack that bypasses as dead advances neither the bank's one-in-sixteen bypass counter nor counter 11 (found by reading, not confirmed by a test), while the specification counts every bypass decision.
+- Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
+- Poison. A read hit of a line whose way-state poison bit is set and whose data code is good returns no poison, in SRAM and in MRAM, because a response takes poison only from the data decoders (`bank_poison_hit`, `dv/known_issues.txt`). For the same reason a dirty SRAM line with an uncorrectable error that is demoted into MRAM is written with a fresh BCH code and reads back without poison. Both are fixed in the bank pipeline with the P5 data stage, which is not in this tree.
+- A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
+- The 1,024-set release runs exercise maintenance and back-invalidation far less than the 16-set ones, because a flush all of 16,384 passes per bank keeps MAINT_CMD busy for most of their traffic.
+- The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - A core's request port stops accepting when both of its request slots wait for credits.
 - In the predictor, events to different entries of one parity in one slice train at half rate (one event every two cycles), and a PRED_INDEX write pauses event issue for a few cycles.
 - With an L1 that evicts as it streams, every line read costs four data beats and the one-beat Ack of an Evict on the core's response channel, so data can fill at most 80% of its cycles. `top_bandwidth_hits` therefore applies the 90% target to the whole response channel, and `top_bandwidth_hits_data` applies it to data beats with an L1 that holds every streamed line.
-- Three arrays per bank above 4,096 bits stay in flip-flops because several consumers read them in the same cycle: the egress entries (9,040 bits), the MRAM write-queue data (8,528) and the MRAM read-slot data (8,528). The ingress staging of each core (4,520 bits) stays in flip-flops because four banks can write it in one cycle. `doc/architecture.rst` gives the reasons. The input queues and the replay requests are in register-file RAMs.
-- The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the input queue and replay RAMs never read and write one row in the same cycle, which their checkers assert), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
+- One array per bank above 4,096 bits stays in flip-flops because several consumers read it in the same cycle: the egress entries (9,040 bits). The ingress staging of each core (4,520 bits) stays in flip-flops because four banks can write it in one cycle. `doc/architecture.rst` gives the reasons. The input queues, the replay requests and the MRAM write-queue lines and read slots are in register-file RAMs.
+- The synthesis views of the RAM wrappers run beside their models in `ramsyn`, which leaves three differences the design does not rely on: a same-row read and write of a `bt_ram_1r1w` register-file view is not defined by the macro (the input queue, replay and MRAM controller RAMs never read and write one row in the same cycle, which their checkers assert), the MRAM stand-in ties verify-fail low, and a reset that cuts a stand-in write short leaves its row unwritten where the model damages the written words.
 - If both validity records of a bank become unreadable, the checkpoint sequence number restarts from zero, which a second, independent fault could turn into a stale restore (`doc/architecture.rst`, Power).
 - The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration. The scrub against dirty back-invalidation answers runs with two requesters, but the model returns MRAM reads as of their service, so it shows that race for the SRAM way only, and the two-requester back-invalidation run leaves out dirty answers, because its liveness check did not finish within five minutes with them. `make model` has not run whole on these models.
 - A name declared in an included bank test file can still hide one of the names `tb_bank` imports from its package without a build error. Verilator `-Wall` and slang report it, but `make lint` lints only the shipped build. The memory model's controls are written with the package name and can no longer be hidden.
