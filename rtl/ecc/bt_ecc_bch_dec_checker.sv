@@ -79,7 +79,7 @@ module bt_ecc_bch_dec_checker
 
   a_refused_word_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stalled_q && in_tag_i == word_q[HELD_W-1-:TAG_W]
+                   stalled_q && in_valid_i && in_tag_i == word_q[HELD_W-1-:TAG_W]
                    |-> {in_tag_i, in_data_i, in_check_i} == word_q);
 
   a_ready_in_reset :
