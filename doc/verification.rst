@@ -2003,7 +2003,7 @@ drawn, so no row has been redrawn. The changes were these:
 * The test of a row was changed to one that reaches its line and kills it: M08 and M36
   (``bank_random16_seed11`` to ``bank_refetch``), M21 (``top_regs`` to ``top_ecc_errors``), M26
   (``place_random_s1`` to ``place_ties``), M33 (``bank_migrate_snoop`` to
-  ``bank_random16_seed11``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
+  ``bank_random16_seed11``, then to ``bank_migrate_demote_read``) and M32 (``bank_o2`` to ``bank_migrate_fill_busy``).
 * Waivers were added to M14 (the out-of-range loop iteration), M16 (the early bank wake, whose
   reason was rewritten when bank clock gating was built and again when the scrub interval moved
   to the ungated clock) and M31 (proved equivalent).
@@ -2029,8 +2029,12 @@ Two rows left the table:
   ``Can't find definition of 'port_if[4]'``, because the extra iteration selects a fifth bank
   port that does not exist. The row does not build, which is its reason to stay out.
 
-M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and is killed by
-``bank_random16_seed11``, which its row names.
+M33 (the P1 migration lookup ignored) survived ``bank_migrate_snoop`` and was then killed by
+``bank_random16_seed11``. It survives ``bank_random16_seed11`` on this tree (the ``.ci/run`` of
+its candidate), and its row now names ``bank_migrate_demote_read``, which kills it: a ReadShared
+of the demoted line misses the buffer and allocates the line in a way while it sits in the
+buffer, which the bank checker's ``a_demoted_line_in_no_way`` reports (``make mutants
+ROWS=M33``).
 
 Equivalent and waived rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
