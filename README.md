@@ -18,7 +18,7 @@ Buttress-L2 is a 4 MB, 16-way, four-bank shared L2 cache for a quad-core cluster
    +------------+
 ```
 
-Each bank (`bt_bank`) holds the P0-P4 tag pipeline, its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH), and its patrol scrub (`bt_ecc_scrub`). The atomic ALU (`bt_maint_atomic`) sits in every bank, and the maintenance sequencer (`bt_maint`) beside the banks. Each bank also runs its migration engine (`bt_migrate`), whose steps are passes of the bank pipeline.
+Each bank (`bt_bank`) holds the P0-P5 pipeline (the SRAM data RAM is driven from P4 registers and its line is used in P5), its snoop-filter slice (`bt_snoopf`), MSHRs and eviction entries (`bt_mshr`), SRAM ways 0-3 with SECDED, MRAM ways 4-15 behind its MRAM controller (`bt_mramc`, write queue and DEC BCH), and its patrol scrub (`bt_ecc_scrub`). The atomic ALU (`bt_maint_atomic`) sits in every bank, and the maintenance sequencer (`bt_maint`) beside the banks. Each bank also runs its migration engine (`bt_migrate`), whose steps are passes of the bank pipeline.
 
 The specification is `doc/interface.rst` (ports, protocol, registers), with `doc/architecture.rst` (microarchitecture), `doc/design_review.rst` (the review of the plan and what covers each case), `doc/protocol_models.rst` (the Murphi models) and `doc/verification.rst` (the verification plan). The C register header is `include/bt_l2_regs.h`.
 
@@ -28,7 +28,7 @@ These are built and run in `make test`:
 
 - Four core port sets with valid/ready channels, the bank hash, per-core and per-bank credits, two request slots per core so that a request waiting for one bank's credit does not hold requests to other banks, and an egress that keeps each bank's per-core order of responses and snoops.
 - A stride prefetcher per core (four streams, two strides ahead, within a 4 KB page) that fills the L2 only and never takes a credit a demand request needs. Each stream holds one waiting prefetch until it is sent or the stream's next prefetch displaces it, and a saturating confidence lets a stream survive one odd access. It is off after reset (`CTRL.prefetch_en`).
-- Four banks with the P0-P4 pipeline, the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and way state, replacement ages and snoop-filter rows in single-port RAMs interleaved by the low set bits, with P0 held on a port collision (counted in PERF[0]).
+- Four banks with the P0-P5 pipeline (victim choice, the hit way and the filter victim registered at the end of P2, the SRAM data RAM driven from P4 registers, its line taken in P5), the set-conflict stall, SECDED on tag, state and snoop-filter entries, an initialization walk, frequency-plus-LRU replacement with way masks, and way state, replacement ages and snoop-filter rows in single-port RAMs interleaved by the low set bits, with P0 held on a port collision (counted in PERF[0]).
 - MESI with a snoop filter of 8,192 entries and back-invalidation, every request flow of the specification, merged misses, replay with the release tracking that the review asked for, 8 MSHRs and 8 eviction entries per bank and the awaiting-write-response list.
 - Placement by the static rule (reads fill MRAM, writes fill SRAM) or by the learned predictor (`bt_place`): 1,024 signature entries in four per-core slices behind a crossbar, windowed read and write counts, per-region energy sums, log-domain weights and a dead-block counter with bypass, following section 4 of "Energy optimization and evaluation of a hybrid cache based on reinforcement learning". The write-queue threshold and the way masks apply in both modes, and PRED_INDEX and PRED_DATA show any entry.
 - The MRAM controller per bank: four sub-arrays, a 16-line write queue with merging and read forwarding, compare-before-write, write-verify with retries, retirement requests, a bound on how long a queued write waits behind reads, and a DEC BCH code over each 512-bit line with a one-cycle clean path.
@@ -105,9 +105,9 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 
 | Figure | Target | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Unloaded SRAM read hit, accept to first beat | 12 cycles | 9 cycles | `make test`, `top_latency` |
+| Unloaded SRAM read hit, accept to first beat | 12 cycles | 10 cycles | `make test`, `top_latency` |
 | Unloaded MRAM read hit, accept to first beat | 24 cycles | 24 cycles (the MRAM read leaves from a P4 register) | `make test`, `top_latency` |
-| Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 20 cycles (the budget of `doc/architecture.rst`) | 5 and 20 cycles | `make test`, `bank_latency` |
+| Bank share of the SRAM and MRAM hit, `req_valid` to `msg_valid` | 6 and 20 cycles (the budget of `doc/architecture.rst`) | 6 and 20 cycles | `make test`, `bank_latency` |
 | MRAM controller unloaded read | 15 cycles | 15 cycles | `make test`, `tb_mramc` |
 | Queued MRAM write under a continuous read stream to its sub-array | bound of 162 cycles per write ahead of it | 93 cycles (partial write), 62 (fill), 456 for four partial writes against 648 | `make test`, `tb_mramc` |
 | Four cores streaming read hits, response channel busy per core | 90% | 100.0% on every core (80.0% data beats, the ceiling with one Evict per line) | `make test`, `top_bandwidth_hits` |
@@ -310,13 +310,13 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - CI time. `make ci` now runs all six targets, and the `.ci/run` of this tree's candidate took 56 minutes (3,357 s) on 8 cores, against the target of about 30 minutes, with 156 minutes of CPU time per core on two cores, against "well under 120". Most of the test time came from two bound checkers whose properties indexed large arrays, so Verilator sampled a megabyte per bank every cycle (the MRAM write-queue checker's newest-line table and the copy checker's way stamps). The comparisons now sit outside the properties, which removes those copies from every test, but no whole run has measured the effect.
 - Testbench builds. Each top-level testbench build still takes about 1,550 CPU s with coverage in `make ci`, and took about 1,330 without it in earlier `make test` runs, against "a few CPU minutes". The small one took 885 CPU s, and 636 CPU s for the same C++ after the change below, without coverage in `make test JOBS=2 TESTS="top_flows_small bank_smoke"` at a machine load of about 30 (`doc/verification.rst`, "Bank copies"). Its testbench code is now about 7 MB of the C++, and the rest is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink. A bank testbench build takes about 520 CPU s with coverage.
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. The checker `bt_mshr_checker` has not been shown to fire against a planted fault. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
-- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). The MRAM read now leaves from a P4 register, but the SRAM read enable still leaves P3 unregistered, because its data are used in P4 by the egress, the eviction buffer, the MSHR line buffer, the migration engine and the refetch entry, and a registered enable needs a fifth stage for all of them. A second round on P3 (victim choice for both values of the presence bit, picked late) made it worse (-1,371.8 ps) and was taken out. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps). The bank pipeline with the SRAM data RAM driven from P4 registers and a P5 data stage is not in this tree.
+- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
-- Poison. A read hit of a line whose way-state poison bit is set and whose data code is good returns no poison, in SRAM and in MRAM, because a response takes poison only from the data decoders (`bank_poison_hit`, `dv/known_issues.txt`). For the same reason a dirty SRAM line with an uncorrectable error that is demoted into MRAM is written with a fresh BCH code and reads back without poison. Both are fixed in the bank pipeline with the P5 data stage, which is not in this tree.
+- Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
 - The 1,024-set release runs exercise maintenance and back-invalidation far less than the 16-set ones, because a flush all of 16,384 passes per bank keeps MAINT_CMD busy for most of their traffic.
 - The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
