@@ -9,6 +9,7 @@ localparam logic [31:0] STRESS_CTRL_GATING = 32'h8;
 localparam int STRESS_PCS = 6;  // pool PCs per core
 localparam int STRESS_STREAMS = 2;  // stride streams per core
 localparam int STRESS_STREAM_LINES = 256;  // four pages per stream, then it wraps
+localparam int STRESS_WINDOW_SETS = 16;  // sets of a bank that the streams and pool share
 
 // PORT COUNTS
 // Requests, snoops and AXI transfers seen at the ports since the last reset. The event counters
@@ -62,12 +63,25 @@ line_t stress_pool[$];
 int stress_hot_count;
 bit stress_pool_set[int];  // bank * SETS_PER_BANK + set
 int stress_cold_sets[NUM_BANKS][$];
+int stress_window_cold[NUM_BANKS][$];  // cold sets inside the window
 int stress_stream_share;
 logic [PC_W-1:0] stress_pcs[NUM_CORES][STRESS_PCS];
 logic [PC_W-1:0] stress_stream_pc[NUM_CORES][STRESS_STREAMS];
 longint stress_stream_base[NUM_CORES][STRESS_STREAMS];
-longint stress_stream_next[NUM_CORES][STRESS_STREAMS];
+int stress_stream_next[NUM_CORES][STRESS_STREAMS];  // position in the stream
 int stress_stream_stride[NUM_CORES][STRESS_STREAMS];
+
+// THE WINDOW
+// Back-invalidations come from snoop-filter sets that run out of ways. At 16 sets the traffic's
+// 16 sets per bank share four filter sets, so at larger set counts the window takes the 16 sets
+// that share four filter sets too: 0 to 3, then the same four a filter-set count further on.
+// At 16 sets the window is sets 0 to 15 in order.
+localparam int STRESS_WINDOW_ROWS = STRESS_WINDOW_SETS / SF_SETS_DIVISOR;
+
+function automatic int stress_window_set(input int k);
+  /*verilator no_inline_task*/
+  return k % STRESS_WINDOW_ROWS + (k / STRESS_WINDOW_ROWS) * (SETS_PER_BANK / SF_SETS_DIVISOR);
+endfunction
 
 function automatic void stress_add_set(input int bank, input int set, input int lines,
                                        input longint tag_base);
@@ -92,8 +106,14 @@ function automatic void stress_build(input int sets[$], input int lines_per_set,
   stress_hot_count = 8;
   for (int b = 0; b < NUM_BANKS; b++) begin
     stress_cold_sets[b].delete();
+    stress_window_cold[b].delete();
     for (int s = 0; s < SETS_PER_BANK; s++) begin
       if (!stress_pool_set.exists(b * SETS_PER_BANK + s)) stress_cold_sets[b].push_back(s);
+    end
+    for (int k = 0; k < STRESS_WINDOW_SETS; k++) begin
+      if (!stress_pool_set.exists(b * SETS_PER_BANK + stress_window_set(k))) begin
+        stress_window_cold[b].push_back(stress_window_set(k));
+      end
     end
   end
 
@@ -102,11 +122,25 @@ function automatic void stress_build(input int sets[$], input int lines_per_set,
     for (int k = 0; k < STRESS_PCS; k++) stress_pcs[c][k] = pc_for_stream(2 + k % 2, c);
     for (int s = 0; s < STRESS_STREAMS; s++) begin
       stress_stream_pc[c][s] = pc_for_stream(s, c);
-      stress_stream_base[c][s] = (64'h4_0000 + 64'(16 * c + 4 * s)) * 64;
-      stress_stream_next[c][s] = stress_stream_base[c][s] + 64'($urandom_range(7));
+      stress_stream_base[c][s] = (64'h4_0000 + 64'(16 * c + 4 * s)) * NUM_BANKS * SETS_PER_BANK;
+      stress_stream_next[c][s] = $urandom_range(7);
       stress_stream_stride[c][s] = 1 + $urandom_range(2);
     end
   end
+endfunction
+
+// A stream walks 16 lines at a time, which fill the window's first four sets in every bank,
+// and then jumps to the next four. The jump is a whole line count of the filter sets, so it
+// stays in the window at every set count and leaves the page at 64 sets and more. At 16 sets
+// the stream is contiguous.
+function automatic line_t stress_stream_line(input int core, input int s, input int position);
+  /*verilator no_inline_task*/
+  int chunk_lines, wrapped;
+  chunk_lines = NUM_BANKS * STRESS_WINDOW_ROWS;
+  wrapped = position % STRESS_STREAM_LINES;
+  return line_t'(stress_stream_base[core][s] +
+                 longint'(wrapped / chunk_lines) * NUM_BANKS * (SETS_PER_BANK / SF_SETS_DIVISOR) +
+                 longint'(wrapped % chunk_lines));
 endfunction
 
 function automatic cmd_t stress_stream_cmd(input int core);
@@ -114,11 +148,11 @@ function automatic cmd_t stress_stream_cmd(input int core);
   cmd_t cmd;
   int   s;
   s = $urandom_range(STRESS_STREAMS - 1);
-  cmd = new_cmd(CMD_LOAD, line_t'(stress_stream_next[core][s]));
+  cmd = new_cmd(CMD_LOAD, stress_stream_line(core, s, stress_stream_next[core][s]));
   cmd.pc = stress_stream_pc[core][s];
   stress_stream_next[core][s] += stress_stream_stride[core][s];
-  if (stress_stream_next[core][s] - stress_stream_base[core][s] >= STRESS_STREAM_LINES) begin
-    stress_stream_next[core][s] = stress_stream_base[core][s] + 64'($urandom_range(7));
+  if (stress_stream_next[core][s] >= STRESS_STREAM_LINES) begin
+    stress_stream_next[core][s] = $urandom_range(7);
   end
   return cmd;
 endfunction
@@ -170,13 +204,14 @@ endfunction
 // A long run that is stopped from outside keeps its last progress line, so each one is flushed.
 localparam int STRESS_PROGRESS_OPS = 2000;
 
+int stress_issued;
+int stress_total;
+
 task automatic stress_traffic(input int ops_per_core);
   /*verilator no_inline_task*/
   int remaining[NUM_CORES];
-  int issued;
   bit busy;
   foreach (remaining[c]) remaining[c] = ops_per_core;
-  issued = 0;
   do begin
     busy = 0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -185,10 +220,10 @@ task automatic stress_traffic(input int ops_per_core);
         if (cmd_q[c].size() < 4) begin
           void'(push_cmd(c, stress_cmd(c)));
           remaining[c]--;
-          issued++;
-          if (issued % STRESS_PROGRESS_OPS == 0) begin
-            $display("%s: %0d of %0d operations issued at cycle %0d", test_name, issued,
-                     NUM_CORES * ops_per_core, cycle);
+          stress_issued++;
+          if (stress_issued % STRESS_PROGRESS_OPS == 0) begin
+            $display("%s: %0d of %0d operations issued at cycle %0d", test_name, stress_issued,
+                     stress_total, cycle);
             $fflush();
           end
         end
@@ -281,6 +316,8 @@ bit stress_pairs_on = 0;
 bit stress_maint_pending = 0;
 int stress_maint_started[8];
 int stress_maint_flushes = 0;
+bit stress_flush_running = 0;
+longint stress_flush_quiet_from;  // traffic start or the end of the last flush all
 int stress_maint_busy_reads = 0;
 int stress_counter_reads = 0;
 int stress_pair_writes = 0;
@@ -295,13 +332,38 @@ task automatic stress_maint_close();
              "INT_STATUS %h after MAINT_CMD.start read zero, maint_done not set", status));
   apb_write(INT_STATUS_ADDR, 32'h1 << INT_MAINT_DONE, error);
   stress_maint_pending = 0;
+  if (stress_flush_running) stress_flush_quiet_from = cycle;
+  stress_flush_running = 0;
 endtask
+
+// FLUSH-ALL SPACING
+// A flush all keeps MAINT_CMD busy for one pass per set and way of a bank, about 82,000 cycles
+// at 1,024 sets. One is picked only after the traffic has run 16 cycles per set and way since
+// the start or since the last one ended. A run that has none by nine tenths of its operations
+// gets one then, so every run has a flush all under traffic and the large runs have it late.
+int stress_run_flush_base;
+
+function automatic int stress_run_flushes();
+  /*verilator no_inline_task*/
+  return stress_maint_flushes - stress_run_flush_base;
+endfunction
+
+function automatic bit stress_flush_due();
+  /*verilator no_inline_task*/
+  return stress_run_flushes() == 0 && stress_issued * 10 >= stress_total * 9;
+endfunction
+
+function automatic bit stress_flush_spaced();
+  /*verilator no_inline_task*/
+  return cycle - stress_flush_quiet_from >=
+      longint'(SETS_PER_BANK) * NUM_WAYS * FLUSH_STEP_CYCLES;
+endfunction
 
 task automatic stress_maint_step();
   /*verilator no_inline_task*/
   logic [31:0] command, lo, hi;
   logic [ADDR_W-1:0] addr;
-  bit error;
+  bit error, aimed;
   int pick, op, bank, set;
   apb_read(MAINT_CMD_ADDR, command, error);
   if (command[31]) begin
@@ -310,11 +372,17 @@ task automatic stress_maint_step();
   end
   if (stress_maint_pending) stress_maint_close();
 
-  pick = $urandom_range(99);
-  bank = $urandom_range(NUM_BANKS - 1);
-  set  = $urandom_range(1023);  // set bits above the bank's set count are ignored
-  lo   = 32'(set) | (32'($urandom_range(NUM_WAYS - 1)) << 16);
-  hi   = 32'(bank) << 8;
+  pick  = $urandom_range(99);
+  bank  = $urandom_range(NUM_BANKS - 1);
+  aimed = $urandom_range(3) != 0;
+  set   = $urandom_range(1023);  // set bits above the bank's set count are ignored
+  if (aimed) begin
+    set = (set & ~(SETS_PER_BANK - 1)) | stress_window_set($urandom_range(STRESS_WINDOW_SETS - 1));
+  end
+  lo = 32'(set) | (32'($urandom_range(NUM_WAYS - 1)) << 16);
+  hi = 32'(bank) << 8;
+  if (pick < 3 && !stress_flush_spaced()) pick = $urandom_range(3, 99);
+  if (stress_flush_due()) pick = 0;
   if (pick < 3) op = 8;
   else if (pick < 28) op = MAINT_CLEAN_SET_WAY;
   else if (pick < 50) op = MAINT_CLEAN_INV_SET_WAY;
@@ -325,9 +393,11 @@ task automatic stress_maint_step();
 
   if (op == MAINT_CLEAN_ADDR || op == MAINT_CLEAN_INV_ADDR) begin
     if ($urandom_range(3) == 0) begin
-      int core;
+      int core, stream, position;
       core = $urandom_range(NUM_CORES - 1);
-      addr = addr_of(line_t'(stress_stream_next[core][$urandom_range(STRESS_STREAMS-1)] - 2));
+      stream = $urandom_range(STRESS_STREAMS - 1);
+      position = stress_stream_next[core][stream] + STRESS_STREAM_LINES - 2;
+      addr = addr_of(stress_stream_line(core, stream, position));
     end else begin
       addr = addr_of(stress_pool[$urandom_range(stress_pool.size()-1)]);
     end
@@ -335,9 +405,14 @@ task automatic stress_maint_step();
     hi = 32'(addr[ADDR_W-1:32]);
   end
   if (op == MAINT_INVALIDATE_SET_WAY) begin
-    if (stress_cold_sets[bank].size() == 0) return;
-    set = (set & ~(SETS_PER_BANK - 1)) |
-        stress_cold_sets[bank][$urandom_range(stress_cold_sets[bank].size()-1)];
+    int cold;
+    if (aimed && stress_window_cold[bank].size() > 0) begin
+      cold = stress_window_cold[bank][$urandom_range(stress_window_cold[bank].size()-1)];
+    end else begin
+      if (stress_cold_sets[bank].size() == 0) return;
+      cold = stress_cold_sets[bank][$urandom_range(stress_cold_sets[bank].size()-1)];
+    end
+    set = (set & ~(SETS_PER_BANK - 1)) | cold;
     lo = 32'(set) | (lo & 32'h000F_0000);
   end
 
@@ -346,6 +421,7 @@ task automatic stress_maint_step();
   if (op == 8) begin
     apb_write(MAINT_CMD_ADDR, 32'h8000_0008 | 32'($urandom_range(7)), error);
     stress_maint_flushes++;
+    stress_flush_running = 1;
   end else begin
     apb_write(MAINT_CMD_ADDR, 32'h8000_0000 | 32'(op), error);
     stress_maint_started[op]++;
@@ -479,12 +555,35 @@ task automatic stress_deny_probes();
 endtask
 
 // RUN
+// Below these rates per 1,000 operations a run has spent its traffic with MAINT_CMD busy or
+// without the set pressure that evicts lines held in the L1s.
+localparam int STRESS_MIN_MAINT = 5;
+localparam int STRESS_MIN_BACKINV = 50;
+
 int stress_inject_gap;
 int stress_scrub_interval;
 logic [31:0] stress_ctrl;
 
+function automatic int stress_maint_count();
+  /*verilator no_inline_task*/
+  int total;
+  total = stress_maint_flushes;
+  for (int op = 0; op <= MAINT_INVALIDATE_SET_WAY; op++) total += stress_maint_started[op];
+  return total;
+endfunction
+
 task automatic stress_run(input int ops, input bit deny_probes);
   /*verilator no_inline_task*/
+  logic [63:0] backinv_before, backinv_after;
+  longint unused, started, backinv;
+  int maint_before, maint;
+  read_counter(8, backinv_before, unused);
+  maint_before = stress_maint_count();
+  stress_run_flush_base = stress_maint_flushes;
+  stress_issued = 0;
+  stress_total = NUM_CORES * ops;
+  started = cycle;
+  stress_flush_quiet_from = cycle;
   stress_agent_on  = 1;
   stress_inject_on = 1;
   stress_hold_on   = 1;
@@ -508,7 +607,29 @@ task automatic stress_run(input int ops, input bit deny_probes);
       stress_maint_started[3], stress_maint_started[4], stress_maint_flushes,
       stress_maint_busy_reads, stress_counter_reads, stress_mask_writes, stress_pair_writes,
       stress_injected, stress_denies);
+
+  // maintenance and back-invalidation rates
+  read_counter(8, backinv_after, unused);
+  maint   = stress_maint_count() - maint_before;
+  backinv = longint'(backinv_after - backinv_before);
+  $display(
+      "%s: %0d operations in %0d cycles: %0d maintenance operations (%0d flush all) and %0d back-invalidations, at least %0d and %0d needed",
+      test_name, stress_total, cycle - started, maint, stress_run_flushes(), backinv,
+      STRESS_MIN_MAINT * stress_total / 1000, STRESS_MIN_BACKINV * stress_total / 1000);
   $fflush();
+  soft_check(stress_run_flushes() > 0, "no flush all was started under traffic");
+  soft_check(longint'(maint) * 1000 >= longint'(STRESS_MIN_MAINT) * stress_total, $sformatf(
+             "%0d maintenance operations under %0d operations, fewer than %0d per 1,000",
+             maint,
+             stress_total,
+             STRESS_MIN_MAINT
+             ));
+  soft_check(backinv * 1000 >= longint'(STRESS_MIN_BACKINV) * stress_total, $sformatf(
+             "%0d back-invalidations under %0d operations, fewer than %0d per 1,000",
+             backinv,
+             stress_total,
+             STRESS_MIN_BACKINV
+             ));
 endtask
 
 // Counters 14 and 15 start just below a low-word wrap, so the reads under traffic cross it.
@@ -695,7 +816,7 @@ task automatic test_stress_all();
   longint asked_before;
   int sets[$];
   stress_knobs();
-  sets = {0, 3, 6, 9};
+  sets = {stress_window_set(0), stress_window_set(3), stress_window_set(6), stress_window_set(9)};
   stress_build(sets, 10, 20);
   stress_configure();
   asked_before = prefetch_asked;
@@ -722,7 +843,7 @@ task automatic test_stress_power();
   bit error;
   if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 3;
   stress_knobs();
-  sets = {0, 3, 6, 9};
+  sets = {stress_window_set(0), stress_window_set(3), stress_window_set(6), stress_window_set(9)};
   stress_build(sets, 10, 20);
   stress_pairs_on = 1;
   stress_configure();
