@@ -561,6 +561,82 @@ values (one in eight empty in both regions, so fills are bypassed), and in
 ``top_stress_power_small_*`` writes random PAIR_GATE values. The masks go back to their reset
 value when the traffic ends.
 
+A flush all walks every set and way of every bank, so at 1,024 sets it keeps MAINT_CMD busy for
+about 82,000 cycles on an idle block and for most of a long run's traffic when it is started
+under traffic. The APB process therefore takes a flush all (3% of its maintenance picks) only
+after the traffic has run 16 cycles per set and way of a bank since it started or since the last
+flush all ended (4,096 cycles at 16 sets, 262,144 at 1,024), and picks another operation
+otherwise. A run that has started no flush all by nine tenths of its operations starts one
+then. At 1,024 sets this is the only flush all under traffic, and it overlaps the end of the
+traffic, so the other operations keep their rate.
+
+The specification gives no time for a flush all. The testbench allows one 60,000 cycles plus 16
+cycles per set and way of a bank (64,096 cycles at 16 sets, 322,144 at 1,024) and prints how
+long each took. After the stress traffic a flush all took about five cycles per set and way
+(1,290 to 1,380 cycles at 16 sets, about 82,000 at 1,024), so the allowance is about three times
+that. Every other maintenance operation has 60,000 cycles. The wait for the last operation
+after the traffic allows the larger of 100,000 cycles and the flush-all time-out, because a
+flush all can still be running then.
+
+Back-invalidations come from snoop-filter sets that run out of ways. At 16 sets the pool and the
+streams fill all 16 sets of a bank, which share four filter sets of eight ways, so the up to
+128 lines the L1 models hold keep the filter close to full. At a larger set count the traffic keeps to
+a window of 16 sets per bank that share four filter sets as well: sets 0 to 3 and the same four
+sets one, two and three filter-set counts further on (0 to 3, 256 to 259, 512 to 515 and 768 to
+771 at 1,024 sets). The pool takes window sets 0, 3, 6 and 9 (sets 0, 3, 258 and 513 at 1,024),
+and a stride stream walks 16 lines at a time, which fill the window's first four sets in every
+bank, before it jumps to the next four. At 16 sets the window is sets 0 to 15 and the streams
+are contiguous. At 1,024 sets the jump leaves the 4 KB page, so each stream retrains
+the prefetcher every 16 lines. Three of four set/way operations go to window sets and the rest
+to any set.
+
+Each run prints how many maintenance operations it started under traffic (flush all included,
+reserved operations not) and how many back-invalidations counter 8 counted over the traffic
+and the wait for its last operation, and it fails if either is below its minimum or if no flush all was started:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count during the traffic
+     - Minimum per 1,000 operations
+   * - maintenance operations
+     - 5
+   * - back-invalidations
+     - 50
+
+The 16-set long runs make 16 to 19 maintenance operations and 152 to 174 back-invalidations per
+1,000 operations. The minimums are about a third of that, low enough for the short CI runs (14
+to 31 and 149 to 398 per 1,000 in ``top_stress_all_small_*``, ``top_stress_power_small_*`` and
+``top_stress_hotset_small_*``). A 1,024-set run fails them when a flush all holds MAINT_CMD for
+most of the traffic (0.2 to 0.7 maintenance operations and about one back-invalidation per
+1,000 in seeds 411 to 414 with flush all at a flat 3% of the picks), and when the traffic is
+spread over all sets (8 to 9.4 back-invalidations per 1,000 with the spacing rule alone).
+
+With these rules the eight long runs passed in ``make regress`` (run with ``TESTS`` naming
+them):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Maintenance operations
+     - Flush all under traffic
+     - Back-invalidations
+     - Seconds per run
+   * - ``top_regress_small_s401`` to ``s404`` (16 sets)
+     - 814 to 953
+     - 13 to 17
+     - 7,601 to 8,724
+     - 39 to 47
+   * - ``top_regress_full_s411`` to ``s414`` (1,024 sets)
+     - 500 to 564
+     - 1
+     - 8,109 to 8,951
+     - 209 to 236
+
+At 1,024 sets the prefetcher sent 4,840 to 6,235 prefetches per run, against about 9,000 with
+contiguous streams, because each stream leaves its page every 16 lines.
+
 Invalidate by set/way discards dirty data, so it only goes to sets that hold no pool line.
 Only stream lines live there, and they are never written. Correctable MRAM errors are single
 flipped bits in every MRAM row of a random set, and no row gets more than two flips in a test,
