@@ -588,7 +588,7 @@ and a stride stream walks 16 lines at a time, which fill the window's first four
 bank, before it jumps to the next four. At 16 sets the window is sets 0 to 15 and the streams
 are contiguous. At 1,024 sets the jump leaves the 4 KB page, so each stream retrains
 the prefetcher every 16 lines. Three of four set/way operations go to window sets and the rest
-to any set.
+to any set, and above 16 sets so do three of four sets that get flipped MRAM bits.
 
 Each run prints how many maintenance operations it started under traffic (flush all included,
 reserved operations not) and how many back-invalidations counter 8 counted over the traffic
@@ -627,15 +627,17 @@ them):
      - 814 to 953
      - 13 to 17
      - 7,601 to 8,724
-     - 39 to 47
+     - 35 to 41
    * - ``top_regress_full_s411`` to ``s414`` (1,024 sets)
-     - 500 to 564
+     - 489 to 593
      - 1
-     - 8,109 to 8,951
-     - 209 to 236
+     - 7,761 to 8,951
+     - 201 to 213
 
-At 1,024 sets the prefetcher sent 4,840 to 6,235 prefetches per run, against about 9,000 with
-contiguous streams, because each stream leaves its page every 16 lines.
+At 1,024 sets the prefetcher sent 4,890 to 6,270 prefetches per run, against about 9,000 with
+contiguous streams, because each stream leaves its page every 16 lines. Counter 12 ended at 536
+to 760 corrected errors there (206 to 256 at 16 sets), against 23 to 48 when the flips went to
+any set.
 
 Invalidate by set/way discards dirty data, so it only goes to sets that hold no pool line.
 Only stream lines live there, and they are never written. Correctable MRAM errors are single

@@ -298,12 +298,20 @@ function automatic int stress_set_flips(input int bank, input int set);
   return most;
 endfunction
 
+// Above 16 sets three flips in four go to the window, where the traffic keeps its lines.
 task automatic stress_injector(input int gap);
   /*verilator no_inline_task*/
   while (stress_inject_on) begin
     tick($urandom_range(gap / 2, gap));
     if (stress_inject_on) begin
-      stress_flip_set($urandom_range(NUM_BANKS - 1), $urandom_range(SETS_PER_BANK - 1));
+      int bank, set;
+      bank = $urandom_range(NUM_BANKS - 1);
+      if (SETS_PER_BANK > STRESS_WINDOW_SETS && $urandom_range(3) != 0) begin
+        set = stress_window_set($urandom_range(STRESS_WINDOW_SETS - 1));
+      end else begin
+        set = $urandom_range(SETS_PER_BANK - 1);
+      end
+      stress_flip_set(bank, set);
     end
   end
 endtask
