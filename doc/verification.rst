@@ -579,20 +579,21 @@ after the traffic allows the larger of 100,000 cycles and the flush-all time-out
 flush all can still be running then.
 
 Back-invalidations come from snoop-filter sets that run out of ways. At 16 sets the pool and the
-streams fill all 16 sets of a bank, which share four filter sets of eight ways, so the up to
-128 lines the L1 models hold keep the filter close to full. At a larger set count the traffic keeps to
-a window of 16 sets per bank that share four filter sets as well: sets 0 to 3 and the same four
-sets one, two and three filter-set counts further on (0 to 3, 256 to 259, 512 to 515 and 768 to
-771 at 1,024 sets). The pool takes window sets 0, 3, 6 and 9 (sets 0, 3, 258 and 513 at 1,024),
-and a stride stream walks 16 lines at a time, which fill the window's first four sets in every
-bank, before it jumps to the next four. At 16 sets the window is sets 0 to 15 and the streams
-are contiguous. At 1,024 sets the jump leaves the 4 KB page, so each stream retrains
-the prefetcher every 16 lines. Three of four set/way operations go to window sets and the rest
-to any set, and above 16 sets so do three of four sets that get flipped MRAM bits.
+streams fill all 16 sets of a bank, which share four filter sets of eight ways, so the up to 128
+lines the L1 models hold keep the filter close to full. At a larger set count the traffic keeps
+to a window of 16 sets per bank that share four filter sets as well: sets 0 to 3 and the same
+four sets one, two and three filter-set counts further on (0 to 3, 256 to 259, 512 to 515 and
+768 to 771 at 1,024 sets). The pool takes window sets 0, 3, 6 and 9 (sets 0, 3, 258 and 513 at
+1,024), and a stride stream walks 16 lines at a time, which fill the window's first four sets in
+every bank, before it jumps to the next four. At 16 sets the window is sets 0 to 15 and the
+streams are contiguous. At 1,024 sets the jump leaves the 4 KB page, so each stream retrains the
+prefetcher every 16 lines. Three of four set/way operations go to window sets and the rest to
+any set, and above 16 sets so do three of four sets that get flipped MRAM bits.
 
 Each run prints how many maintenance operations it started under traffic (flush all included,
-reserved operations not) and how many back-invalidations counter 8 counted over the traffic
-and the wait for its last operation, and it fails if either is below its minimum or if no flush all was started:
+reserved operations not) and how many back-invalidations counter 8 counted over the traffic and
+the wait for its last operation. It fails if either is below its minimum or if no flush all was
+started:
 
 .. list-table::
    :header-rows: 1
