@@ -123,15 +123,15 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
-| Formal proofs | every proof passes | 10 of 10, all unbounded; 11 of 11 deliberate faults found | `make formal`, `make formal-faults` |
-| Self-checking tests from random initial state | every test passes | 177 of 180 pass in the `.ci/run` of this tree's candidate; `bank_pwr_drain_busy` and `bank_bound_maint` fail and are listed in `dv/known_issues.txt`, and `top_place_small` failed on a check of the test that was wrong with a window of four and passes since its correction | `make test` |
-| Mutants, 41 rows | every row killed, at most two waived | 40 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in two runs (see Mutants) | `make mutants` |
-| Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.3% of lines and 98.7% of branches (a lower bound), 135 of 135 points | `make coverage`, within `make ci` |
+| Formal proofs | every proof passes | 10 of 10, all unbounded; 12 of 12 deliberate faults found | `make formal`, `make formal-faults` |
+| Self-checking tests from random initial state | every test passes | 204 of 204 pass in the `.ci/run` of this tree's candidate, and `dv/known_issues.txt` is empty | `make test` |
+| Mutants, 43 rows | every row killed, at most two waived | 42 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in one run (see Mutants) | `make mutants` |
+| Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.6% of lines and 98.7% of branches, 136 of 136 points | `make coverage`, within `make ci` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores. The tree that lands differs from it in documents, the known-issue list, one check of `top_place_small` (rerun alone with `top_place_small_w1`, both pass), the jobserver wait of the mutant runner and the depth of `mshr_read_hazard` (both rerun with `make mutants ROWS=...`), and two checkers whose properties no longer index large arrays (rerun with `tb_mramc`, `bank_random16_seed11`, `bank_race_scrub_backinv` and `bank_random1024`, all pass). The rows whose figures this release did not measure again (latency, bandwidth, power-down, scrub, prefetch) pass in that run with the figures shown. The synthesis and layout rows name their own trees.
+The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores. The tree that lands differs from it in documents and in the stress traffic of the top-level testbench (a spaced flush all, a 16-set window at every set count and rate minimums, `doc/verification.rst`, "Stress tests"), with which the ten `top_stress_*` tests of `make test` were run again and pass. The synthesis and layout rows name their own trees.
 
 The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -192,20 +192,20 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | `rtl/axi` | 29 of 29 (100.0%) | 38 of 38 (100.0%) |
-| `rtl/bank` | 350 of 358 (97.8%) | 690 of 698 (98.9%) |
+| `rtl/bank` | 371 of 378 (98.1%) | 738 of 748 (98.7%) |
 | `rtl/ecc` | 45 of 45 (100.0%) | 46 of 46 (100.0%) |
 | `rtl/ingress` | 78 of 78 (100.0%) | 80 of 80 (100.0%) |
 | `rtl/lib` | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
 | `rtl/maint` | 31 of 31 (100.0%) | 28 of 28 (100.0%) |
 | `rtl/migrate` | 40 of 41 (97.6%) | 71 of 72 (98.6%) |
-| `rtl/mramc` | 67 of 69 (97.1%) | 124 of 124 (100.0%) |
+| `rtl/mramc` | 87 of 89 (97.8%) | 168 of 168 (100.0%) |
 | `rtl/place` | 74 of 74 (100.0%) | 78 of 78 (100.0%) |
 | `rtl/pwr` | 99 of 118 (83.9%) | 198 of 208 (95.2%) |
 | `rtl/regs` | 95 of 100 (95.0%) | 72 of 72 (100.0%) |
 | `rtl/top` | 7 of 7 (100.0%) | 14 of 14 (100.0%) |
-| all shipped RTL | 920 of 955 (96.3%) | 1,451 of 1,470 (98.7%) |
+| all shipped RTL | 961 of 995 (96.6%) | 1,543 of 1,564 (98.7%) |
 
-These are the figures of the coverage files that the `.ci/run` of this tree's candidate wrote, merged by `scripts/coverage.py` (a probe run of the report, because the target itself stopped on the failure of `top_place_small` described in the known issues). 178 of the 180 tests wrote a file, the two known failures did not, so the figures are a lower bound. All 135 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
+These are the figures of `make coverage` in the `.ci/run` of this tree's candidate, from the coverage files of all 204 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
 
 ### Mutants
 
@@ -213,25 +213,25 @@ These are the figures of the coverage files that the `.ci/run` of this tree's ca
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
-In the `.ci/run` of this tree's candidate, 39 rows ran and every one was killed (every bank row in 27 to 490 CPU s of build, every top-level row in 111 to 131 CPU s but one that missed the cache, 1,704 CPU s), and then the runner stopped with an error: a proof row read its jobserver token without waiting for it after a test row's make had made the pipe non-blocking. With that fixed, `make mutants ROWS="M14 M31"` proved M31 equivalent (131 s) and left M14 undecided, because at the proof's depth of 2 the mutant failed only the induction step, which is not a kill. With the depth raised to 4, `make mutants ROWS=M14` killed M14 with a counterexample of `mshr_read_hazard` (17 s), and so did a mixed run of M28, M29, M30 and M14 (four killed, no runner error). All 41 rows have therefore been caught, none is waived, but not in one run.
+In the `.ci/run` of this tree's candidate the whole table ran in one pass (283 s, 1,362 CPU s of builds): 42 rows were killed, M31 was proved equivalent, and no row survived or was waived. M33 survived `bank_random16_seed11` in an earlier run of this release, and its row now names `bank_migrate_demote_read`, which kills it (`doc/verification.rst`, "Mutants").
 
 ### CI time
 
 `.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
 
-In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, with two other builds beside it for part of the run):
+In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, with another CI run of a sibling tree beside it for its first 25 minutes):
 
 | Target | Result | Time |
 | --- | --- | --- |
-| lint | pass | 43 s |
-| elab | pass | 285 s |
-| test | 177 of 180 passed, two known failures, `top_place_small` failed (known issues) | 1,984 s: 20 builds in 7,036 CPU s (the two top-level builds 1,552 and 1,565 CPU s, the four bank builds about 520 each), 180 runs in 7,161 CPU s |
-| formal | 10 of 10 proofs | 128 s |
-| coverage | stopped on the failed test; the report of its files gave 96.3% of lines, 98.7% of branches and 135 of 135 cover points | 0 s |
-| mutants | 39 rows killed, then a runner error before M14 and M31 | 916 s |
-| total | | 3,357 s (56 minutes), 18,750 CPU s, 156 minutes per core on two cores |
+| lint | pass | 53 s |
+| elab | pass | 274 s |
+| test | 204 of 204 passed | 1,114 s: 20 builds in 3,356 CPU s (the two top-level builds 760 and 762 CPU s, the four bank builds about 255 each), 204 runs in 844 CPU s |
+| formal | 10 of 10 proofs | 54 s |
+| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 3 s |
+| mutants | 42 rows killed, M31 proved equivalent | 283 s |
+| total | | 1,781 s (30 minutes), 5,998 CPU s, 50 minutes per core on two cores |
 
-Since that run, the test's check that failed is corrected, the runner waits for its jobserver tokens, and the checker properties no longer index large arrays; the run has not been repeated.
+The run before it, on the same tree without the P5 data stage, took 27 minutes (1,610 s) and 5,766 CPU s. The test runs take a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -307,8 +307,8 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. `make ci` now runs all six targets, and the `.ci/run` of this tree's candidate took 56 minutes (3,357 s) on 8 cores, against the target of about 30 minutes, with 156 minutes of CPU time per core on two cores, against "well under 120". Most of the test time came from two bound checkers whose properties indexed large arrays, so Verilator sampled a megabyte per bank every cycle (the MRAM write-queue checker's newest-line table and the copy checker's way stamps). The comparisons now sit outside the properties, which removes those copies from every test, but no whole run has measured the effect.
-- Testbench builds. Each top-level testbench build still takes about 1,550 CPU s with coverage in `make ci`, and took about 1,330 without it in earlier `make test` runs, against "a few CPU minutes". The small one took 885 CPU s, and 636 CPU s for the same C++ after the change below, without coverage in `make test JOBS=2 TESTS="top_flows_small bank_smoke"` at a machine load of about 30 (`doc/verification.rst`, "Bank copies"). Its testbench code is now about 7 MB of the C++, and the rest is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink. A bank testbench build takes about 520 CPU s with coverage.
+- CI time. The `.ci/run` of this tree's candidate took 30 minutes (1,781 s) on 8 cores, with another CI run beside it for most of that time, against the target of about 30 minutes, and 50 minutes of CPU time per core on two cores.
+- Testbench builds. Each top-level testbench build still takes about 760 CPU s with coverage in `make ci`, against "a few CPU minutes", and a bank testbench build about 255 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. The checker `bt_mshr_checker` has not been shown to fire against a planted fault. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`, and no directed test covers that case yet. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
@@ -318,7 +318,6 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
-- The 1,024-set release runs exercise maintenance and back-invalidation far less than the 16-set ones, because a flush all of 16,384 passes per bank keeps MAINT_CMD busy for most of their traffic.
 - The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
 - A core's request port stops accepting when both of its request slots wait for credits.
