@@ -119,7 +119,8 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,585 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
-| Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 19.7% (write-heavy), 23.7% (mixed), 22.8% (streaming) less energy, miss rate 2.4 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
+| Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 18.2% (write-heavy), 22.8% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 5.0 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
+| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,047 s on 3 jobs (1,330 CPU s of runs, 1,063 of builds). The 16-set stress runs take 37 to 43 s each, the 1,024-set runs 231 to 243 s, and each makes 857 to 1,064 maintenance operations and 7,823 to 9,047 back-invalidations | `make regress` |
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
@@ -133,7 +134,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 
 The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores. The tree that lands differs from it in documents and in the stress traffic of the top-level testbench (a spaced flush all, a 16-set window at every set count and rate minimums, `doc/verification.rst`, "Stress tests"), with which the ten `top_stress_*` tests of `make test` were run again and pass. The synthesis and layout rows name their own trees.
 
-The energy figures come from `make test TESTS="energy_read_heavy energy_write_heavy energy_mixed energy_streaming"` on a merge of the branches that make up this tree, before the four tests moved to `dv/regress.txt`. The `make model` rows come from a run on the current models (14 minutes).
+The energy and release-regression figures come from `make regress` on this tree's code (the candidate of the `.ci/run` with the stress traffic above), on a machine shared with a CI run. The `make model` rows come from a run on the current models (14 minutes).
 
 ### Synthesis
 
@@ -314,7 +315,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
-- Long runs. The patrol scrub that rewrote its older copy of a line over a back-invalidation's dirty data (the cause of `top_regress_small_s401`) is fixed: a dirty back-invalidation answer marks the scrub of its line superseded, and a superseded scrub writes nothing. `bank_race_scrub_backinv` builds the race step by step, failed on the design before the fix and passes now, and `top_stress_hotset_small_s322` passes in `make test` on this tree. None of the eight 50,000-operation runs of `dv/regress.txt` (s401 to s404, s411 to s414) has run on this tree, and neither has `make regress` as a whole.
+- Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, the prefetchers' streams leave their page every 16 lines, and far fewer lines are prefetched than at 16 sets.
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
