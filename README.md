@@ -315,7 +315,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
-- Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, the prefetchers' streams leave their page every 16 lines, and far fewer lines are prefetched than at 16 sets.
+- Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
