@@ -701,8 +701,7 @@ most of the traffic (0.2 to 0.7 maintenance operations and about one back-invali
 1,000 in seeds 411 to 414 with flush all at a flat 3% of the picks), and when the traffic is
 spread over all sets (8 to 9.4 back-invalidations per 1,000 with the spacing rule alone).
 
-With these rules the eight long runs passed in ``make regress`` (run with ``TESTS`` naming
-them):
+With these rules the eight long runs passed in ``make regress`` on the tree that lands:
 
 .. list-table::
    :header-rows: 1
@@ -713,17 +712,18 @@ them):
      - Back-invalidations
      - Seconds per run
    * - ``top_regress_small_s401`` to ``s404`` (16 sets)
-     - 814 to 953
-     - 13 to 17
-     - 7,601 to 8,724
-     - 35 to 41
+     - 857 to 1,064
+     - 13 to 14
+     - 7,823 to 8,729
+     - 37 to 43
    * - ``top_regress_full_s411`` to ``s414`` (1,024 sets)
-     - 489 to 593
+     - 889 to 1,052
      - 1
-     - 7,761 to 8,951
-     - 201 to 213
+     - 8,030 to 9,047
+     - 231 to 243
 
-At 1,024 sets the prefetcher sent 4,890 to 6,270 prefetches per run, against about 9,000 with
+In the runs of these rules before they were merged with the P5 data stage, the prefetcher sent
+4,890 to 6,270 prefetches per run at 1,024 sets, against about 9,000 with
 contiguous streams, because each stream leaves its page every 16 lines. Counter 12 ended at 536
 to 760 corrected errors there (206 to 256 at 16 sets), against 23 to 48 when the flips went to
 any set.
