@@ -220,7 +220,7 @@ In the `.ci/run` of this tree's candidate the whole table ran in one pass (223 s
 
 `.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
 
-In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, with no other build beside it):
+In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, with `make regress` running beside it for its first 12 minutes):
 
 | Target | Result | Time |
 | --- | --- | --- |
@@ -232,7 +232,7 @@ In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 c
 | mutants | 42 rows killed, M31 proved equivalent | 223 s (1,431 CPU s of builds) |
 | total | | 1,107 s (18 minutes), 6,005 CPU s, 50 minutes per core on two cores |
 
-An earlier run of the same code with another CI run beside it took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
+An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -308,7 +308,7 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. The `.ci/run` of this tree's candidate took 18 minutes (1,107 s) on 8 cores and 50 minutes of CPU time per core on two cores, within the targets. With another CI run beside it the same code took 30 minutes.
+- CI time. The `.ci/run` of this tree's candidate took 18 minutes (1,107 s) on 8 cores and 50 minutes of CPU time per core on two cores, within the targets. With another CI run beside it, the tree before its stress-traffic change took 30 minutes.
 - Testbench builds. Each top-level testbench build still takes about 730 CPU s with coverage in `make ci`, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
