@@ -5,6 +5,7 @@ SHELL := /bin/bash
 BUILD := build
 JOBS ?= 4
 MUTANT_JOBS ?= $(JOBS)
+MUTANT_LIMIT ?= 3600
 TESTS ?=
 COVERAGE ?=
 CACHE ?= $(abspath $(BUILD)/ccache)
@@ -131,7 +132,7 @@ mutants:
 	@python3 scripts/mutants.py check
 	@mkdir -p $(BUILD)/mutants
 	@python3 scripts/mutants.py run --build $(abspath $(BUILD)/mutants) --jobs $(MUTANT_JOBS) \
-	  --cache $(CACHE) --reference $(abspath $(BUILD)/test) $(COVERAGE_FLAG) $(ROWS)
+	  --limit $(MUTANT_LIMIT) --cache $(CACHE) --reference $(abspath $(BUILD)/test) $(COVERAGE_FLAG) $(ROWS)
 
 # EQUIVALENCE PROOFS
 # eqy proves surviving mutants equivalent to the design, one row at a time. ROWS picks rows, and

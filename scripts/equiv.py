@@ -13,7 +13,7 @@ CONFIG_DIR = "syn/eqy"
 EQUIVALENT = "equivalent:"
 
 
-def prove(row, build):
+def prove(row, build, spawn=subprocess.Popen, wait=None):
     stem = os.path.splitext(os.path.basename(row["file"]))[0]
     config = os.path.abspath(os.path.join(CONFIG_DIR, f"{stem}.eqy"))
     if not os.path.exists(config):
@@ -30,8 +30,9 @@ def prove(row, build):
 
     log = os.path.join(work, "eqy.log")
     with open(log, "w") as handle:
-        result = subprocess.run(["eqy", "-f", config, "-d", "eqy"], cwd=work, stdout=handle,
-                                stderr=subprocess.STDOUT)
+        process = spawn(["eqy", "-f", config, "-d", "eqy"], cwd=work, stdout=handle,
+                        stderr=subprocess.STDOUT)
+        returncode = wait(process) if wait else process.wait()
     with open(log) as handle:
         text = handle.read()
 
@@ -40,7 +41,7 @@ def prove(row, build):
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", text)
     status = done.group(1) if done else "ERROR"
     partitions = partition_results(os.path.join(work, "eqy"))
-    if (result.returncode == 0 and status == "PASS" and partitions
+    if (returncode == 0 and status == "PASS" and partitions
             and all(value == "PASS" for value in partitions.values())):
         return "equivalent", log
     found = ", ".join(f"{name} {value}" for name, value in sorted(partitions.items()))

@@ -12,6 +12,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 import equiv
@@ -232,6 +233,47 @@ def proof_files(proof):
     return files
 
 
+class Processes:
+    # Every tool a row starts runs in its own process group, so that the table's time limit can
+    # stop whatever is still running. Rows that have not started by then are not run.
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.groups = set()
+        self.stopped = False
+
+    def spawn(self, command, **options):
+        with self.lock:
+            if self.stopped:
+                raise StoppedError()
+            process = subprocess.Popen(command, start_new_session=True, **options)
+            self.groups.add(process.pid)
+        return process
+
+    def wait(self, process, timeout=None):
+        try:
+            return process.wait(timeout=timeout)
+        finally:
+            if process.returncode is not None:
+                with self.lock:
+                    self.groups.discard(process.pid)
+
+    def stop(self):
+        with self.lock:
+            self.stopped = True
+            for group in self.groups:
+                try:
+                    os.killpg(group, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+
+class StoppedError(Exception):
+    pass
+
+
+PROCESSES = Processes()
+
+
 class Tokens:
     # The jobserver of make mutants. A proof holds one token, and a test run hands the pipe to
     # run_tests.py, which takes one per build job and simulation.
@@ -242,8 +284,13 @@ class Tokens:
     def __enter__(self):
         # The make run below a test row turns the shared read end non-blocking, so wait for a
         # token with select.
+        # A row stopped at the time limit can take its tokens with it, so a wait also ends
+        # when the table is stopped.
         while True:
-            select.select([self.read], [], [])
+            if PROCESSES.stopped:
+                raise StoppedError()
+            if not select.select([self.read], [], [], 1.0)[0]:
+                continue
             try:
                 self.token = os.read(self.read, 1)
                 return self
@@ -278,14 +325,13 @@ def run_formal(row, work, tokens):
     log = os.path.join(work, "sby.log")
     began = time.time()
     with tokens, open(log, "w") as handle:
-        process = subprocess.Popen(["sby", "-f", "-d", "sby", f"dv/formal/{proof}.sby"], cwd=work,
-                                   stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+        process = PROCESSES.spawn(["sby", "-f", "-d", "sby", f"dv/formal/{proof}.sby"], cwd=work,
+                                  stdout=handle, stderr=subprocess.STDOUT)
         try:
-            process.wait(timeout=limit)
+            PROCESSES.wait(process, timeout=limit)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            PROCESSES.wait(process)
             return "not decided (TIMEOUT)", time.time() - began
     with open(log) as handle:
         done = re.search(r"DONE \((\w+), rc=(\d+)\)", handle.read())
@@ -308,8 +354,9 @@ def run_test(row, work, args, tokens):
     if args.coverage:
         command.append("--coverage")
     with open(os.path.join(work, "run.log"), "w") as handle:
-        subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
-                       pass_fds=(tokens.read, tokens.write))
+        process = PROCESSES.spawn(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                  pass_fds=(tokens.read, tokens.write))
+        PROCESSES.wait(process)
     try:
         with open(os.path.join(work, "build", "test", "results.json")) as handle:
             reason = json.load(handle)[row["test"]]
@@ -356,23 +403,40 @@ def run_one(row, args, tokens):
     os.makedirs(work)
     began = time.time()
     result = dict(costs={}, proof_seconds=0.0)
-    if row["waiver"].startswith(EQUIVALENT):
-        # The proof is run again on every make mutants, and only a passing proof counts.
-        with tokens:
-            outcome, _ = equiv.prove(row, work)
-        result["outcome"] = outcome if outcome in ("equivalent", "line gone") else \
-            f"not decided ({outcome})"
-        result["proof_seconds"] = time.time() - began
-        return row, result
-    for folder in ("rtl", "dv", "scripts", "syn"):
-        shutil.copytree(folder, os.path.join(work, folder))
-    if not apply(row, work):
-        result["outcome"] = "line gone"
-    elif row["test"].startswith(FORMAL):
-        result["outcome"], result["proof_seconds"] = run_formal(row, work, tokens)
-    else:
-        result["outcome"], result["costs"] = run_test(row, work, args, tokens)
+    try:
+        if row["waiver"].startswith(EQUIVALENT):
+            # The proof is run again on every make mutants, and only a passing proof counts.
+            with tokens:
+                outcome, _ = equiv.prove(row, work, spawn=PROCESSES.spawn, wait=PROCESSES.wait)
+            result["outcome"] = outcome if outcome in ("equivalent", "line gone") else \
+                f"not decided ({outcome})"
+            result["proof_seconds"] = time.time() - began
+        else:
+            for folder in ("rtl", "dv", "scripts", "syn"):
+                shutil.copytree(folder, os.path.join(work, folder))
+            if not apply(row, work):
+                result["outcome"] = "line gone"
+            elif row["test"].startswith(FORMAL):
+                result["outcome"], result["proof_seconds"] = run_formal(row, work, tokens)
+            else:
+                result["outcome"], result["costs"] = run_test(row, work, args, tokens)
+    except StoppedError:
+        result["outcome"] = "not run (time limit)"
+    if PROCESSES.stopped and result.get("outcome") not in ("not run (time limit)",):
+        result["outcome"] = "stopped (time limit)"
+    clean(work)
     return row, result
+
+
+def clean(work):
+    # A row keeps its logs and results. The copied tree and the compiled testbench go, because
+    # the whole table would otherwise leave about 11 GB behind.
+    for folder in ("rtl", "dv", "scripts", "syn"):
+        shutil.rmtree(os.path.join(work, folder), ignore_errors=True)
+    for top, folders, _ in os.walk(work):
+        if "obj" in folders:
+            shutil.rmtree(os.path.join(top, "obj"), ignore_errors=True)
+            folders.remove("obj")
 
 
 def describe(row, result):
@@ -404,10 +468,22 @@ def run(args):
     tokens = Tokens(args.jobs)
     outcomes = []
     rows.sort(key=lambda row: -expected_seconds(row, args))
+    deadline = start + args.limit
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, result in pool.map(lambda row: run_one(row, args, tokens), rows):
-            outcomes.append((row, result))
-            print(describe(row, result), flush=True)
+        pending = {pool.submit(run_one, row, args, tokens) for row in rows}
+        while pending:
+            done, pending = concurrent.futures.wait(
+                pending, timeout=max(1.0, deadline - time.time()),
+                return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row, result = future.result()
+                outcomes.append((row, result))
+                print(describe(row, result), flush=True)
+            if pending and time.time() >= deadline and not PROCESSES.stopped:
+                print(f"mutants: the table's time limit of {args.limit} s is reached, "
+                      f"{len(pending)} rows are stopped or not run", flush=True)
+                PROCESSES.stop()
+    outcomes.sort(key=lambda item: rows.index(item[0]))
 
     counts = collections.Counter()
     for row, result in outcomes:
@@ -424,7 +500,8 @@ def run(args):
           f"proved equivalent, {counts['waived']} waived, {counts['survived']} survived, "
           f"{counts['not built']} not built, {counts['line gone']} line gone, "
           f"{counts['timed out']} timed out, {counts['not decided']} not decided, "
-          f"{counts['runner error']} runner errors")
+          f"{counts['runner error']} runner errors, {counts['stopped']} stopped and "
+          f"{counts['not run']} not run at the time limit")
     print(f"mutants: {time.time() - start:.0f} s on {args.jobs} jobs, builds {build_cpu:.0f} CPU s, "
           f"runs {run_cpu:.0f} CPU s")
     failed = len(outcomes) - counts["killed"] - counts["equivalent"] - counts["waived"]
@@ -459,6 +536,9 @@ def main():
     run_parser.add_argument("--cache", default=os.path.abspath("build/ccache"),
                             help="ccache folder, shared with make test so unchanged files hit")
     run_parser.add_argument("--table", default=TABLE)
+    run_parser.add_argument("--limit", type=int, default=3600,
+                            help="seconds for the whole table, after which running rows are "
+                                 "stopped and the rest not run, each counting as a failure")
     run_parser.add_argument("ids", nargs="*")
     commands.add_parser("check")
     args = parser.parse_args()

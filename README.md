@@ -210,7 +210,7 @@ These are the figures of `make coverage` in the `.ci/run` of this tree's candida
 
 ### Mutants
 
-`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants`, part of `make ci`, applies each row to a copy of the tree under `build/mutants` and checks that it is caught: a test row rebuilds only its test's testbench, compiling at -O0 only the generated C++ files the fault changes and taking the rest from the compiler cache, and runs the test, which must fail; a `formal:<proof>` row runs that proof on the copy, which must find a counterexample; a row whose waiver begins with `equivalent:` runs its eqy proof, which must pass. A build error, a missing line, the runner's wall-clock limit (900 s), a proof error or time-out and an undecided equivalence are never a kill and fail the target, while the testbench's own cycle watchdog is a kill. A row leaves the table only if it does not build or its line is gone, later draws only add rows, and at most two rows may be waived.
+`dv/mutants.tsv` lists deliberate one-line test bugs, which are never switched on in the product. `make mutants`, part of `make ci`, applies each row to a copy of the tree under `build/mutants` and checks that it is caught: a test row rebuilds only its test's testbench, compiling at -O0 only the generated C++ files the fault changes and taking the rest from the compiler cache, and runs the test, which must fail; a `formal:<proof>` row runs that proof on the copy, which must find a counterexample; a row whose waiver begins with `equivalent:` runs its eqy proof, which must pass. A build error, a missing line, the runner's wall-clock limit (900 s), a proof error or time-out and an undecided equivalence are never a kill and fail the target, while the testbench's own cycle watchdog is a kill. A row leaves the table only if it does not build or its line is gone, later draws only add rows, and at most two rows may be waived. Each row keeps its logs and results, and its copy of the tree and compiled testbench are removed once it has run, because the whole table left about 11 GB behind. The table has 3,600 s (`MUTANT_LIMIT`). At the limit every running row is stopped and counts as stopped, every row not yet started counts as not run, and both fail the target.
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
@@ -232,7 +232,7 @@ In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 c
 | mutants | 42 rows killed, M31 proved equivalent | 223 s (1,431 CPU s of builds) |
 | total | | 1,107 s (18 minutes), 6,005 CPU s, 50 minutes per core on two cores |
 
-An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
+The CI run of this tree on the landing machine did not finish: test, formal and coverage passed, and `make mutants` printed no row for over 6,000 s, until the run's 120-minute limit stopped it. That machine's build disk had about 7 GB free at the start, against the 16 GB a run then left behind, 11 GB of it in `build/mutants`, and a row stopped by a full disk can keep the jobserver tokens that the other rows wait for. `make mutants` now removes each row's copy and testbench after it has run, waits for a token no longer than the table's time limit, and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start. An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
 
 | List | Run by | Tests |
 | --- | --- | --- |
