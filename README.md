@@ -232,7 +232,7 @@ In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 c
 | mutants | 42 rows killed, M31 proved equivalent | 223 s (1,431 CPU s of builds) |
 | total | | 1,107 s (18 minutes), 6,005 CPU s, 50 minutes per core on two cores |
 
-The CI run of this tree on the landing machine did not finish: test, formal and coverage passed, and `make mutants` printed no row for over 6,000 s, until the run's 120-minute limit stopped it. That machine's build disk had about 7 GB free at the start, against the 16 GB a run then left behind, 11 GB of it in `build/mutants`, and a row stopped by a full disk can keep the jobserver tokens that the other rows wait for. `make mutants` now removes each row's copy and testbench after it has run, waits for a token no longer than the table's time limit, and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start. An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
+The CI run of this tree on the landing machine did not finish: test, formal and coverage passed, and `make mutants` printed no row for over 6,000 s, until the run's 120-minute limit stopped it. We have not reproduced the hang. The most likely cause is a full disk: the machine had about 7 GB free when the run started, and a run then left 16 GB behind, 11 GB of it in `build/mutants`. A row whose runner dies while it holds jobserver tokens leaves the other rows waiting for them, which a planted stop of one row showed before the fix below. `make mutants` now removes each row's copy and testbench after it has run, waits for a token no longer than the table's time limit, and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start. An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
 
 | List | Run by | Tests |
 | --- | --- | --- |
