@@ -1018,6 +1018,7 @@ module tb_bank #(
   `include "tb_bank_mramc.svh"
   `include "tb_bank_gaps.svh"
   `include "tb_bank_p5.svh"
+  `include "tb_bank_holds.svh"
 
   // MAIN
   string test_name;

@@ -1042,6 +1042,9 @@
       "p5_demote_error": test_p5_demote_error();
       "p5_migrate_order": test_p5_migrate_order();
       "p5_demote_queued": test_p5_demote_queued();
+      "reserved_way_sram": test_reserved_way_sram();
+      "reserved_way_mram": test_reserved_way_mram();
+      "poison_demote_read": test_poison_demote_read();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
