@@ -67,8 +67,10 @@ Testbenches
        dead WriteBacks (``bank_bypass_writeback``), a demotion whose commit forwards a queued
        WriteBack line and merges into its entry in one P4 (``bank_mramc_demote_merge``), an MSHR
        read held on the memory read channel while writers of its line arrive
-       (``bank_read_evict``) and read hits of a line poisoned by an RRESP error
-       (``bank_poison_hit``)
+       (``bank_read_evict``), read hits of a line poisoned by an RRESP error
+       (``bank_poison_hit``), a second miss of a set whose one usable way a first miss has
+       reserved (``bank_reserved_way_sram``, ``bank_reserved_way_mram``) and a ReadShared of a
+       poisoned line in a demotion (``bank_poison_demote_read``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -1344,8 +1346,6 @@ faults and what the run on the copy showed.
      - ``bt_mramc_read`` may fetch the slot that a forwarded line is being written to
      - ``tb_mramc_small``
      - fired first, at time 51815 (slot 1)
-
-``a_retire_wait`` has not been shown to fire against a planted fault.
    * - ``a_line_fetch_port_free``
      - ``bt_mramc_read`` fetches a waiting line in a cycle with decoder input (the fault of
        mutant M05)
@@ -1468,9 +1468,9 @@ P5 data stage, with a checker that differed from today's only in the order of it
 and the names of one function's arguments. The superseded-scrub and cold-buffer faults were
 run again on the P5 pipeline with the checker adapted to it, each with
 ``make test TESTS=<test>`` in its own copy. The checker's older
-assertions follow only the MSHRs, so they cannot see the stale cold buffer. The assertions
-``a_write_source_known``, ``a_copy_known``, ``a_migrate_copy_known``, ``a_pass_copy_current``,
-``a_mram_retire_current`` and the two way-stamp assertions have no planted fault of their own.
+assertions follow only the MSHRs, so they cannot see the stale cold buffer. Each of the other
+seven assertions of the checker has a row of ``dv/mutants.tsv`` (see Checker rows of the mutant
+table below).
 
 The checker's cost was measured on ``bank_random16_seed11`` with three ``tb_bank`` builds of
 ``make test``: one without the copy checker (its bind removed in a copy under ``build/plant``),
@@ -1486,6 +1486,116 @@ plusarg, and was then run once per plusarg.
 Mutant M14 cannot be caught by any simulation assertion, because simulation reads the bits
 past the end of the eviction entries as a fixed value and the mutant then behaves as the
 design does. It is caught by ``mshr_read_hazard`` only.
+
+Checker rows of the mutant table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M45 to M53 of ``dv/mutants.tsv`` were not drawn. Each was written to make one assertion
+fire that had no planted fault, or one check of a new bank test fail. ``make mutants`` runs them
+as it runs every row, and the table gives the first failure in the log of the row's test in
+``make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2``. A run stops at the first
+error, so each mutant's simulation was run once more from its copy with
+``+verilator+error+limit+10`` to see what else fails in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - test
+     - first failure
+   * - M45
+     - ``bt_mramc`` never lets the retirement request read the queue line
+     - ``bank_migrate_retire``
+     - ``a_retire_wait`` at time 16390 (5 cycles), alone
+   * - M46
+     - a migration pass takes its SRAM write enable from its SRAM access, so the read step of a
+       swap writes the partner's way
+     - ``bank_migrate_swap``
+     - ``a_write_source_known`` at time 13630 (source 9), alone
+   * - M47
+     - an MSHR is ready to complete as soon as its memory read is taken
+     - ``bank_smoke``
+     - ``a_copy_known`` at time 10440 (MSHR 0), alone
+   * - M48
+     - ``bt_migrate`` offers every step with the other buffer's index
+     - ``bank_migrate_demote``
+     - ``a_migrate_copy_known`` at time 12850 (buffer 1), in the same cycle as
+       ``a_demoted_line_in_no_way`` of ``bt_bank_checker``, which is printed first
+   * - M49
+     - the MSHR pick ignores a pass of the MSHR's set in P5, so the second pass of an atomic
+       can take its buffer before the SRAM line of the first pass reaches it
+     - ``bank_p5_demote_error``
+     - ``a_pass_copy_current`` at time 22450, alone
+   * - M50
+     - ``bt_mramc`` never loads its copy of the retirement line
+     - ``bank_migrate_retire``
+     - ``a_mram_retire_current`` at time 16390 (set 6, way 0), in the same cycle as
+       ``a_retire_data`` of ``bt_mramc_checker``, which is printed second
+   * - M51
+     - a miss does not hold the way it reserves for its fill
+     - ``bank_reserved_way_sram``
+     - ``a_sram_copy_not_older`` at time 11100 (MSHR 0, SRAM way 0), alone
+   * - M52
+     - victim choice does not see the ways that MSHRs hold
+     - ``bank_reserved_way_mram``
+     - ``a_mram_copy_not_older`` at time 11100 (MSHR 0, MRAM way 4), alone
+   * - M53
+     - the migration lookup answers a demoted line from its buffer although the line is
+       poisoned
+     - ``bank_poison_demote_read``
+     - the test's check at cycle 1528, a ReadShared answered before the commit
+
+M48 and M50 are killed by their target assertion, but not by it alone. A demotion commit that
+names the wrong buffer also writes its line into a way while the true buffer still holds it,
+which ``a_demoted_line_in_no_way`` reports. We found no one-line fault that fires
+``a_migrate_copy_known`` alone. A swap commit sent before the hot line is back was tried first
+(the engine goes from the read step to the commit without waiting for the MRAM line), but in
+``bank_migrate_swap`` the hot line arrived before the commit reached P4, so ``a_rsp_expected`` of
+``bt_migrate_checker`` fired instead. ``a_mram_retire_current`` and ``a_retire_data`` check the same handshake against
+the same writes, the first with the bank's record of each MRAM row and the second with the
+controller's. The controller's assertion also fails on a row with no known write, so every fault
+that fires the bank's assertion fires both.
+
+M49 first named ``bank_copies_atomic_store``, which it survived, because the atomic there hits
+an MRAM line and its second pass waits for the MRAM read anyway. M50 replaced a first choice (the
+retirement line taken from its copy in the first cycle of the
+request and from the RAM port after it), which survived ``bank_migrate_retire``, because the
+handshake there came after the first cycle and the port still held the line.
+
+The two way-stamp assertions only fire alone when a way takes another line between an MSHR's
+copy and its write. A write of the same line also supersedes the copy, which
+``a_copy_not_superseded`` reports in the same cycle. ``bank_reserved_way_sram`` and
+``bank_reserved_way_mram`` give core 1 one usable way, in SRAM and in MRAM, and send it two
+loads of one set. The first memory read is given a latency of 60 cycles and every later one 54.
+A second miss that took the reserved way as well would reach memory about six cycles after the
+first, so its fill would arrive before the first fill's write and its own write would come
+after it. The design holds the second miss in
+replay until the first fill has written the way, and each test checks that the second line was
+read from memory only after the first fill arrived, then that the second line hits in the way
+and the first misses.
+
+``bank_poison_demote_read`` writes back four dirty lines into the SRAM ways of one set, flips two
+bits of the first word of each, and demotes one of them with a store of a fifth line, with the
+write-queue threshold set to 0 at the demotion so that its commit is held. The demoted line is
+taken from the engine's request. A ReadShared of it from core 3 must still be waiting 150 cycles
+later, with no SRAM hit counted, and once the threshold is back at 12 it must be answered after
+the commit, as an MRAM hit and with poison. The poison expected is the testbench's, because it
+wrote the double-bit error into a dirty line. On the current tree it waited 158 cycles, from
+cycle 1378 to the commit at 1536, and was answered at 1545 with poison.
+
+We did not find a bank test that reaches an MSHR read candidate whose line an eviction entry or
+the awaiting-write list holds, so the fault that starts a read without looking at the read
+hazard still has no row. An MSHR enters the read phase when it is allocated or when the last
+answer to its snoops brings no data, and neither can happen while its line has a write
+outstanding. A request whose line is in an eviction entry or the awaiting list waits in replay
+(``BLOCK_WRITE``), and one whose line is under back-invalidation or in a migration waits as
+well. Once an MSHR holds its line, requests for the line wait behind it, a prefetch MSHR cannot
+take a demand ReadShared, and a dirty snoop answer for the line gives the MSHR its data, so it
+goes to ready rather than to a read. The eviction sources that do not pass through the MSHR
+match (victims, retirements, steps, scrub and demotions) need the line in a way or in a
+migration buffer, where an MSHR in the read phase never finds it. This is reasoning over the
+request, completion and migration decisions, not a proof.
 
 Cover points
 ------------
@@ -1972,7 +2082,9 @@ product: ``make mutants``, which is part of ``make ci``, applies each row to a c
 under ``build/mutants`` and checks that the row's test or proof catches it. The lines were drawn
 with ``shuf`` by ``scripts/mutants.py draw``, half on control logic and half on data, and each
 fault comes from the script's fixed operator list. A unit's rows were drawn when its own tests
-first passed, and later draws only add rows. A row leaves the table only if it does not build or
+first passed, and later draws only add rows. Rows M45 to M53 were not drawn. Each was written to
+reach one assertion of a bound checker or one check of a new bank test, and Simulation
+assertions lists them. A row leaves the table only if it does not build or
 its line is gone, and at most two rows may be waived, each with its reason in the table.
 
 The test column of a row says how it is caught:

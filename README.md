@@ -216,6 +216,8 @@ No row of the table has been redrawn or given another fault. M14 (the read-hazar
 
 In the `.ci/run` of this tree's candidate the whole table ran in one pass (223 s, 1,431 CPU s of builds): 42 rows were killed, M31 was proved equivalent, and no row survived or was waived. M33 survived `bank_random16_seed11` in an earlier run of this release, and its row now names `bank_migrate_demote_read`, which kills it (`doc/verification.rst`, "Mutants").
 
+Rows M45 to M53 came after that run and were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine, M48 to M50 in a second run after a first choice had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). The whole table has not run since these rows were added.
+
 ### CI time
 
 `.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
@@ -316,8 +318,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
-- Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
-- Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
+- Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
+- Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). A ReadShared of a poisoned line that is being demoted waits for the demotion's commit and is answered from MRAM with poison (`bank_poison_demote_read`, which fails on mutant M53). The test covers a dirty SRAM line poisoned by a double-bit error and one core's read, not a line poisoned by an RRESP error.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
 - The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
