@@ -27,10 +27,9 @@
   endtask
 
   // RESERVED WAY
-  // Core 1 may fill a single way, so its second miss in the set finds the way reserved by the
-  // first and must wait until the first fill has taken it. The second read is given a latency
-  // that brings both fills within a cycle or two of each other, so a second miss that took the
-  // reserved way as well would fill it from a copy older than the first fill's write.
+  // Core 1 may fill one way only, so its second miss in the set must wait until the first fill
+  // has taken that way. Later reads get a shorter latency, which would bring the second fill in
+  // just before the first fill's write if the second miss took the reserved way as well.
   task automatic reserved_way(input bit sram, input int unsigned set);
     /*verilator no_inline_task*/
     string what = sram ? "reserved_way_sram" : "reserved_way_mram";
@@ -85,10 +84,9 @@
   endtask
 
   // READ OF A POISONED LINE IN A DEMOTION
-  // The four dirty SRAM lines of a set get a double-bit error, so the demoted victim goes to
-  // its buffer with its poison bit set. The buffer copy carries no poison, so a ReadShared of the
-  // line must wait for the commit, which a threshold of 0 holds back, and then be answered from
-  // MRAM with poison.
+  // The four dirty SRAM lines of a set get a double-bit error, so the demoted victim goes to its
+  // buffer poisoned. Its buffer copy carries no poison, so a ReadShared of it must wait for the
+  // commit, which a threshold of 0 holds back, and then be answered from MRAM with poison.
   line_t poison_demote_line;
   bit    poison_demote_seen = 0;
   bit    poison_demote_armed = 0;
