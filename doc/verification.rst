@@ -1493,7 +1493,8 @@ Checker rows of the mutant table
 Rows M45 to M53 of ``dv/mutants.tsv`` were not drawn. Each was written to make one assertion
 fire that had no planted fault, or one check of a new bank test fail. ``make mutants`` runs them
 as it runs every row, and the table gives the first failure in the log of the row's test in
-``make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2``. A run stops at the first
+``make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2``, which killed all nine in
+168 s with 133 CPU s of builds, every C++ file from the compiler cache. A run stops at the first
 error, so each mutant's simulation was run once more from its copy with
 ``+verilator+error+limit+10`` to see what else fails in the same cycle.
 
@@ -1546,56 +1547,59 @@ error, so each mutant's simulation was run once more from its copy with
      - ``bank_poison_demote_read``
      - the test's check at cycle 1528, a ReadShared answered before the commit
 
-M48 and M50 are killed by their target assertion, but not by it alone. A demotion commit that
-names the wrong buffer also writes its line into a way while the true buffer still holds it,
-which ``a_demoted_line_in_no_way`` reports. We found no one-line fault that fires
-``a_migrate_copy_known`` alone. A swap commit sent before the hot line is back was tried first
-(the engine goes from the read step to the commit without waiting for the MRAM line), but in
-``bank_migrate_swap`` the hot line arrived before the commit reached P4, so ``a_rsp_expected`` of
-``bt_migrate_checker`` fired instead. ``a_mram_retire_current`` and ``a_retire_data`` check the same handshake against
-the same writes, the first with the bank's record of each MRAM row and the second with the
-controller's. The controller's assertion also fails on a row with no known write, so every fault
-that fires the bank's assertion fires both.
+M48 and M50 are killed by their target assertion, but not by it alone. A demotion commit that names
+the wrong buffer also writes its line into a way while the true buffer still holds it, which
+``a_demoted_line_in_no_way`` reports. We found no one-line fault that fires ``a_migrate_copy_known``
+alone. A swap commit sent before the hot line is back was tried first (the engine goes from the read
+step to the commit without waiting for the MRAM line), but in ``bank_migrate_swap`` the hot line
+arrived before the commit reached P4, so ``a_rsp_expected`` of ``bt_migrate_checker`` fired instead.
+``a_mram_retire_current`` and ``a_retire_data`` check the same handshake against the same writes,
+the first with the bank's record of each MRAM row and the second with the controller's. The
+controller's assertion also fails on a row with no known write, so every fault that fires the bank's
+assertion fires both.
 
-M49 first named ``bank_copies_atomic_store``, which it survived, because the atomic there hits
-an MRAM line and its second pass waits for the MRAM read anyway. M50 replaced a first choice (the
-retirement line taken from its copy in the first cycle of the
-request and from the RAM port after it), which survived ``bank_migrate_retire``, because the
-handshake there came after the first cycle and the port still held the line.
+M49 first named ``bank_copies_atomic_store``, which it survived, because the atomic there hits an
+MRAM line and its second pass waits for the MRAM read anyway. M50 replaced a first choice (the
+retirement line taken from its copy in the first cycle of the request and from the RAM port after
+it), which survived ``bank_migrate_retire``, because the handshake there came after the first cycle
+and the port still held the line.
 
-The two way-stamp assertions only fire alone when a way takes another line between an MSHR's
-copy and its write. A write of the same line also supersedes the copy, which
-``a_copy_not_superseded`` reports in the same cycle. ``bank_reserved_way_sram`` and
-``bank_reserved_way_mram`` give core 1 one usable way, in SRAM and in MRAM, and send it two
-loads of one set. The first memory read is given a latency of 60 cycles and every later one 54.
-A second miss that took the reserved way as well would reach memory about six cycles after the
-first, so its fill would arrive before the first fill's write and its own write would come
-after it. The design holds the second miss in
-replay until the first fill has written the way, and each test checks that the second line was
-read from memory only after the first fill arrived, then that the second line hits in the way
-and the first misses.
+The two way-stamp assertions only fire alone when a way takes another line between an MSHR's copy
+and its write. A write of the same line also supersedes the copy, which ``a_copy_not_superseded``
+reports in the same cycle. ``bank_reserved_way_sram`` and ``bank_reserved_way_mram`` give core 1 one
+usable way, in SRAM and in MRAM, and send it two loads of one set. The first memory read is given a
+latency of 60 cycles and every later one 54. A second miss that took the reserved way as well would
+reach memory a few cycles after the first, so its fill would arrive before the first fill's write
+and its own write would come after it. The design holds the second miss in replay until the first
+fill has written the way, and each test checks that the second line was read from memory only after
+the first fill arrived, then that the second line hits in the way and the first misses.
 
 ``bank_poison_demote_read`` writes back four dirty lines into the SRAM ways of one set, flips two
 bits of the first word of each, and demotes one of them with a store of a fifth line, with the
-write-queue threshold set to 0 at the demotion so that its commit is held. The demoted line is
-taken from the engine's request. A ReadShared of it from core 3 must still be waiting 150 cycles
-later, with no SRAM hit counted, and once the threshold is back at 12 it must be answered after
-the commit, as an MRAM hit and with poison. The poison expected is the testbench's, because it
-wrote the double-bit error into a dirty line. On the current tree it waited 158 cycles, from
-cycle 1378 to the commit at 1536, and was answered at 1545 with poison.
+write-queue threshold set to 0 at the demotion so that its commit is held. The demoted line is taken
+from the engine's request. A ReadShared of it from core 3 must still be waiting 150 cycles later,
+with no SRAM hit counted, and once the threshold is back at 12 it must be answered after the commit,
+as an MRAM hit and with poison. The poison expected is the testbench's, because it wrote the
+double-bit error into a dirty line. On the current tree the read was sent at cycle 1378, the commit
+came at cycle 1536 and the answer, with poison, at cycle 1545.
 
-We did not find a bank test that reaches an MSHR read candidate whose line an eviction entry or
-the awaiting-write list holds, so the fault that starts a read without looking at the read
-hazard still has no row. An MSHR enters the read phase when it is allocated or when the last
-answer to its snoops brings no data, and neither can happen while its line has a write
-outstanding. A request whose line is in an eviction entry or the awaiting list waits in replay
-(``BLOCK_WRITE``), and one whose line is under back-invalidation or in a migration waits as
-well. Once an MSHR holds its line, requests for the line wait behind it, a prefetch MSHR cannot
-take a demand ReadShared, and a dirty snoop answer for the line gives the MSHR its data, so it
-goes to ready rather than to a read. The eviction sources that do not pass through the MSHR
-match (victims, retirements, steps, scrub and demotions) need the line in a way or in a
-migration buffer, where an MSHR in the read phase never finds it. This is reasoning over the
-request, completion and migration decisions, not a proof.
+We did not find a bank test that reaches an MSHR read candidate whose line an eviction entry or the
+awaiting-write list holds, so the fault that starts a read without looking at the read hazard still
+has no row. An MSHR enters the read phase when it is allocated or when the last answer to its snoops
+brings no data, and we found no way for a write of its line to be outstanding at either point:
+
+* a request whose line is in an eviction entry or the awaiting list waits in replay
+  (``BLOCK_WRITE``), as does one whose line is under back-invalidation, and one whose line is in a
+  migration waits unless the buffer answers it;
+* once an MSHR holds its line, requests for the line wait behind it, and a prefetch MSHR, which
+  holds no filter entry, takes no demand ReadShared;
+* a dirty snoop answer for the line gives the MSHR its data, so it goes to ready rather than to a
+  read;
+* the evictions that do not pass the MSHR match (victims, retirements, steps, scrub and demotions)
+  need the line in a way or in a migration buffer, where a line with an MSHR in the read phase never
+  is.
+
+This is reasoning over the request, completion and migration decisions, not a proof.
 
 Cover points
 ------------
