@@ -1601,6 +1601,11 @@ brings no data, and we found no way for a write of its line to be outstanding at
 
 This is reasoning over the request, completion and migration decisions, not a proof.
 
+We also took the hazard term out of the read start (``read_candidate_valid && !read_hazard`` in
+``bt_mshr.sv`` without its second term) in a copy of the tree under ``build/plant_hazard`` and
+ran all 75 bank tests of ``dv/tests.txt`` on it with ``scripts/run_tests.py`` and no known-issue
+list. Every one passed. The top-level tests were not run on that copy.
+
 Cover points
 ------------
 
