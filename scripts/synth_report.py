@@ -193,6 +193,15 @@ def print_units(units, top):
         copies = f"  ({len(banks)} banks)" if key[0] == "u_bank" and banks else ""
         label = "  " * (len(key) - 1) + "/".join(key)
         print(f"  {label:44s} {cells:9d} cells {area:12.1f} um2  {100 * area / total_area:5.1f}%{copies}")
+    # A flattened body names its registers and macros after their sub-unit, but most of its
+    # logic after the body alone, so that logic is shown on a line of its own.
+    for key, (cells, area, banks) in units.items():
+        if len(key) != 1:
+            continue
+        named = sum(value[0] for child, value in units.items()
+                    if len(child) == 2 and child[0] == key[0])
+        if named and cells - named > cells // 10:
+            print(f"  {key[0]}: {cells - named} of {cells} cells are its own logic or logic of flattened sub-units")
     outside = total_cells - sum(cells for key, (cells, _, _) in units.items() if len(key) == 1)
     print(f"  {'top level outside the units':44s} {outside:9d} cells")
 
