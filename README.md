@@ -170,7 +170,7 @@ Hold is before any hold repair. The `bt_mramc` row of a80f3b9 has one queue-line
 
 The stage boundaries inside `bt_bank_pipe` are registers, so its register-to-register paths are timed against the whole period. Most of its ports are registers on one side as well. The stage outputs `p1` to `p5`, the P4 decision outputs (`q_*`, `mram_read`, `mram_read_tag`, `mram_read_way`) and the P4 error and scrub results leave from registers, and `cfg`, `over_threshold`, `pair_off`, `mshr`, the eviction and await tables and `replay_older` come from registers in `bt_regs`, `bt_mramc`, `bt_pwr`, `bt_mshr` and `bt_bank_replay`. Three groups are port paths with logic on both sides in the bank. `p0` is built by P0 selection without a register. The P5 results `sram_line`, `sram_corrected`, `sram_uncorrectable` and `sram_error` leave the SECDED decode of the SRAM line unregistered and are used in `bt_bank_data` and `bt_bank_reports`. The free counts and next indices of the egress streams and eviction entries are derived in `bt_bank_data` from P4 registers and used in P3.
 
-The full-size `make synth` of `bt_l2` ran on commit 9020177, the design as it stood before this release's bank timing, bank feature, prefetcher and file-split changes. Its flow finished in 2 hours 20 minutes, with 9.8 GB at most, and gave 4,006,693 cells and 2,282,028 um2, macros included. As synthesized, the worst setup slack at the slow corner is -128.5 ps (total -354.2 ns, 4,716 violating endpoints), on the path from a snoop-filter match register of P2 through the P3 decision to the address pins of an SRAM data tile, which P3 drives unregistered. The worst hold slack at the fast corner is -42.2 ps (total -26.9 ns), from the AXI read data port to the read first-beat macro. The timing after `repair_design` did not finish: OpenROAD reached 13.6 GB on the four-million-cell netlist and was stopped by the kernel for lack of memory while the CI run built its testbenches beside it. There is therefore no buffered figure, and `scripts/synth_report.py` has not run on this netlist.
+The full-size `make synth` of `bt_l2` ran on commit bf81f93, the RTL of this release, with no other large job beside its timing steps. Its flow took 68 minutes with 7.3 GB at most (Yosys 4.8 GB) and gave 3,002,102 cells and 2,178,044 um2, macros included (3,748 macros, each counted as one cell). As synthesized, the worst setup slack at the slow corner is -200.2 ps (total -76.6 ns, 2,428 violating endpoints, all inside the banks), on the path from an address register of an MSHR entry through the replay buffer's hazard logic to the read enable of its request RAM, where one NAND2 drives 17 loads. `repair_design` resized 224 instances and added no cells, after which setup is met at the slow corner with +10.8 ps, on paths of 34 cells that end at the row bypass register of the MRAM controller. The worst hold slack at the fast corner is -42.2 ps (total -30.7 ns) before any hold repair, from the AXI read data port to the first-beat macro of `bt_axi`, which takes the port's minimum input delay of 0 ps. OpenSTA took 3.6 minutes and 8.6 GB for each corner, and the buffered run 21.5 minutes and 16.6 GB. These figures come from synthesis and carry no wire load, so they are not a layout result. The earlier full-size run, on commit 9020177 before the P5 stage and the RAM cuts, gave 4,006,693 cells and -128.5 ps as synthesized, and its buffered run was stopped by the kernel at 13.6 GB. The bank body is flattened, so the full-size statistics give the bank as a whole (596,916 cells per bank) and its parts come from the unit runs above.
 
 The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`, modules above 2,000 NAND2 equivalents kept, `syn/config.mk`), and the four banks share one mapped body (`syn/share_bank.tcl`). ABC's area script is not used.
 
@@ -320,8 +320,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - CI time. The `.ci/run` of this tree's candidate took 18 minutes (1,107 s) on 8 cores and 50 minutes of CPU time per core on two cores, within the targets. With another CI run beside it, the tree before its stress-traffic change took 30 minutes.
 - Testbench builds. Each top-level testbench build still takes about 730 CPU s with coverage in `make ci`, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
-- Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
-- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank, or 2,344,368 for the four banks, which is above the budget of 2,000,000 cells for the whole block. There is no full-size figure of this tree.
+- Timing at 480 MHz is not shown with wires. The full-size `make synth` of this tree (bf81f93) has a worst setup slack of -200.2 ps at the slow corner as synthesized, from an MSHR address register through the replay buffer's hazard logic to the read enable of its request RAM, and +10.8 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
+- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of this tree gives 3,002,102 cells for the block (596,916 per bank, 2,387,664 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102), and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
