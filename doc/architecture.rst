@@ -1583,77 +1583,70 @@ and the compares share P2, because a SECDED decode and a 28-bit equality togethe
 below a cycle. The victim search also runs in P2, after the decode, and finds the oldest way of
 the lowest frequency by testing every way against all others at once rather than by a chain
 over the 16 ways. The decision in P3 starts from registers and ends at them, and its victim
-choice is a compare of two registered pair winners. No synthesis run has been made of P2 or P3
-since the search moved, so the cost of the longer P2 path is not measured.
+choice is a compare of two registered pair winners. In the unit run of ``bt_bank_pipe`` the
+worst path between two registers is in P2 (+192.7 ps, 40 cells), from the P1 tag register
+through the tag decode and the compare of a step's line against the MSHR, eviction,
+back-invalidation and replay tables, and the P3 decision has +444.1 ps between registers.
 
-The bank stage modules were synthesized on their own (``make synth SYNTH_TOP=<module>``,
-ASAP7 at 2,083 ps, slow corner, before placement, default parameters with 1,024 sets). Every
-port carries 30% of the period outside the module, so a path from an input port to an output
-port gets 40% of the period, although in the bank both of its ends are stage registers. The
-buffered slack is the one after OpenROAD's ``repair_design``.
+The full-size ``make synth`` of ``bt_l2`` on commit bf81f93 meets setup at the slow corner
+after ``repair_design`` (+10.8 ps, no cells added, no wire load) and has -200.2 ps as
+synthesized. Every violating endpoint before resizing is inside a bank: the read enable of the
+replay request RAM and the bypass register of the replay buffer, which the MSHR hazard compares
+reach through one NAND2 with 17 loads, the queue-line RAM of the MRAM controller and the input
+queue RAM. Hold is -42.2 ps at the fast corner before any hold repair, from the AXI read data
+port to the first-beat macro.
+
+The bank parts were also synthesized on their own (``make synth SYNTH_TOP=<module>``, ASAP7 at
+2,083 ps, slow corner, before placement, 1,024 sets). Every port carries 30% of the period
+outside the module, so the slack of a run is split below into register paths and port paths,
+which OpenSTA separated on the run's netlist. The buffered slack is the one after OpenROAD's
+``repair_design``, which added no cells in these runs.
 
 .. list-table::
    :header-rows: 1
 
-   * - module
+   * - module (tree)
      - cells
-     - area (um2)
-     - worst setup slack, as synthesized and buffered
+     - worst setup slack
      - worst path
-   * - ``bt_bank_decision`` (P3), before the P5 data stage
-     - 72,075
-     - 8,334.8
-     - -1,215.4 ps, -1,215.4 ps (was -1,236.6 ps with the MRAM read in P3)
-     - filter hit way through the presence bit, victim choice, request flow and outcome to
-       ``sram_valid``, 47 cells. The worst path into a P4 register had -816.2 ps and ended at
-       the MRAM read's error-log line, which is now built in P4 from a registered tag
-   * - ``bt_bank_match`` (P1 matches, P2 compares)
-     - 10,400
-     - 1,325.6
-     - -183.7 ps, -183.7 ps
-     - ``p1_pass`` line to the P1 replay matches ``p1_match``, port to port
-   * - ``bt_bank_arrays``
-     - 57,932
-     - 146,644.4
-     - +52.0 ps, +52.0 ps (hold -23.6 ps)
-     - an SRAM data tile's row register through the SECDED decode (now in P5) to
-       ``data_syndrome``
-   * - ``bt_bank_select`` (P0)
-     - 17,556
-     - 1,786.2
-     - -57.3 ps as synthesized, buffered not measured
-     - an MSHR entry to the P0 pass ``p0``, port to port
-   * - ``bt_bank_inq``
+   * - ``bt_bank_pipe`` (bf81f93)
+     - 208,496
+     - +13.2 ps, +192.7 ps between registers
+     - an SRAM data tile's row register through the P5 SECDED check to the ``sram_error``
+       port, 31 cells. Between registers, P2 as above
+   * - ``bt_bank_data`` (bf81f93)
+     - 214,575
+     - +482.1 ps, +416.3 ps with the measured arrivals of the P5 outputs
+     - ``sram_uncorrectable`` into the refetch queue
+   * - ``bt_bank_egress`` (bf81f93)
+     - 113,940
+     - +512.9 ps, +37.3 ps between registers with the port budgets
+     - ``alloc_first`` to ``next_slot``, port to port
+   * - ``bt_bank_reports`` (bf81f93)
+     - 16,309
+     - +364.8 ps, -185.3 ps with ``sram_error`` arriving at 1,444.9 ps
+     - the P5 SRAM check to the ECC event counts on ``events`` (4 cells), which ``bt_regs``
+       registers across the block
+   * - ``bt_bank_inq`` (97a0bee)
      - 39,788, was 55,656
-     - 6,131.9, was 7,829.3
-     - +342.4 ps, +342.4 ps (+643.1 ps with the whole queue in flip-flops)
+     - +342.4 ps
      - ``req`` to ``head``, port to port. Hold -41.1 ps at the RAM tiles
-   * - ``bt_bank_replay``
+   * - ``bt_bank_replay`` (172ea45)
      - 6,026, was 22,326
-     - 1,894.7, was 3,384.3
-     - -68.8 ps, +44.2 ps
-     - ``releases`` through the next-state pick to the address of every RAM tile. Hold
-       -42.2 ps at the RAM tiles
+     - -68.8 ps, +44.2 ps after ``repair_design``
+     - ``releases`` through the next-state pick to the address of every RAM tile
+   * - ``bt_bank_select`` (31c69b6)
+     - 17,556
+     - -57.3 ps, buffered not measured
+     - an MSHR entry to the P0 pass ``p0``, port to port
 
-The MRAM read now leaves from P4 registers, which took the read queue out of P3. The runs above
-were made while the SRAM data enable still left P3 unregistered, so the worst P3 paths end
-there. The enable, write and way now leave from P4 registers as well, and the
-``bt_bank_decision`` row needs a new run. The
-write-data fanout of ``bt_bank_arrays`` (-1,910 ps before the RAM views gated each tile row)
-is gone, and its worst path is the SRAM check in P4. A second round on P3 ran victim choice
-twice, for both values of the filter presence bit, and picked the result late. It made the worst
-slack worse (-1,371.8 ps, from a way match through the doubled victim choice to
-``sram_valid``) and was taken out again. That run also carried the registered error-log tag,
-whose worst path was then -796.9 ps. ``bt_bank_inq`` writes an arriving request
-into its RAM ring whether or not P0 takes it in the same cycle, so the late pop from P0
-selection reaches only the pointers, the head and next registers and the RAM read. The replay
-buffer reads its RAM at the pick of the next cycle, so the releases and the P4 result reach the
-RAM address through the whole pick (17 levels as synthesized). The figures for
-``bt_bank_inq`` and ``bt_bank_replay`` with their RAMs come from ``make synth
-SYNTH_TOP=bt_bank_inq`` and ``make synth SYNTH_TOP=bt_bank_replay`` on the tree of the change.
-The earlier replay buffer had a cell count (``make synth-flow``) and no timing run. The tag
-SECDED decode in ``bt_bank_arrays`` and the P2 compares in ``bt_bank_match`` were not timed
-together, because the ``bt_bank_pipe`` run that holds both did not finish.
+The path to the event counts passes in the full-size netlist, which has no wire load. With 30%
+of the period kept for the wire to ``bt_regs`` it fails, and registering the P5 check result
+before it is counted would move counters 12 and 13 and the error log one cycle later.
+``bt_bank_inq`` writes an arriving request into its RAM ring whether or not P0 takes it in the
+same cycle, so the late pop from P0 selection reaches only the pointers, the head and next
+registers and the RAM read. The replay buffer reads its RAM at the pick of the next cycle, so
+the releases and the P4 result reach the RAM address through the whole pick.
 
 The units outside the bank and the RAM views were synthesized on their own
 (``make synth SYNTH_TOP=<unit>``, ASAP7 at 2,083 ps, slow corner, before placement, 30% of the
@@ -1679,9 +1672,10 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_pwr_shadow``, 1,024 sets
      - +803.5 ps
      - a stand-in's read valid through the BCH decoder into the group buffers
-   * - ``bt_mramc``
-     - +313.6 ps
-     - a sub-array's read return through the line decoder in ``bt_mramc_read``
+   * - ``bt_mramc``, with the forward copy (bf81f93)
+     - +414.4 ps
+     - a stand-in row register through the write engine's word compare to the space register,
+       35 cells, register to register
    * - ``bt_ingress``
      - +534.3 ps
      - ``bank_ready`` of a bank to ``core_snprsp_ready``, port to port
@@ -1704,17 +1698,16 @@ A path from an input port to an output port is checked against 40% of the period
 side takes 30%. In the full-size netlist of the whole design the tag-shadow registers behind the
 banks' ``tag_rd_ready``, ``tag_wr_ready`` and ``tag_rsp_valid`` had -269 to -622 ps. The engine
 now sends its tag reads and writes through two-entry queues, and those three signals reach only
-queue pointers and a registered count. The full-size netlist of the whole design has not been
-rerun since.
+queue pointers and a registered count. In the full-size run of bf81f93 no violating path
+starts or ends outside a bank.
 
 Where the cells go
 ~~~~~~~~~~~~~~~~~~
 
-The full-size ``make synth`` of ``bt_l2`` keeps every module above 2,000 NAND2 equivalents as
-its own hierarchy, so its statistics give the cells of each unit. The bank body is mapped once
-and counted four times. Macros count as one cell each. The parts of the bank come from the unit
-runs above, which keep every port and can therefore hold a little logic that the block would
-remove.
+The full-size ``make synth`` of ``bt_l2`` on commit bf81f93 keeps every module above 2,000
+NAND2 equivalents as its own hierarchy, except that the bank body is flattened, mapped once and
+counted four times. Macros count as one cell each (3,748 in the block). The block has 3,002,102
+cells and 2,178,044 um2, against a budget of 2,000,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1725,48 +1718,47 @@ remove.
      - cells in the block
      - what takes the cells
    * - ``bt_bank``
-     - 764,135
+     - 596,916
      - 4
-     - 3,056,540
+     - 2,387,664
      - see the next table
-   * - ``bt_pwr_shadow``
-     - 158,404
-     - 4
-     - 633,616
-     - the check bits of the four tag-shadow slots, 193 x 21 each, in flip-flops with their
-       read multiplexers (21,375 cells a slot, 85,500 an engine), the engine's own control and
-       group buffers (41,620), the BCH decoder (21,314) and encoder (2,422), five CRC-32 units
-       (7,516) and 32 macros. The check bits have since moved into macros, and
-       ``make synth SYNTH_TOP=bt_pwr_shadow`` now gives 73,770 cells (see below)
+   * - ``bt_pwr``
+     - 295,743
+     - 1
+     - 295,743
+     - four tag shadows of about 73,500 cells, each with its engine and group buffers (about
+       30,900), BCH decoder (21,400) and encoder (2,379) and five CRC-32 units, and the
+       sequencer (1,902)
    * - ``bt_ingress``
-     - 222,804
+     - 226,447
      - 1
-     - 222,804
-     - the crossbar and arbitration (57,376), four egress streams (26,000 each), four
-       snoop-response ports, four request ports and four prefetchers
+     - 226,447
+     - the crossbar and arbitration (57,376), four egress streams (25,434 to 26,158 each),
+       four snoop-response ports, four request ports and four prefetchers
    * - ``bt_axi``
-     - 36,060
+     - 35,571
      - 1
-     - 36,060
-     - the write line buffers (31,257 in ``bt_axi_write``) and the read path
+     - 35,571
+     - the write line buffers (30,694 in ``bt_axi_write``) and the read path
    * - ``bt_place``
-     - 31,190
+     - 32,487
      - 1
-     - 31,190
-     - four slices of 6,039 cells with two predictor RAMs each, the terms and the crossbar
+     - 32,487
+     - four slices of 6,348 cells with two predictor RAMs each, the terms and the crossbar
    * - ``bt_regs``
-     - 22,413
+     - 23,219
      - 1
-     - 22,413
-     - the 16 event counters (16,398) and the registers
-   * - ``bt_pwr`` control, ``bt_maint`` and the top
-     - 2,948
+     - 23,219
+     - the 16 event counters (17,173) and the registers
+   * - ``bt_maint`` and the top
+     - 971
      - 1
-     - 2,948
-     - the sequencer and clock gates, with ``bt_maint`` mapped into the top
+     - 971
+     - ``bt_maint`` is mapped into the top
 
-The whole block is 4,006,693 cells and 2,282,028 um2, of which 7.95% is sequential area.
-Inside a bank, the unit runs give the following.
+The bank body is flat in the block, so its parts come from the unit runs of the same tree, which
+keep every port and therefore hold some logic that the block removes. They add up to more than
+the bank's 596,916 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1774,36 +1766,34 @@ Inside a bank, the unit runs give the following.
    * - part of the bank
      - cells
      - what takes the cells
+   * - ``bt_bank_data``
+     - 214,575
+     - the egress streams (113,940 in ``bt_bank_egress``), the MSHRs with their line buffers and
+       the eviction buffers (90,769), and the refetch entry
+   * - ``bt_bank_pipe``
+     - 208,496
+     - the P3 decision with the P4 stage registers (70,136), the tag and data arrays with their
+       tile gating and SECDED decoders (56,900), the placement table in flip-flops (17,800),
+       the P1 and P2 matches, the snoop filter, the migration engine and the stage registers
    * - ``bt_mramc``
-     - 161,975 (343,959 with the queue lines and read slots in flip-flops)
-     - four sub-array stand-ins, of which 86,080 cells are the tiling of their 36 RAM groups and
-       22,927 the engines with their row and enable registers, the BCH decoder (21,471) and
-       encoder (2,392), the write-queue control with its stage, bypass and retirement
-       registers (18,881), the read slots and response port (9,726), and the queue-line,
-       parked-row and waiting-line RAMs as 36 register-file macros. Measured with ``make
-       synth-flow SYNTH_TOP=bt_mramc`` on tree a80f3b9, which took 23 minutes. The forward
-       copy of the queue lines (12 more macros) came later and has no unit run
-   * - ``bt_bank_decision``
-     - 72,075
-     - the P3 flows, victim choice over 16 ways and the P4 stage registers
-   * - ``bt_bank_arrays``
-     - 57,932
-     - the tile row gating of the tag and SRAM data RAM views and the SECDED decoders
+     - 163,021 (343,959 with the queue lines and read slots in flip-flops)
+     - the tiling of the four sub-array stand-ins (89,880), the engines, the BCH decoder and
+       encoder, the write-queue control, the read slots and the queue-line, forward-copy,
+       parked-row and waiting-line RAMs as 48 register-file macros
    * - ``bt_bank_inq``
-     - 39,788, was 55,656
-     - the head and next registers of the four cores (4,664 bits) with their input multiplexers
-       and the arrival bypass, the snoop-response queue and a RAM of 13 register-file tiles
+     - 39,788 (97a0bee)
+     - the head and next registers of the four cores with their input multiplexers and the
+       arrival bypass, the snoop-response queue and a RAM of 13 register-file tiles
+   * - ``bt_bank_select``
+     - 17,556 (31c69b6)
+     - P0 selection
+   * - ``bt_bank_reports``
+     - 16,309
+     - error reports, patrol scrub and event counts
    * - ``bt_bank_replay``
-     - 6,026, was 22,326
+     - 6,026 (172ea45)
      - the age matrix and pick, the blockers, the kept lines, the bypass register and a RAM of
        13 register-file tiles
-   * - ``bt_bank_select``, ``bt_migrate``, ``bt_bank_match``
-     - 17,556, 15,932 and 10,400
-     - P0 selection, the migration engine, the P1 matches and P2 compares
-   * - the rest
-     - about 168,000
-     - egress streams, MSHRs and eviction buffers, refetch, snoop filter, stage registers,
-       reports and the joins, without unit figures yet
 
 The unit run of the ingress (``make synth-flow SYNTH_TOP=bt_ingress``) gives 226,643 cells,
 split as follows.
