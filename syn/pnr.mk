@@ -60,20 +60,57 @@ pnr-checks:
 	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)
 
 # GATE-LEVEL TEST
-# make gate synthesizes bt_l2 at GATE_SETS sets per bank (the netlist only, without the timing
-# steps of make synth), checks in Icarus that every control output is known after reset from an
-# all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against the netlist.
-# GATE_REUSE=1 keeps the netlist of the last run.
+# make gate first proves the reset X check on a small unit (gate-unit): GATE_UNIT is synthesized
+# through the same flow, its netlist must pass the check, and a copy with one flop left at its
+# power-up value must fail it. It then synthesizes bt_l2 at GATE_SETS sets per bank (the netlist
+# only, without the timing steps of make synth), checks in Icarus that every control output is
+# known after reset from an all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against
+# the netlist. GATE_REUSE=1 keeps the netlists of the last run.
 GATE_SETS ?= 16
 GATE_TEST ?= top_flows_small
 GATE_REUSE ?= 0
+GATE_UNIT ?= bt_maint
+GATE_UNIT_PARAMS ?= SETS_PER_BANK 16
 GATE_DIR := $(abspath $(BUILD)/gate)
 GATE_NETLIST := $(GATE_DIR)/synth/flow/results/asap7/bt_l2/base/1_2_yosys.v
+GATE_UNIT_DIR := $(GATE_DIR)/unit/$(GATE_UNIT)
+GATE_UNIT_NETLIST := $(GATE_UNIT_DIR)/synth/flow/results/asap7/$(GATE_UNIT)/base/1_2_yosys.v
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
   SIMPLE_RVT_TT_201020,$(GATE_CELLS)/asap7sc7p5t_$(group).v)
+GATE_ICARUS = iverilog -g2012 -gspecify $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+  dv/ramsyn/macro_models.sv
 
-gate:
+.PHONY: gate-unit
+
+gate-unit:
+	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
+	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_UNIT_NETLIST) ]]; then \
+	  $(MAKE) --no-print-directory synth-flow BUILD=$(GATE_UNIT_DIR) SYNTH_TOP=$(GATE_UNIT) \
+	    SYNTH_PARAMS="$(GATE_UNIT_PARAMS)" || exit 1; \
+	fi
+	@[[ -f $(GATE_UNIT_NETLIST) ]] || { echo "gate: no netlist $(GATE_UNIT_NETLIST)"; exit 1; }
+	@echo "gate: reset X check of $(GATE_UNIT) in Icarus, log in $(GATE_UNIT_DIR)/sim.log"
+	@python3 dv/gate/unit_x.py tb --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
+	  --out $(GATE_UNIT_DIR)/tb.sv
+	@$(GATE_ICARUS) -o $(GATE_UNIT_DIR)/sim $(GATE_UNIT_DIR)/tb.sv $(GATE_UNIT_NETLIST) \
+	  > $(GATE_UNIT_DIR)/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_DIR)/build.log; echo "gate: Icarus build failed"; exit 1; }
+	@vvp -n $(GATE_UNIT_DIR)/sim > $(GATE_UNIT_DIR)/sim.log 2>&1; \
+	  grep -E "^(FAIL|[0-9]+ control)" $(GATE_UNIT_DIR)/sim.log; \
+	  grep -qx "TEST PASSED" $(GATE_UNIT_DIR)/sim.log || { echo "gate: X check of $(GATE_UNIT) failed"; exit 1; }
+	@echo "gate: the same check on a copy with a planted X, log in $(GATE_UNIT_DIR)/planted.log"
+	@python3 dv/gate/unit_x.py plant --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
+	  --out $(GATE_UNIT_DIR)/planted.v
+	@$(GATE_ICARUS) -o $(GATE_UNIT_DIR)/planted $(GATE_UNIT_DIR)/tb.sv $(GATE_UNIT_DIR)/planted.v \
+	  > $(GATE_UNIT_DIR)/planted_build.log 2>&1 \
+	  || { tail -n 20 $(GATE_UNIT_DIR)/planted_build.log; echo "gate: Icarus build failed"; exit 1; }
+	@vvp -n $(GATE_UNIT_DIR)/planted > $(GATE_UNIT_DIR)/planted.log 2>&1; \
+	  grep -m 1 "^FAIL" $(GATE_UNIT_DIR)/planted.log; grep -E "^[0-9]+ control" $(GATE_UNIT_DIR)/planted.log; \
+	  grep -q "^FAIL" $(GATE_UNIT_DIR)/planted.log && grep -qx "TEST FAILED" $(GATE_UNIT_DIR)/planted.log \
+	  || { echo "gate: the check missed the planted X"; exit 1; }
+
+gate: gate-unit
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
 	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_NETLIST) ]]; then \
 	  $(MAKE) --no-print-directory synth-flow BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
@@ -83,8 +120,7 @@ gate:
 	@grep -q '^module bt_l2_netlist(' $(GATE_DIR)/netlist.v || { echo "gate: no bt_l2 module in the netlist"; exit 1; }
 	@rm -rf $(GATE_DIR)/x && mkdir -p $(GATE_DIR)/x
 	@echo "gate: reset X check in Icarus, log in $(GATE_DIR)/x/sim.log"
-	@iverilog -g2012 -gspecify -o $(GATE_DIR)/x/sim dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v \
-	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v dv/ramsyn/macro_models.sv \
+	@$(GATE_ICARUS) -o $(GATE_DIR)/x/sim dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v \
 	  > $(GATE_DIR)/x/build.log 2>&1 || { tail -n 20 $(GATE_DIR)/x/build.log; echo "gate: Icarus build failed"; exit 1; }
 	@vvp -n $(GATE_DIR)/x/sim > $(GATE_DIR)/x/sim.log 2>&1; \
 	  grep -E "^(FAIL|l2_ready|[0-9]+ control)" $(GATE_DIR)/x/sim.log; \
