@@ -175,12 +175,12 @@ def plant(args):
         name = outputs[0]
         pattern = re.compile(rf"(?<![\w$\\]){re.escape(escaped(name))}(?![\w$])")
         cut = escaped(name.rstrip() + "_cut")
-        head = lines[start]
-        rest = "".join(lines[start + 1:end])
-        rest = "\n".join(line if PORT_DECL.match(line) or re.match(r"\s*wire\b", line)
-                         else pattern.sub(cut, line) for line in rest.split("\n"))
-        tie = f"  wire {cut};\n  assign {escaped(name)}= 1'bx;\n"
-        text = "".join(lines[:start]) + head + tie + rest + "".join(lines[end:])
+        header = next(i for i in range(start, end) if lines[i].rstrip().endswith(");")) + 1
+        body = [line if PORT_DECL.match(line) or re.match(r"\s*(wire\b|\(\*)", line)
+                else pattern.sub(cut, line) for line in lines[header:end]]
+        wire = [f"  wire {cut};\n"]
+        tie = [f"  assign {escaped(name)}= 1'bx;\n"]
+        text = "".join(lines[:header] + wire + body + tie + lines[end:])
         print(f"unit_x: {name.lstrip(chr(92))} is cut from its driver and tied to X")
     with open(args.out, "w") as handle:
         handle.write(text)
