@@ -110,7 +110,16 @@ gate-unit:
 	  grep -q "^FAIL" $(GATE_UNIT_DIR)/planted.log && grep -qx "TEST FAILED" $(GATE_UNIT_DIR)/planted.log \
 	  || { echo "gate: the check missed the planted X"; exit 1; }
 
+# The netlist, the X check and the netlist test can also be run on their own, in this order.
+.PHONY: gate-netlist gate-x gate-test
+
 gate: gate-unit
+	@$(MAKE) --no-print-directory gate-netlist
+	@$(MAKE) --no-print-directory gate-x
+	@$(MAKE) --no-print-directory gate-test
+	@echo "gate: passed"
+
+gate-netlist:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
 	@if [[ $(GATE_REUSE) != 1 || ! -f $(GATE_NETLIST) ]]; then \
 	  $(MAKE) --no-print-directory synth-flow BUILD=$(BUILD)/gate SYNTH_SETS=$(GATE_SETS) || exit 1; \
@@ -118,13 +127,20 @@ gate: gate-unit
 	@[[ -f $(GATE_NETLIST) ]] || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
 	@sed 's/^module bt_l2(/module bt_l2_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
 	@grep -q '^module bt_l2_netlist(' $(GATE_DIR)/netlist.v || { echo "gate: no bt_l2 module in the netlist"; exit 1; }
+
+gate-x:
+	@[[ -f $(GATE_DIR)/netlist.v ]] || { echo "gate: no netlist, run make gate-netlist first"; exit 1; }
 	@rm -rf $(GATE_DIR)/x && mkdir -p $(GATE_DIR)/x
 	@echo "gate: reset X check in Icarus, log in $(GATE_DIR)/x/sim.log"
-	@$(GATE_ICARUS) -o $(GATE_DIR)/x/sim dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v \
-	  > $(GATE_DIR)/x/build.log 2>&1 || { tail -n 20 $(GATE_DIR)/x/build.log; echo "gate: Icarus build failed"; exit 1; }
-	@vvp -n $(GATE_DIR)/x/sim > $(GATE_DIR)/x/sim.log 2>&1; \
+	@/usr/bin/time -v -o $(GATE_DIR)/x/build.time $(GATE_ICARUS) -o $(GATE_DIR)/x/sim \
+	  dv/gate/tb_gate_x.sv $(GATE_DIR)/netlist.v > $(GATE_DIR)/x/build.log 2>&1 \
+	  || { tail -n 20 $(GATE_DIR)/x/build.log; echo "gate: Icarus build failed"; exit 1; }
+	@/usr/bin/time -v -o $(GATE_DIR)/x/sim.time vvp -n $(GATE_DIR)/x/sim > $(GATE_DIR)/x/sim.log 2>&1; \
 	  grep -E "^(FAIL|l2_ready|[0-9]+ control)" $(GATE_DIR)/x/sim.log; \
 	  grep -qx "TEST PASSED" $(GATE_DIR)/x/sim.log || { echo "gate: X check failed"; exit 1; }
+
+gate-test:
+	@[[ -f $(GATE_DIR)/netlist.v ]] || { echo "gate: no netlist, run make gate-netlist first"; exit 1; }
 	@rm -rf $(GATE_DIR)/test && mkdir -p $(GATE_DIR)/test
 	@line="$$(awk -v name=$(GATE_TEST) '$$1 == name' dv/tests.txt)"; \
 	[[ -n "$$line" ]] || { echo "gate: $(GATE_TEST) is not in dv/tests.txt"; exit 1; }; \
@@ -134,12 +150,12 @@ gate: gate-unit
 	done; \
 	python3 scripts/flist.py dv/gate/tb_gate.f > $(GATE_DIR)/test/files.f || exit 1; \
 	echo "gate: $(GATE_TEST) in Verilator, log in $(GATE_DIR)/test/sim.log"; \
-	verilator --cc --exe --main --timing --assert -Wno-fatal -O3 --x-assign unique --x-initial unique \
-	  --top-module tb_top --Mdir $(GATE_DIR)/test/obj -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) \
+	/usr/bin/time -v -o $(GATE_DIR)/test/verilator.time verilator --cc --exe --main --timing --assert \
+	  -Wno-fatal -O3 --x-assign unique --x-initial unique --top-module tb_top --Mdir $(GATE_DIR)/test/obj -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) \
 	  +define+BT_GATE_SETS_PER_BANK=$(GATE_SETS) -f $(GATE_DIR)/test/files.f $(GATE_DIR)/netlist.v \
 	  $(GATE_COMB_CELLS) > $(GATE_DIR)/test/build.log 2>&1 \
-	  && make -C $(GATE_DIR)/test/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
-	  >> $(GATE_DIR)/test/build.log 2>&1 \
+	  && /usr/bin/time -v -o $(GATE_DIR)/test/compile.time make -C $(GATE_DIR)/test/obj -f Vtb_top.mk \
+	  -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 >> $(GATE_DIR)/test/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_DIR)/test/build.log; echo "gate: Verilator build failed"; exit 1; }; \
 	/usr/bin/time -v -o $(GATE_DIR)/test/time.txt $(GATE_DIR)/test/obj/sim +verilator+rand+reset+2 \
 	  +verilator+seed+$$seed $$plusargs > $(GATE_DIR)/test/sim.log 2>&1; status=$$?; \
@@ -147,5 +163,4 @@ gate: gate-unit
 	if [[ $$status != 0 ]] || ! grep -q "TEST PASSED" $(GATE_DIR)/test/sim.log \
 	  || grep -qE "^%(Error|Fatal)|Assertion failed" $(GATE_DIR)/test/sim.log; then \
 	  echo "gate: $(GATE_TEST) failed against the netlist"; exit 1; \
-	fi; \
-	echo "gate: passed"
+	fi
