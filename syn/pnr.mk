@@ -78,7 +78,9 @@ GATE_UNIT_NETLIST := $(GATE_UNIT_DIR)/synth/flow/results/asap7/$(GATE_UNIT)/base
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
   SIMPLE_RVT_TT_201020,$(GATE_CELLS)/asap7sc7p5t_$(group).v)
-GATE_ICARUS = iverilog -g2012 -gspecify $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
+# Icarus leaves out the specify blocks of the cell models. Every delay and timing-check limit in
+# them is zero, and with them the compiler took more than 15.6 GB on the 16-set netlist.
+GATE_ICARUS = iverilog -g2012 -gno-specify $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
   dv/ramsyn/macro_models.sv
 
 .PHONY: gate-unit
