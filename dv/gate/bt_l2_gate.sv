@@ -110,8 +110,12 @@ module bt_l2
   // SIZE
   // The netlist is synthesized for one size, which the testbench must use.
   if (SETS_PER_BANK != `BT_GATE_SETS_PER_BANK) begin : g_size
-    $fatal(1, "bt_l2 netlist has %0d sets per bank, the testbench asks for %0d",
-           `BT_GATE_SETS_PER_BANK, SETS_PER_BANK);
+    $fatal(
+        1,
+        "bt_l2 netlist has %0d sets per bank, the testbench asks for %0d",
+        `BT_GATE_SETS_PER_BANK,
+        SETS_PER_BANK
+    );
   end
 
   // NETLIST
@@ -204,11 +208,45 @@ module bt_l2
       .sram_pair_pwr_en   (sram_pair_pwr_en)
   );
 
-  // BANK CLOCKS
-  // The testbench counts the edges of each bank's gated clock by the RTL path, which here leads
-  // to the output of the bank's clock-gating cell in the netlist.
+  // BANK MONITORS
+  // The testbench reads each bank's gated clock and event outputs, and the predictor events, by
+  // their RTL paths. Here they are taken from the ports of the bank instances, which the netlist
+  // keeps as one module (syn/share_bank.tcl).
+  logic         [NUM_BANKS-1:0] bank_clk;
+  bank_events_t                 bank_events[NUM_BANKS];
+
+  bt_place_if place_if[NUM_BANKS] ();
+
+  assign bank_clk[0] = u_netlist.\g_bank[0].u_bank .clk;
+  assign bank_clk[1] = u_netlist.\g_bank[1].u_bank .clk;
+  assign bank_clk[2] = u_netlist.\g_bank[2].u_bank .clk;
+  assign bank_clk[3] = u_netlist.\g_bank[3].u_bank .clk;
+
+  assign bank_events[0] = u_netlist.\g_bank[0].u_bank .events;
+  assign bank_events[1] = u_netlist.\g_bank[1].u_bank .events;
+  assign bank_events[2] = u_netlist.\g_bank[2].u_bank .events;
+  assign bank_events[3] = u_netlist.\g_bank[3].u_bank .events;
+
+  assign place_if[0].event_valid = u_netlist.\g_bank[0].u_bank .\place_if.event_valid ;
+  assign place_if[1].event_valid = u_netlist.\g_bank[1].u_bank .\place_if.event_valid ;
+  assign place_if[2].event_valid = u_netlist.\g_bank[2].u_bank .\place_if.event_valid ;
+  assign place_if[3].event_valid = u_netlist.\g_bank[3].u_bank .\place_if.event_valid ;
+
+  assign place_if[0].event_ready = u_netlist.\g_bank[0].u_bank .\place_if.event_ready ;
+  assign place_if[1].event_ready = u_netlist.\g_bank[1].u_bank .\place_if.event_ready ;
+  assign place_if[2].event_ready = u_netlist.\g_bank[2].u_bank .\place_if.event_ready ;
+  assign place_if[3].event_ready = u_netlist.\g_bank[3].u_bank .\place_if.event_ready ;
+
+  assign place_if[0].event_data = u_netlist.\g_bank[0].u_bank .\place_if.event_data ;
+  assign place_if[1].event_data = u_netlist.\g_bank[1].u_bank .\place_if.event_data ;
+  assign place_if[2].event_data = u_netlist.\g_bank[2].u_bank .\place_if.event_data ;
+  assign place_if[3].event_data = u_netlist.\g_bank[3].u_bank .\place_if.event_data ;
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    bt_gate_bank_clock u_bank (.clk(bank_clk[bank]));
+    bt_gate_bank u_bank (
+        .clk   (bank_clk[bank]),
+        .events(bank_events[bank])
+    );
   end
 
 endmodule

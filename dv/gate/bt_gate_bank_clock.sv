@@ -1,5 +1,0 @@
-// Holds a bank's gated clock at the path the top-level testbench reads.
-module bt_gate_bank_clock (
-    input logic clk
-);
-endmodule
