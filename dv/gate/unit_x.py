@@ -177,7 +177,7 @@ def plant(args):
         cut = escaped(name.rstrip() + "_cut")
         header = next(i for i in range(start, end) if lines[i].rstrip().endswith(");")) + 1
         body = [line if PORT_DECL.match(line) or re.match(r"\s*(wire\b|\(\*)", line)
-                else pattern.sub(cut, line) for line in lines[header:end]]
+                else pattern.sub(lambda match: cut, line) for line in lines[header:end]]
         wire = [f"  wire {cut};\n"]
         tie = [f"  assign {escaped(name)}= 1'bx;\n"]
         text = "".join(lines[:header] + wire + body + tie + lines[end:])
