@@ -94,7 +94,7 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `format-check` | Fails if a file would change under `format` |
 | `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, and the worst paths by unit. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
 | `pnr` | Lays out one unit (`UNIT=<run>`) or every run of `syn/pnr/units.txt` with the OpenROAD flow scripts and prints the report line of each run (`scripts/pnr_report.py`). `pnr-checks UNIT=<run>` repeats the corner checks of a finished run. Outside CI |
-| `gate` | Synthesizes `bt_l2` at 16 sets per bank and runs the reset X check in Icarus and `top_flows_small` in Verilator on the netlist. Outside CI |
+| `gate` | Runs the reset X check on a small unit and on a copy of its netlist with a planted X (`gate-unit`), then synthesizes `bt_l2` at 16 sets per bank (`gate-netlist`) and runs the reset X check in Icarus (`gate-x`) and `top_flows_small` in Verilator (`gate-test`) on the netlist. Outside CI |
 | `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
 
 The test command is `make ci`. `.ci/run` installs what the image lacks from Debian, checks the tools, runs `make -k ci` on all cores and prints the time of every target, the total and the CPU time of the run. Locally `JOBS` (default 4) sets the parallelism, `TESTS="name ..."` runs a subset and `CACHE=<folder>` names the compiler cache (default `build/ccache`).
@@ -302,7 +302,34 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 ### Gate-level test
 
-`make gate` synthesizes `bt_l2` at 16 sets per bank and runs two checks on the netlist, outside CI. The reset check (`dv/gate/tb_gate_x.sv`) runs in Icarus with the ASAP7 cell models and our macro models, so every flip-flop and macro word starts at X. It holds every valid input low and every ready input high, releases reset after 32 cycles and samples every valid, ready, interrupt and handshake output of every port once per cycle until 200 cycles after `l2_ready` rises. One unknown bit, or no `l2_ready` within 20,000 cycles, fails it. `top_flows_small` then runs in Verilator against the netlist (`dv/gate/bt_l2_gate.sv`), with our own models of the sequential cells (`dv/gate/asap7_seq_models.sv`), because Verilator does not take the PDK's user primitives. Neither check has a result yet (known issues).
+`make gate` checks the synthesized netlist of `bt_l2` at 16 sets per bank in two ways, outside CI. The reset check (`dv/gate/tb_gate_x.sv`) runs in Icarus with the ASAP7 cell models (`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`) and our macro models (`dv/ramsyn/macro_models.sv`), so every flip-flop and macro word starts at X. It holds every valid input low and every ready input high, releases reset after 32 cycles and samples every valid, ready, interrupt and handshake output of every port once per cycle until 200 cycles after `l2_ready` rises. One unknown bit, or no `l2_ready` within 20,000 cycles, fails it. `top_flows_small` then runs in Verilator against the netlist (`dv/gate/bt_l2_gate.sv`), with our own models of the sequential cells (`dv/gate/asap7_seq_models.sv`), because Verilator does not take the PDK's user primitives. The testbench reads each bank's gated clock, event outputs and predictor events from the ports of the bank instances, which the netlist keeps.
+
+Icarus is run without the specify blocks of the cell models (`-gno-specify`). Every path delay and timing-check limit in them is zero, so they add memory and no behaviour.
+
+Before the block, the same kind of check runs on a small unit through the same flow (`make gate-unit`, `GATE_UNIT`, by default `bt_maint` at 16 sets). `dv/gate/unit_x.py` writes the testbench from the netlist's ports. Inputs whose names end in `ready` are held high and the others low, and outputs whose names end in `valid`, `ready`, `irq`, `busy`, `done`, `accept` or `deny` are checked for 200 cycles after reset. The script then plants an X in a copy of the netlist and the check must fail on it. The flop that drives a checked output keeps its power-up value (its D pin reads its own state), or, where no flop drives a checked output directly, that output is cut from its driver and tied to X.
+
+| Netlist | Cells, macros included | Macros | Reset X check | Planted X | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `bt_maint`, 16 sets | 918 | none | 1,200 bits over 200 cycles, none unknown | flop of `maint_if[0].op_valid` held, 200 unknown | `make gate-unit` |
+| `bt_regs`, 16 sets | 22,747 | none | 400 bits, none unknown | flop of `irq` held, 200 unknown | `make gate-unit GATE_UNIT=bt_regs` |
+| `bt_bank_replay` | 6,026 | 13 `fakeregfile_32x46` | 2,000 bits, none unknown | `pick_valid` cut, 200 unknown | `make gate-unit GATE_UNIT=bt_bank_replay GATE_UNIT_PARAMS=` |
+| `bt_axi` | 37,000 | 12 `fakeram_64x22` | 4,200 bits, none unknown | `mem_if[0].rd_ready` cut, 200 unknown | `make gate-unit GATE_UNIT=bt_axi GATE_UNIT_PARAMS=` |
+| `bt_place` | 32,342 | 48 `fakeram7_64x25` | 1,600 bits, none unknown | flop of `place_if[0].update_valid` held, 800 unknown | `make gate-unit GATE_UNIT=bt_place GATE_UNIT_PARAMS=` |
+
+With the planted flop of `bt_maint` moved to `busy`, the X also reached `done` through the completion logic and its register (399 unknown bits), so X travels through the combinational cell models as well as the flop models. The macro models were checked by hand on the `bt_bank_replay` netlist. A request inserted through its ports came back unchanged on `pick_req` through the 13 register-file macros, and with `pick_req` added to the checked outputs and no request inserted, all 583 of its bits were unknown.
+
+`make gate-netlist` wrote the 16-set netlist of `bt_l2` in 1 hour 11 minutes with 7.75 GB at most, on a machine shared with the full-size synthesis. Yosys took 1 hour 8 minutes and 3.75 GB, 70% of it (2,259 s) in ABC, and 22 to 30 minutes of that in the one shared bank body (523,807 AIG nodes). The 7.75 GB peak is the database write of the flow's synthesis step (OpenROAD, 2.5 minutes), which the gate-level test does not use. The netlist has 3,165,791 cells and 948 macros.
+
+| Part of `bt_l2` at 16 sets | Cells | Share |
+| --- | --- | --- |
+| `bt_bank`, four instances of 594,710 | 2,378,840 | 75.1% |
+| `bt_pwr` (four tag shadows of about 116,700, of which four MRAM stand-ins of about 15,100 and a BCH decoder of about 21,500 each) | 468,600 | 14.8% |
+| `bt_ingress` | 226,609 | 7.2% |
+| `bt_place`, `bt_axi`, `bt_regs` and the top | 91,742 | 2.9% |
+
+Each bank holds about 93,000 flip-flops at 16 sets. The arrays that stay in flip-flops at every size keep their width, and at 16 sets the tag, state and age arrays are small enough for the flip-flop form of their RAM wrappers (20,788 flip-flops in `u_pipe.u_arrays`, against 11,256 in the MSHRs, 9,100 in the egress entries and 14,807 in the MRAM controller). The set count therefore shrinks the macros and not the logic, and the 16-set netlist is not much smaller in cells than the full-size run of 9020177 (4,006,693).
+
+Neither check on `bt_l2` has a result. The Icarus compiler of `make gate-x` was stopped by the kernel for lack of memory twice, at 15.6 GB with the specify blocks and at 10.1 GB without them, both times before elaboration ended and while the timing step of the full-size synthesis held 7 to 12 GB. On the unit netlists the compiler takes about 10 KB per cell (254 MB for the 22,747 cells of `bt_regs`, 33 MB for the 918 of `bt_maint`), which puts the 16-set block at about 32 GB. `make gate-test` was not started. If Verilator keeps the four banks as one module, it sees about 1.38 million distinct cells, and at the 20 KB per cell that it took on `bt_regs` (456 MB for the 22,747 cells, then 78 CPU s of C++ compilation) the block needs about 28 GB. The two block figures are extrapolations from the unit runs, not measurements, and both exceed the 23 GB of these machines. The testbench side of `make gate-test` was linted with Verilator against a stand-in that has the ports of the netlist's top and bank modules, and the hierarchical references of the testbench resolve.
 
 ## Known issues
 
@@ -314,7 +341,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
-- The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
+- The gate-level test (`make gate`) has no result on `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 32 GB by the unit figures, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
