@@ -130,8 +130,18 @@ gate-netlist:
 	@sed 's/^module bt_l2(/module bt_l2_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
 	@grep -q '^module bt_l2_netlist(' $(GATE_DIR)/netlist.v || { echo "gate: no bt_l2 module in the netlist"; exit 1; }
 
+# The Icarus compiler takes about 10 KB per cell (measured on unit netlists), so the X check
+# refuses to start when the machine has less memory available than that. A compiler stopped by
+# the kernel stalls every other job on the machine first.
+GATE_STAT := $(GATE_DIR)/synth/flow/reports/asap7/bt_l2/base/synth_stat.txt
+
 gate-x:
 	@[[ -f $(GATE_DIR)/netlist.v ]] || { echo "gate: no netlist, run make gate-netlist first"; exit 1; }
+	@cells=$$(awk '$$NF == "cells" {count = $$1} END {print count}' $(GATE_STAT) 2>/dev/null); \
+	  [[ -n "$$cells" ]] || { echo "gate: no cell count in $(GATE_STAT)"; exit 1; }; \
+	  need=$$((cells * 10 / 1024)); available=$$(awk '/^MemAvailable/ {print int($$2 / 1024)}' /proc/meminfo); \
+	  echo "gate: $$cells cells, about $$need MB for the Icarus build, $$available MB available"; \
+	  [[ $$available -ge $$need ]] || { echo "gate: not enough memory for the X check"; exit 1; }
 	@rm -rf $(GATE_DIR)/x && mkdir -p $(GATE_DIR)/x
 	@echo "gate: reset X check in Icarus, log in $(GATE_DIR)/x/sim.log"
 	@/usr/bin/time -v -o $(GATE_DIR)/x/build.time $(GATE_ICARUS) -o $(GATE_DIR)/x/sim \
