@@ -151,8 +151,16 @@ gate-x:
 	  grep -E "^(FAIL|l2_ready|[0-9]+ control)" $(GATE_DIR)/x/sim.log; \
 	  grep -qx "TEST PASSED" $(GATE_DIR)/x/sim.log || { echo "gate: X check failed"; exit 1; }
 
+# Verilator took about 20 KB per cell on unit netlists. Counting the four banks once, as one large
+# module with four instances is expected to be built once, the test refuses to start on less memory.
 gate-test:
 	@[[ -f $(GATE_DIR)/netlist.v ]] || { echo "gate: no netlist, run make gate-netlist first"; exit 1; }
+	@cells=$$(awk '$$NF == "cells" {count = $$1} END {print count}' $(GATE_STAT) 2>/dev/null); \
+	  bank=$$(awk '/^=== bt_bank ===/ {found = 1} found && $$NF == "cells" {print $$1; exit}' $(GATE_STAT) 2>/dev/null); \
+	  [[ -n "$$cells" && -n "$$bank" ]] || { echo "gate: no cell counts in $(GATE_STAT)"; exit 1; }; \
+	  need=$$(((cells - 3 * bank) * 20 / 1024)); available=$$(awk '/^MemAvailable/ {print int($$2 / 1024)}' /proc/meminfo); \
+	  echo "gate: $$((cells - 3 * bank)) distinct cells, about $$need MB for the Verilator build, $$available MB available"; \
+	  [[ $$available -ge $$need ]] || { echo "gate: not enough memory for the netlist test"; exit 1; }
 	@rm -rf $(GATE_DIR)/test && mkdir -p $(GATE_DIR)/test
 	@line="$$(awk -v name=$(GATE_TEST) '$$1 == name' dv/tests.txt)"; \
 	[[ -n "$$line" ]] || { echo "gate: $(GATE_TEST) is not in dv/tests.txt"; exit 1; }; \
