@@ -61,8 +61,8 @@ pnr-checks:
 
 # GATE-LEVEL TEST
 # make gate first proves the reset X check on a small unit (gate-unit): GATE_UNIT is synthesized
-# through the same flow, its netlist must pass the check, and a copy with one flop left at its
-# power-up value must fail it. It then synthesizes bt_l2 at GATE_SETS sets per bank (the netlist
+# through the same flow, its netlist must pass the check, and a copy of it with a planted X must
+# fail it. It then synthesizes bt_l2 at GATE_SETS sets per bank (the netlist
 # only, without the timing steps of make synth), checks in Icarus that every control output is
 # known after reset from an all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against
 # the netlist. GATE_REUSE=1 keeps the netlists of the last run.
@@ -171,8 +171,9 @@ gate-test:
 	python3 scripts/flist.py dv/gate/tb_gate.f > $(GATE_DIR)/test/files.f || exit 1; \
 	echo "gate: $(GATE_TEST) in Verilator, log in $(GATE_DIR)/test/sim.log"; \
 	/usr/bin/time -v -o $(GATE_DIR)/test/verilator.time verilator --cc --exe --main --timing --assert \
-	  -Wno-fatal -O3 --x-assign unique --x-initial unique --top-module tb_top --Mdir $(GATE_DIR)/test/obj -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) \
-	  +define+BT_GATE_SETS_PER_BANK=$(GATE_SETS) -f $(GATE_DIR)/test/files.f $(GATE_DIR)/netlist.v \
+	  -Wno-fatal -O3 --x-assign unique --x-initial unique --top-module tb_top --Mdir $(GATE_DIR)/test/obj \
+	  -o sim +define+BT_TB_SETS_PER_BANK=$(GATE_SETS) +define+BT_GATE_SETS_PER_BANK=$(GATE_SETS) \
+	  -f $(GATE_DIR)/test/files.f $(GATE_DIR)/netlist.v \
 	  $(GATE_COMB_CELLS) > $(GATE_DIR)/test/build.log 2>&1 \
 	  && /usr/bin/time -v -o $(GATE_DIR)/test/compile.time make -C $(GATE_DIR)/test/obj -f Vtb_top.mk \
 	  -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 >> $(GATE_DIR)/test/build.log 2>&1 \
