@@ -318,7 +318,7 @@ Before the block, the same kind of check runs on a small unit through the same f
 
 With the planted flop of `bt_maint` moved to `busy`, the X also reached `done` through the completion logic and its register (399 unknown bits), so X travels through the combinational cell models as well as the flop models. The macro models were checked by hand on the `bt_bank_replay` netlist. A request inserted through its ports came back unchanged on `pick_req` through the 13 register-file macros, and with `pick_req` added to the checked outputs and no request inserted, all 583 of its bits were unknown.
 
-`make gate-netlist` wrote the 16-set netlist of `bt_l2` in 1 hour 11 minutes with 7.75 GB at most, on a machine shared with the full-size synthesis. Yosys took 1 hour 8 minutes and 3.75 GB, 70% of it (2,259 s) in ABC, and 22 to 30 minutes of that in the one shared bank body (523,807 AIG nodes). The 7.75 GB peak is the database write of the flow's synthesis step (OpenROAD, 2.5 minutes), which the gate-level test does not use. The netlist has 3,165,791 cells and 948 macros.
+The synthesis of `make gate-netlist` (`make synth-flow BUILD=build/gate SYNTH_SETS=16`) wrote the 16-set netlist of `bt_l2` in 1 hour 11 minutes with 7.75 GB at most, on a machine shared with the full-size synthesis. Yosys took 1 hour 8 minutes and 3.75 GB, 70% of it (2,259 s) in ABC, and 22 to 30 minutes of that in the one shared bank body (523,807 AIG nodes). The 7.75 GB peak is the database write of the flow's synthesis step (OpenROAD, 2.5 minutes), which the gate-level test does not use. The netlist has 3,165,791 cells and 948 macros.
 
 | Part of `bt_l2` at 16 sets | Cells | Share |
 | --- | --- | --- |
