@@ -43,7 +43,8 @@ def testbench(args):
     _, _, _, ports = read_top(args.netlist, args.top)
     check = re.compile(args.check)
     names = {name for _, name, _ in ports}
-    for needed in (args.clock, args.reset):
+    clocks = args.clock.split(",")
+    for needed in clocks + [args.reset]:
         if needed not in names:
             sys.exit(f"unit_x: {args.top} has no port {needed}")
 
@@ -52,7 +53,7 @@ def testbench(args):
         signal = f"port_{index}"
         declarations.append(f"  logic [{width - 1}:0] {signal};  // {name.lstrip(chr(92))}")
         connections.append(f"      .{escaped(name)}({signal})")
-        if direction == "input" and name not in (args.clock, args.reset):
+        if direction == "input" and name not in clocks + [args.reset]:
             value = "'1" if leaf(name).endswith("ready") else "'0"
             ties.append(f"  assign {signal} = {value};")
         elif direction == "output" and check.search(leaf(name)):
@@ -64,7 +65,9 @@ def testbench(args):
         sys.exit(f"unit_x: no output of {args.top} matches {args.check}")
     widest = max(width for _, _, width in ports)
 
-    clock = next(f"port_{i}" for i, (_, name, _) in enumerate(ports) if name == args.clock)
+    clock = next(f"port_{i}" for i, (_, name, _) in enumerate(ports) if name == clocks[0])
+    copies = [f"  assign port_{i} = {clock};" for i, (_, name, _) in enumerate(ports)
+              if name in clocks[1:]]
     reset = next(f"port_{i}" for i, (_, name, _) in enumerate(ports) if name == args.reset)
     text = f"""// Reset X check of the {args.top} netlist, written by dv/gate/unit_x.py.
 `timescale 1ns / 1ps
@@ -81,6 +84,7 @@ module tb_gate_unit;
   initial {clock} = 1'b0;
   always #1.0415 {clock} = ~{clock};
   initial {reset} = 1'b0;
+{chr(10).join(copies)}
 
   // Every valid input is held low and every ready input high.
 {chr(10).join(ties)}
@@ -194,7 +198,7 @@ def main():
     parser.add_argument("--module", help="module name the testbench instantiates (default: top)")
     parser.add_argument("--check", default=r"(valid|ready|irq|busy|done|accept|deny)$",
                         help="outputs whose last name part matches are checked")
-    parser.add_argument("--clock", default="clk")
+    parser.add_argument("--clock", default="clk", help="clock ports, comma-separated, all on one clock")
     parser.add_argument("--reset", default="rst_n")
     parser.add_argument("--cycles", type=int, default=200)
     parser.add_argument("--flop", help="plant: hold the first flop whose instance name matches")
