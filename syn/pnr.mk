@@ -62,10 +62,11 @@ pnr-checks:
 # GATE-LEVEL TEST
 # make gate first proves the reset X check on a small unit (gate-unit): GATE_UNIT is synthesized
 # through the same flow, its netlist must pass the check, and a copy of it with a planted X must
-# fail it. It then synthesizes bt_l2 at GATE_SETS sets per bank (the netlist
-# only, without the timing steps of make synth), checks in Icarus that every control output is
-# known after reset from an all-X start, and runs GATE_TEST of dv/tests.txt in Verilator against
-# the netlist. GATE_REUSE=1 keeps the netlists of the last run.
+# fail it. It then synthesizes bt_l2 at GATE_SETS sets per bank (the netlist only, without the
+# timing steps of make synth), runs the same check on one bank of that netlist (gate-bank), checks
+# in Icarus that every control output of the block is known after reset from an all-X start, and
+# runs GATE_TEST of dv/tests.txt in Verilator against the netlist. GATE_REUSE=1 keeps the
+# netlists of the last run.
 GATE_SETS ?= 16
 GATE_TEST ?= top_flows_small
 GATE_REUSE ?= 0
@@ -83,7 +84,7 @@ GATE_COMB_CELLS := $(foreach group,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_
 GATE_ICARUS = iverilog -g2012 -gno-specify $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
   dv/ramsyn/macro_models.sv
 
-.PHONY: gate-unit
+.PHONY: gate-unit gate-unit-check gate-bank
 
 gate-unit:
 	@[[ -f $(FLOW_HOME)/Makefile ]] || { echo "gate: no flow scripts in $(FLOW_HOME)"; exit 1; }
@@ -91,32 +92,54 @@ gate-unit:
 	  $(MAKE) --no-print-directory synth-flow BUILD=$(GATE_UNIT_DIR) SYNTH_TOP=$(GATE_UNIT) \
 	    SYNTH_PARAMS="$(GATE_UNIT_PARAMS)" || exit 1; \
 	fi
+	@$(MAKE) --no-print-directory gate-unit-check
+
+# The check of one module of a netlist, GATE_UNIT of GATE_UNIT_NETLIST, in GATE_UNIT_DIR. Every
+# port of GATE_UNIT_CLOCKS takes the one clock, and GATE_UNIT_SKIP names outputs that are data
+# although their names end like a valid.
+GATE_UNIT_CLOCKS ?= clk
+GATE_UNIT_SKIP ?=
+
+gate-unit-check:
 	@[[ -f $(GATE_UNIT_NETLIST) ]] || { echo "gate: no netlist $(GATE_UNIT_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_UNIT_DIR)
 	@echo "gate: reset X check of $(GATE_UNIT) in Icarus, log in $(GATE_UNIT_DIR)/sim.log"
 	@python3 dv/gate/unit_x.py tb --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
-	  --out $(GATE_UNIT_DIR)/tb.sv
-	@$(GATE_ICARUS) -o $(GATE_UNIT_DIR)/sim $(GATE_UNIT_DIR)/tb.sv $(GATE_UNIT_NETLIST) \
-	  > $(GATE_UNIT_DIR)/build.log 2>&1 \
+	  --clock $(GATE_UNIT_CLOCKS) $(if $(GATE_UNIT_SKIP),--skip '$(GATE_UNIT_SKIP)') --out $(GATE_UNIT_DIR)/tb.sv
+	@/usr/bin/time -v -o $(GATE_UNIT_DIR)/build.time $(GATE_ICARUS) -s tb_gate_unit -o $(GATE_UNIT_DIR)/sim \
+	  $(GATE_UNIT_DIR)/tb.sv $(GATE_UNIT_NETLIST) > $(GATE_UNIT_DIR)/build.log 2>&1 \
 	  || { tail -n 20 $(GATE_UNIT_DIR)/build.log; echo "gate: Icarus build failed"; exit 1; }
-	@vvp -n $(GATE_UNIT_DIR)/sim > $(GATE_UNIT_DIR)/sim.log 2>&1; \
-	  grep -E "^(FAIL|[0-9]+ control)" $(GATE_UNIT_DIR)/sim.log; \
+	@/usr/bin/time -v -o $(GATE_UNIT_DIR)/sim.time vvp -n $(GATE_UNIT_DIR)/sim > $(GATE_UNIT_DIR)/sim.log 2>&1; \
+	  rm -f $(GATE_UNIT_DIR)/sim; grep -E "^(FAIL|[0-9]+ control)" $(GATE_UNIT_DIR)/sim.log; \
 	  grep -qx "TEST PASSED" $(GATE_UNIT_DIR)/sim.log || { echo "gate: X check of $(GATE_UNIT) failed"; exit 1; }
 	@echo "gate: the same check on a copy with a planted X, log in $(GATE_UNIT_DIR)/planted.log"
 	@python3 dv/gate/unit_x.py plant --netlist $(GATE_UNIT_NETLIST) --top $(GATE_UNIT) \
-	  --out $(GATE_UNIT_DIR)/planted.v
-	@$(GATE_ICARUS) -o $(GATE_UNIT_DIR)/planted $(GATE_UNIT_DIR)/tb.sv $(GATE_UNIT_DIR)/planted.v \
-	  > $(GATE_UNIT_DIR)/planted_build.log 2>&1 \
+	  $(if $(GATE_UNIT_SKIP),--skip '$(GATE_UNIT_SKIP)') --out $(GATE_UNIT_DIR)/planted.v
+	@$(GATE_ICARUS) -s tb_gate_unit -o $(GATE_UNIT_DIR)/planted $(GATE_UNIT_DIR)/tb.sv \
+	  $(GATE_UNIT_DIR)/planted.v > $(GATE_UNIT_DIR)/planted_build.log 2>&1 \
 	  || { tail -n 20 $(GATE_UNIT_DIR)/planted_build.log; echo "gate: Icarus build failed"; exit 1; }
 	@vvp -n $(GATE_UNIT_DIR)/planted > $(GATE_UNIT_DIR)/planted.log 2>&1; \
+	  rm -f $(GATE_UNIT_DIR)/planted $(GATE_UNIT_DIR)/planted.v; \
 	  grep -m 1 "^FAIL" $(GATE_UNIT_DIR)/planted.log; grep -E "^[0-9]+ control" $(GATE_UNIT_DIR)/planted.log; \
 	  grep -q "^FAIL" $(GATE_UNIT_DIR)/planted.log && grep -qx "TEST FAILED" $(GATE_UNIT_DIR)/planted.log \
 	  || { echo "gate: the check missed the planted X"; exit 1; }
 
-# The netlist, the X check and the netlist test can also be run on their own, in this order.
+# One bank of the bt_l2 netlist through the same check, with its neighbours replaced by idle
+# inputs. The Icarus build of a bank takes about 7.3 GB, where the whole block does not fit.
+# The line-valid bits of the tag-read response are registered without reset and qualified by
+# its valid, so they are not checked.
+gate-bank:
+	@[[ -f $(GATE_DIR)/netlist.v ]] || { echo "gate: no netlist, run make gate-netlist first"; exit 1; }
+	@$(MAKE) --no-print-directory gate-unit-check GATE_UNIT=bt_bank GATE_UNIT_NETLIST=$(GATE_DIR)/netlist.v \
+	  GATE_UNIT_DIR=$(GATE_DIR)/bank GATE_UNIT_CLOCKS=clk,clk_free GATE_UNIT_SKIP=tag_rsp_line_valid
+
+# The netlist, the bank check, the X check and the netlist test can also be run on their own, in
+# this order.
 .PHONY: gate-netlist gate-x gate-test
 
 gate: gate-unit
 	@$(MAKE) --no-print-directory gate-netlist
+	@$(MAKE) --no-print-directory gate-bank
 	@$(MAKE) --no-print-directory gate-x
 	@$(MAKE) --no-print-directory gate-test
 	@echo "gate: passed"

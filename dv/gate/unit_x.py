@@ -34,6 +34,10 @@ def leaf(name):
     return name.lstrip("\\").split(".")[-1]
 
 
+def skipped(args, name):
+    return bool(args.skip) and re.search(args.skip, name.lstrip("\\")) is not None
+
+
 def escaped(name):
     return name + " " if name.startswith("\\") else name
 
@@ -56,7 +60,7 @@ def testbench(args):
         if direction == "input" and name not in clocks + [args.reset]:
             value = "'1" if leaf(name).endswith("ready") else "'0"
             ties.append(f"  assign {signal} = {value};")
-        elif direction == "output" and check.search(leaf(name)):
+        elif direction == "output" and check.search(leaf(name)) and not skipped(args, name):
             label = name.lstrip("\\")
             checks.append(f'    check_known("{label}", {width}\'({signal}), {width});')
         elif direction == "inout":
@@ -146,8 +150,8 @@ endmodule
 def plant(args):
     lines, start, end, ports = read_top(args.netlist, args.top)
     check = re.compile(args.check)
-    outputs = [name for direction, name, width in ports
-               if direction == "output" and width == 1 and check.search(leaf(name))]
+    outputs = [name for direction, name, width in ports if direction == "output" and width == 1
+               and check.search(leaf(name)) and not skipped(args, name)]
     if not outputs:
         sys.exit(f"unit_x: no one-bit output of {args.top} matches {args.check}")
 
@@ -198,6 +202,7 @@ def main():
     parser.add_argument("--module", help="module name the testbench instantiates (default: top)")
     parser.add_argument("--check", default=r"(valid|ready|irq|busy|done|accept|deny)$",
                         help="outputs whose last name part matches are checked")
+    parser.add_argument("--skip", help="outputs whose name matches are not checked (data named like a valid)")
     parser.add_argument("--clock", default="clk", help="clock ports, comma-separated, all on one clock")
     parser.add_argument("--reset", default="rst_n")
     parser.add_argument("--cycles", type=int, default=200)
