@@ -94,7 +94,7 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `format-check` | Fails if a file would change under `format` |
 | `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, and the worst paths by unit. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
 | `pnr` | Lays out one unit (`UNIT=<run>`) or every run of `syn/pnr/units.txt` with the OpenROAD flow scripts and prints the report line of each run (`scripts/pnr_report.py`). `pnr-checks UNIT=<run>` repeats the corner checks of a finished run. Outside CI |
-| `gate` | Runs the reset X check on a small unit and on a copy of its netlist with a planted X (`gate-unit`), then synthesizes `bt_l2` at 16 sets per bank (`gate-netlist`) and runs the reset X check in Icarus (`gate-x`) and `top_flows_small` in Verilator (`gate-test`) on the netlist. Outside CI |
+| `gate` | Runs the reset X check on a small unit and on a copy of its netlist with a planted X (`gate-unit`), then synthesizes `bt_l2` at 16 sets per bank (`gate-netlist`), runs the reset X check on one bank of that netlist (`gate-bank`) and on the whole netlist in Icarus (`gate-x`) and `top_flows_small` in Verilator (`gate-test`) on the netlist. Outside CI |
 | `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
 
 The test command is `make ci`. `.ci/run` installs what the image lacks from Debian, checks the tools, runs `make -k ci` on all cores and prints the time of every target, the total and the CPU time of the run. Locally `JOBS` (default 4) sets the parallelism, `TESTS="name ..."` runs a subset and `CACHE=<folder>` names the compiler cache (default `build/ccache`).
@@ -329,7 +329,9 @@ The synthesis of `make gate-netlist` (`make synth-flow BUILD=build/gate SYNTH_SE
 
 Each bank holds about 93,000 flip-flops at 16 sets. The arrays that stay in flip-flops at every size keep their width, and at 16 sets the tag, state and age arrays are small enough for the flip-flop form of their RAM wrappers (20,788 flip-flops in `u_pipe.u_arrays`, against 11,256 in the MSHRs, 9,100 in the egress entries and 14,807 in the MRAM controller). The set count therefore shrinks the macros and not the logic, and the 16-set netlist is not much smaller in cells than the full-size run of 9020177 (4,006,693).
 
-Neither check on `bt_l2` has a result. The Icarus compiler of `make gate-x` was stopped by the kernel for lack of memory twice, at 15.6 GB with the specify blocks and at 10.1 GB without them, both times before the compiler finished and while the timing step of the full-size synthesis held 7 to 12 GB. On the unit netlists the compiler takes about 10 KB per cell (254 MB for the 22,747 cells of `bt_regs`, 33 MB for the 918 of `bt_maint`). On the block netlist itself, once the full-size run had ended, it took 2.62 GB to read the netlist and build one 4,877-cell module (`u_axi.u_read`), and 7.31 GB in 82 s to build one bank (594,710 cells). That is about 7.9 KB per cell, which puts the whole block at about 28 GB. `make gate-x` therefore refuses to start when less memory is available than 10 KB per cell of the netlist (the unit figure, which leaves a margin over the bank's), because a compiler stopped by the kernel stalls every job on the machine first. `make gate-test` was not run. If Verilator keeps the four banks as one module, it sees about 1.38 million distinct cells, and at the 20 KB per cell that it took on `bt_regs` (456 MB for the 22,747 cells, then 78 CPU s of C++ compilation) the block needs about 28 GB, and `make gate-test` refuses to start on less. Building one bank of the block netlist alone, Verilator passed 10.5 GB within 2 minutes, still in its front end, and was stopped there to leave memory for the other jobs on the machine. The two block figures are extrapolations, not measurements, and both exceed the 23 GB of these machines. Against a stand-in that has the ports of the netlist's top and bank modules, the testbench side of `make gate-test` lints in Verilator with its hierarchical references resolved, and `dv/gate/tb_gate_x.sv` builds in Icarus and, with the outputs left undriven, fails on all 36 checked bits in every cycle and on the missing `l2_ready`.
+`make gate-bank` runs the check of `dv/gate/unit_x.py` on one bank of this netlist, the module that holds three quarters of its cells, with both bank clocks on the one clock and every neighbour replaced by idle inputs. Its Icarus build took 7.31 GB and 74 s and the run 66 s. All 3,400 checked bits (13 outputs over 200 cycles) were known. In a copy with the flop of `port_if.bank_ready` held at its power-up value, that output and `port_if.srsp_ready` were unknown in every cycle (400 bits). The line-valid bits of the tag-read response (`pwr_if.tag_rsp_line_valid`) are not checked, because they are data of the response, registered without reset beside its reset valid, and they were unknown in every cycle of the first run.
+
+Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make gate-x` was stopped by the kernel for lack of memory twice, at 15.6 GB with the specify blocks and at 10.1 GB without them, both times before the compiler finished and while the timing step of the full-size synthesis held 7 to 12 GB. On the unit netlists the compiler takes about 10 KB per cell (254 MB for the 22,747 cells of `bt_regs`, 33 MB for the 918 of `bt_maint`). On the block netlist itself, once the full-size run had ended, it took 2.62 GB to read the netlist and build one 4,877-cell module (`u_axi.u_read`), and 7.31 GB in 82 s to build one bank (594,710 cells). That is about 7.9 KB per cell, which puts the whole block at about 28 GB. `make gate-x` therefore refuses to start when less memory is available than 10 KB per cell of the netlist (the unit figure, which leaves a margin over the bank's), because a compiler stopped by the kernel stalls every job on the machine first. `make gate-test` was not run. If Verilator keeps the four banks as one module, it sees about 1.38 million distinct cells, and at the 20 KB per cell that it took on `bt_regs` (456 MB for the 22,747 cells, then 78 CPU s of C++ compilation) the block needs about 28 GB, and `make gate-test` refuses to start on less. Building one bank of the block netlist alone, Verilator passed 10.5 GB within 2 minutes, still in its front end, and was stopped there to leave memory for the other jobs on the machine. The two block figures are extrapolations, not measurements, and both exceed the 23 GB of these machines. Against a stand-in that has the ports of the netlist's top and bank modules, the testbench side of `make gate-test` lints in Verilator with its hierarchical references resolved, and `dv/gate/tb_gate_x.sv` builds in Icarus and, with the outputs left undriven, fails on all 36 checked bits in every cycle and on the missing `l2_ready`.
 
 ## Known issues
 
@@ -341,7 +343,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
-- The gate-level test (`make gate`) has no result on `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
+- The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). The rule that a ReadShared of a poisoned line that is being demoted waits for the demotion's commit rather than being answered from the migration buffer has no test.
