@@ -329,7 +329,7 @@ The synthesis of `make gate-netlist` (`make synth-flow BUILD=build/gate SYNTH_SE
 
 Each bank holds about 93,000 flip-flops at 16 sets. The arrays that stay in flip-flops at every size keep their width, and at 16 sets the tag, state and age arrays are small enough for the flip-flop form of their RAM wrappers (20,788 flip-flops in `u_pipe.u_arrays`, against 11,256 in the MSHRs, 9,100 in the egress entries and 14,807 in the MRAM controller). The set count therefore shrinks the macros and not the logic, and the 16-set netlist is not much smaller in cells than the full-size run of 9020177 (4,006,693).
 
-`make gate-bank` runs the check of `dv/gate/unit_x.py` on one bank of this netlist, the module that holds three quarters of its cells, with both bank clocks on the one clock and every neighbour replaced by idle inputs. Its Icarus build took 7.31 GB and 74 s and the run 66 s. All 3,400 checked bits (13 outputs over 200 cycles) were known. In a copy with the flop of `port_if.bank_ready` held at its power-up value, that output and `port_if.srsp_ready` were unknown in every cycle (400 bits). The line-valid bits of the tag-read response (`pwr_if.tag_rsp_line_valid`) are not checked, because they are data of the response, registered without reset beside its reset valid, and they were unknown in every cycle of the first run.
+`make gate-bank` runs the check of `dv/gate/unit_x.py` on one bank of this netlist, the module that holds three quarters of its cells, with both bank clocks on the one clock and every neighbour replaced by idle inputs. Its Icarus build took 7.31 GB and 74 s and the run 66 s. All 3,400 checked bits (13 outputs over 200 cycles) were known. In a copy with the flop of `port_if.bank_ready` held at its power-up value, that output and `port_if.srsp_ready` were unknown in every cycle (400 bits). The line-valid bits of the tag-read response (`pwr_if.tag_rsp_line_valid`) are not checked, because they are data of the response, registered without reset beside its reset valid, and in a first run that checked them they were unknown in every cycle.
 
 Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make gate-x` was stopped by the kernel for lack of memory twice, at 15.6 GB with the specify blocks and at 10.1 GB without them, both times before the compiler finished and while the timing step of the full-size synthesis held 7 to 12 GB. On the unit netlists the compiler takes about 10 KB per cell (254 MB for the 22,747 cells of `bt_regs`, 33 MB for the 918 of `bt_maint`). On the block netlist itself, once the full-size run had ended, it took 2.62 GB to read the netlist and build one 4,877-cell module (`u_axi.u_read`), and 7.31 GB in 82 s to build one bank (594,710 cells). That is about 7.9 KB per cell, which puts the whole block at about 28 GB. `make gate-x` therefore refuses to start when less memory is available than 10 KB per cell of the netlist (the unit figure, which leaves a margin over the bank's), because a compiler stopped by the kernel stalls every job on the machine first. `make gate-test` was not run. If Verilator keeps the four banks as one module, it sees about 1.38 million distinct cells, and at the 20 KB per cell that it took on `bt_regs` (456 MB for the 22,747 cells, then 78 CPU s of C++ compilation) the block needs about 28 GB, and `make gate-test` refuses to start on less. Building one bank of the block netlist alone, Verilator passed 10.5 GB within 2 minutes, still in its front end, and was stopped there to leave memory for the other jobs on the machine. The two block figures are extrapolations, not measurements, and both exceed the 23 GB of these machines. Against a stand-in that has the ports of the netlist's top and bank modules, the testbench side of `make gate-test` lints in Verilator with its hierarchical references resolved, and `dv/gate/tb_gate_x.sv` builds in Icarus and, with the outputs left undriven, fails on all 36 checked bits in every cycle and on the missing `l2_ready`.
 
