@@ -94,7 +94,7 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `format-check` | Fails if a file would change under `format` |
 | `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, and the worst paths by unit. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
 | `pnr` | Lays out one unit (`UNIT=<run>`) or every run of `syn/pnr/units.txt` with the OpenROAD flow scripts and prints the report line of each run (`scripts/pnr_report.py`). `pnr-checks UNIT=<run>` repeats the corner checks of a finished run. Outside CI |
-| `gate` | Synthesizes `bt_l2` at 16 sets per bank and runs the reset X check in Icarus and `top_flows_small` in Verilator on the netlist. Outside CI |
+| `gate` | Runs the reset X check on a small unit and on a copy of its netlist with a planted X (`gate-unit`), then synthesizes `bt_l2` at 16 sets per bank (`gate-netlist`), runs the reset X check on one bank of that netlist (`gate-bank`) and on the whole netlist in Icarus (`gate-x`) and `top_flows_small` in Verilator (`gate-test`) on the netlist. Outside CI |
 | `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
 
 The test command is `make ci`. `.ci/run` installs what the image lacks from Debian, checks the tools, runs `make -k ci` on all cores and prints the time of every target, the total and the CPU time of the run. Locally `JOBS` (default 4) sets the parallelism, `TESTS="name ..."` runs a subset and `CACHE=<folder>` names the compiler cache (default `build/ccache`).
@@ -311,7 +311,36 @@ The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.p
 
 ### Gate-level test
 
-`make gate` synthesizes `bt_l2` at 16 sets per bank and runs two checks on the netlist, outside CI. The reset check (`dv/gate/tb_gate_x.sv`) runs in Icarus with the ASAP7 cell models and our macro models, so every flip-flop and macro word starts at X. It holds every valid input low and every ready input high, releases reset after 32 cycles and samples every valid, ready, interrupt and handshake output of every port once per cycle until 200 cycles after `l2_ready` rises. One unknown bit, or no `l2_ready` within 20,000 cycles, fails it. `top_flows_small` then runs in Verilator against the netlist (`dv/gate/bt_l2_gate.sv`), with our own models of the sequential cells (`dv/gate/asap7_seq_models.sv`), because Verilator does not take the PDK's user primitives. Neither check has a result yet (known issues).
+`make gate` checks the synthesized netlist of `bt_l2` at 16 sets per bank in two ways, outside CI. The reset check (`dv/gate/tb_gate_x.sv`) runs in Icarus with the ASAP7 cell models (`$FLOW_HOME/platforms/asap7/verilog/stdcell`, the RVT files and `empty.v`) and our macro models (`dv/ramsyn/macro_models.sv`), so every flip-flop and macro word starts at X. It holds every valid input low and every ready input high, releases reset after 32 cycles and samples every valid, ready, interrupt and handshake output of every port once per cycle until 200 cycles after `l2_ready` rises. One unknown bit, or no `l2_ready` within 20,000 cycles, fails it. `top_flows_small` then runs in Verilator against the netlist (`dv/gate/bt_l2_gate.sv`), with our own models of the sequential cells (`dv/gate/asap7_seq_models.sv`), because Verilator does not take the PDK's user primitives. The testbench reads each bank's gated clock, event outputs and predictor events from the ports of the bank instances, which the netlist keeps.
+
+Icarus is run without the specify blocks of the cell models (`-gno-specify`). Every path delay and timing-check limit in them is zero, so they add memory and no behaviour.
+
+Before the block, the same kind of check runs on a small unit through the same flow (`make gate-unit`, `GATE_UNIT`, by default `bt_maint` at 16 sets). `dv/gate/unit_x.py` writes the testbench from the netlist's ports. Inputs whose names end in `ready` are held high and the others low, and outputs whose names end in `valid`, `ready`, `irq`, `busy`, `done`, `accept` or `deny` are checked for 200 cycles after reset. The script then plants an X in a copy of the netlist and the check must fail on it. The flop that drives a checked output keeps its power-up value (its D pin reads its own state), or, where no flop drives a checked output directly, that output is cut from its driver and tied to X.
+
+| Netlist | Cells, macros included | Macros | Reset X check | Planted X | Make target |
+| --- | --- | --- | --- | --- | --- |
+| `bt_maint`, 16 sets | 918 | none | 1,200 bits over 200 cycles, none unknown | flop of `maint_if[0].op_valid` held, 200 unknown | `make gate-unit` |
+| `bt_regs`, 16 sets | 22,747 | none | 400 bits, none unknown | flop of `irq` held, 200 unknown | `make gate-unit GATE_UNIT=bt_regs` |
+| `bt_bank_replay` | 6,026 | 13 `fakeregfile_32x46` | 2,000 bits, none unknown | `pick_valid` cut, 200 unknown | `make gate-unit GATE_UNIT=bt_bank_replay GATE_UNIT_PARAMS=` |
+| `bt_axi` | 37,000 | 12 `fakeram_64x22` | 4,200 bits, none unknown | `mem_if[0].rd_ready` cut, 200 unknown | `make gate-unit GATE_UNIT=bt_axi GATE_UNIT_PARAMS=` |
+| `bt_place` | 32,342 | 48 `fakeram7_64x25` | 1,600 bits, none unknown | flop of `place_if[0].update_valid` held, 800 unknown | `make gate-unit GATE_UNIT=bt_place GATE_UNIT_PARAMS=` |
+
+With the planted flop of `bt_maint` moved to `busy`, the X also reached `done` through the completion logic and its register (399 unknown bits), so X travels through the combinational cell models as well as the flop models. The macro models were checked by hand on the `bt_bank_replay` netlist. A request inserted through its ports came back unchanged on `pick_req` through the 13 register-file macros, and with `pick_req` added to the checked outputs and no request inserted, all 583 of its bits were unknown.
+
+The synthesis of `make gate-netlist` (`make synth-flow BUILD=build/gate SYNTH_SETS=16`) wrote the 16-set netlist of `bt_l2` in 1 hour 11 minutes with 7.75 GB at most, on a machine shared with the full-size synthesis. Yosys took 1 hour 8 minutes and 3.75 GB, 70% of it (2,259 s) in ABC, and 22 to 30 minutes of that in the one shared bank body (523,807 AIG nodes). The 7.75 GB peak is the database write of the flow's synthesis step (OpenROAD, 2.5 minutes), which the gate-level test does not use. The netlist has 3,165,791 cells and 948 macros.
+
+| Part of `bt_l2` at 16 sets | Cells | Share |
+| --- | --- | --- |
+| `bt_bank`, four instances of 594,710 | 2,378,840 | 75.1% |
+| `bt_pwr` (four tag shadows of about 116,700, of which four MRAM stand-ins of about 15,100 and a BCH decoder of about 21,500 each) | 468,600 | 14.8% |
+| `bt_ingress` | 226,609 | 7.2% |
+| `bt_place`, `bt_axi`, `bt_regs` and the top | 91,742 | 2.9% |
+
+Each bank holds about 93,000 flip-flops at 16 sets. The arrays that stay in flip-flops at every size keep their width, and at 16 sets the tag, state and age arrays are small enough for the flip-flop form of their RAM wrappers (20,788 flip-flops in `u_pipe.u_arrays`, against 11,256 in the MSHRs, 9,100 in the egress entries and 14,807 in the MRAM controller). The set count therefore shrinks the macros and not the logic, and the 16-set netlist is not much smaller in cells than the full-size run of 9020177 (4,006,693).
+
+`make gate-bank` runs the check of `dv/gate/unit_x.py` on one bank of this netlist, the module that holds three quarters of its cells, with both bank clocks on the one clock and every neighbour replaced by idle inputs. Its Icarus build took 7.31 GB and 74 s and the run 66 s. All 3,400 checked bits (13 outputs over 200 cycles) were known. In a copy with the flop of `port_if.bank_ready` held at its power-up value, that output and `port_if.srsp_ready` were unknown in every cycle (400 bits). The line-valid bits of the tag-read response (`pwr_if.tag_rsp_line_valid`) are not checked, because they are data of the response, registered without reset beside its reset valid, and in a first run that checked them they were unknown in every cycle.
+
+Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make gate-x` was stopped by the kernel for lack of memory twice, at 15.6 GB with the specify blocks and at 10.1 GB without them, both times before the compiler finished and while the timing step of the full-size synthesis held 7 to 12 GB. On the unit netlists the compiler takes about 10 KB per cell (254 MB for the 22,747 cells of `bt_regs`, 33 MB for the 918 of `bt_maint`). On the block netlist itself, once the full-size run had ended, it took 2.62 GB to read the netlist and build one 4,877-cell module (`u_axi.u_read`), and 7.31 GB in 82 s to build one bank (594,710 cells). That is about 7.9 KB per cell, which puts the whole block at about 28 GB. `make gate-x` therefore refuses to start when less memory is available than 10 KB per cell of the netlist (the unit figure, which leaves a margin over the bank's), because a compiler stopped by the kernel stalls every job on the machine first. `make gate-test` was not run. If Verilator keeps the four banks as one module, it sees about 1.38 million distinct cells, and at the 20 KB per cell that it took on `bt_regs` (456 MB for the 22,747 cells, then 78 CPU s of C++ compilation) the block needs about 28 GB, and `make gate-test` refuses to start on less. Building one bank of the block netlist alone, Verilator passed 10.5 GB within 2 minutes, still in its front end, and was stopped there to leave memory for the other jobs on the machine. The two block figures are extrapolations, not measurements, and both exceed the 23 GB of these machines. Against a stand-in that has the ports of the netlist's top and bank modules, the testbench side of `make gate-test` lints in Verilator with its hierarchical references resolved, and `dv/gate/tb_gate_x.sv` builds in Icarus and, with the outputs left undriven, fails on all 36 checked bits in every cycle and on the missing `l2_ready`.
 
 ## Known issues
 
@@ -323,7 +352,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of this tree (bf81f93) has a worst setup slack of -200.2 ps at the slow corner as synthesized, from an MSHR address register through the replay buffer's hazard logic to the read enable of its request RAM, and +10.8 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of this tree gives 3,002,102 cells for the block (596,916 per bank, 2,387,664 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102), and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
-- The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
+- The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). A ReadShared of a poisoned line that is being demoted waits for the demotion's commit and is answered from MRAM with poison (`bank_poison_demote_read`, which fails on mutant M53). The test covers a dirty SRAM line poisoned by a double-bit error and one core's read, not a line poisoned by an RRESP error.
