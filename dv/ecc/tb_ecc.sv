@@ -431,9 +431,13 @@ module tb_ecc;
       if (enc_check !== vec_gold_check[v]) begin
         $fatal(1, "bch encoder: vector %0d check %h, expected %h", v, enc_check, vec_gold_check[v]);
       end
+      if (bt_ref_bch_pkg::bch_check(vec_gold_data[v]) !== vec_gold_check[v]) begin
+        $fatal(1, "reference bch_check: vector %0d check %h, expected %h", v,
+               bt_ref_bch_pkg::bch_check(vec_gold_data[v]), vec_gold_check[v]);
+      end
       encoder_checks++;
     end
-    $display("bch encoder: %0d vectors", encoder_checks);
+    $display("bch encoder and reference bch_check: %0d vectors", encoder_checks);
 
     // every vector back to back, then one at a time
     idle(1);

@@ -10,6 +10,7 @@ dv/models/bt_mram_inject_pkg.sv
 +incdir+dv/top
 dv/lib/bt_tb_pkg.sv
 dv/ref/bt_ref_pkg.sv
+dv/ref/bt_ref_bch_pkg.sv
 dv/ref/bt_ref_place_pkg.sv
 dv/ref/bt_ref_prefetch_pkg.sv
 dv/top/bt_l1_bfm.sv

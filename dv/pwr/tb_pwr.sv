@@ -270,10 +270,7 @@ module tb_pwr
   logic [LINE_W-1:0] delta;
   logic [MRAM_CHECK_W-1:0] delta_check;
 
-  bt_ecc_bch_enc u_delta_code (
-      .data_i (delta),
-      .check_o(delta_check)
-  );
+  assign delta_check = bt_ref_bch_pkg::bch_check(delta);
 
   function automatic bit [MRAM_ROW_W-1:0] flips(input int count);
     bit [MRAM_ROW_W-1:0] mask;

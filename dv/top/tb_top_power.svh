@@ -429,10 +429,7 @@ endtask
 logic [LINE_W-1:0] shadow_delta;
 logic [MRAM_CHECK_W-1:0] shadow_delta_check;
 
-bt_ecc_bch_enc u_shadow_delta_code (
-    .data_i (shadow_delta),
-    .check_o(shadow_delta_check)
-);
+assign shadow_delta_check = bt_ref_bch_pkg::bch_check(shadow_delta);
 
 function automatic logic [MRAM_ROW_W-1:0] random_flips(input int count);
   /*verilator no_inline_task*/
