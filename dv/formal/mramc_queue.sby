@@ -1,12 +1,15 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang bt_pkg.sv bt_mram_if.sv bt_mramc_pkg.sv bt_mram_macro_formal.sv bt_mramc_stubs_formal.sv bt_mramc_fifo.sv bt_mramc_subarray.sv bt_mramc.sv bt_mramc_queue_formal.sv --top bt_mramc_queue_formal
 prep -top bt_mramc_queue_formal
+memory_map
+opt -fast
 setundef -undriven -anyseq
 
 [files]
