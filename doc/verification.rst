@@ -986,8 +986,8 @@ an undecided induction, an error or a time-out fails the target. Every proof is 
 ``abc pdr`` needs no depth, and the k-induction proofs (``smtbmc``) pass their induction step
 at the depth given. The units keep their shipped sizes, which are already small (four cores,
 four banks, eight MSHRs, eviction and replay entries, four egress entries per core), except
-``bt_bank_decide``, which is proved with 16 sets, and ``bt_mramc_subarray``, which is proved
-with four rows.
+``bt_bank_decide``, which is proved with 16 sets, ``bt_mramc_subarray``, which is proved
+with four rows, and ``bt_mramc``, which is proved with 8 sets.
 
 .. list-table::
    :header-rows: 1
@@ -1064,6 +1064,28 @@ with four rows.
        finishing entry is the one that started
      - k-induction, k = 2
      - 600 s
+   * - ``mramc_queue``
+     - ``bt_mramc`` (8 sets, way 0 of each)
+     - a forwarded read returns bit 0 of its row as it was when the read was accepted, a merge
+       into an active entry or into one that starts in that cycle marks it for a restart, a
+       merge keeps its entry unless the retirement hands the line over in that cycle, a merge
+       into a finishing entry leaves it valid and queued, a restarted entry ends with a requeue
+       and is not popped, and an engine starts only when free and only the valid, queued head
+       of its own sub-array's order
+     - k-induction with Bitwuzla, k = 1
+     - 300 s
+   * - ``mramc_queue_order``
+     - ``bt_mramc`` (8 sets, way 0 of each)
+     - the properties of ``mramc_queue``, and an engine starts the oldest queued entry of its
+       sub-array, so a requeued entry stays ahead of later allocations
+     - k-induction with Bitwuzla, k = 1
+     - 600 s
+   * - ``mramc_port_wait``
+     - ``bt_mramc`` (8 sets, any row)
+     - an idle engine with a queued head starts, and a retirement request is raised, after at
+       most 4 cycles of waiting for the queue copy of the lines
+     - k-induction, k = 1
+     - 120 s
 
 The contracts are the assumptions each harness places on the unit's neighbours, and each is
 written beside its ``assume`` in the harness. The ones that carry weight are these:
@@ -1087,8 +1109,9 @@ written beside its ``assume`` in the harness. The ones that carry weight are the
   macro is free. That is a read stream aimed at this sub-array alone. Reads of the other
   sub-arrays share the read issue of ``bt_mramc_read`` and can delay these reads, which is not
   part of the proof. The queue-line port is granted to an idle engine with a queued head within
-  4 cycles. ``bt_mramc`` gives that grant in round-robin order, and ``a_start_wait`` checks the
-  4 cycles in simulation, but no proof covers it.
+  4 cycles. ``bt_mramc`` gives that grant in round-robin order, ``a_start_wait`` checks the 4
+  cycles in simulation, and ``mramc_port_wait`` proves them on ``bt_mramc`` for any request
+  pattern.
 * ``mshr_entries`` and ``mshr_evictions`` each hold the other half of ``bt_mshr`` idle, so
   ``mshr_entries`` sees no eviction traffic and ``mshr_evictions`` no MSHR command.
   ``mshr_read_hazard`` runs both halves under the contracts of both, with free lines, so it
@@ -1129,22 +1152,59 @@ to the engine's in-flight FIFO and to a copy of the compare reads in the harness
 induction knows which return is the compare. The same proof checks that the finishing entry
 is the one that started.
 
-``dv/formal/mramc_queue.sby`` is a proof of the write queue of ``bt_mramc`` with abc pdr that is
-not in ``dv/formal/proofs.tsv``, because it does not close reliably. It checks that a forwarded
-read returns bit 0 of its entry as it was when the read was accepted, that a merge into an active
-entry, or into one that starts in its cycle, marks the entry for a restart, and that a restarted
-entry ends its attempt with a requeue. The harness writes and reads two rows of sub-array 0
-(way 0 of sets 0 and 4), so the queue holds at most two of its 16 entries. Bit 0 of each line is
-free and the other bits are held at zero, since every data bit passes the stage register, the
-bypass copy and the line RAMs under the same controls. The read side (``bt_mramc_read``) is a
-stand-in with free outputs under the contract of ``mramc_write``, the check bits are free, and a
-line RAM returns free data for a read of the row it writes in that cycle, as the register files
-leave it undefined (``dv/formal/bt_mramc_stubs_formal.sv``). One run passed in 206 s on the
-loaded machine, and a second run of the same harness was stopped undecided after 420 s. A
-harness with two more rows in sub-array 1 was stopped undecided after 400 s. With the bypass
-copy taken out of the forwarded line, or with no restart on a merge into an active entry, bmc
-from reset found a counterexample at step 4 and step 5. The write queue therefore still has no
-proof in ``make formal``.
+``mramc_queue`` proves the write queue of ``bt_mramc`` at 8 sets per bank. The bank writes and
+reads way 0 of every set, so each sub-array owns two rows, all four engines run, and at most 8
+of the 16 entries are in use. Bit 0 of each line is free and the other bits are held at zero,
+since every data bit passes the accept stage, the stage register, the bypass copy and the line
+RAMs under the same controls. The read side (``bt_mramc_read``) is a stand-in with free outputs
+under the contract of ``mramc_write``, the check bits are free, and a line RAM returns free
+data for a read of the row it writes in that cycle, as the register files leave it undefined
+(``dv/formal/bt_mramc_stubs_formal.sv``). The harness follows bit 0 of every row three times,
+as accepted at the port, as it leaves the accept stage and as it is written into the line RAMs,
+and a forwarded read is compared with the first copy taken when the read was accepted.
+
+The proof is a 1-induction, so every state that satisfies the helper assertions must lead to
+one that satisfies them and the properties. The helpers are proved like the properties and
+none is assumed:
+
+* the accept and write stages hold the write accepted one and two cycles earlier, the read
+  accept stage holds the read accepted one cycle earlier, and the three copies of each row
+  differ only at the row those stages hold;
+* a valid entry that the stage register does not write holds the stored copy of its row in
+  bit 0 of the forward RAM, the stage register writes the entry of its row, valid entries use
+  way 0, and no two of them share a row;
+* the occupancy and ``wr_space`` add up to the valid entries and the write in the accept stage;
+* a retirement request names a valid retiring entry, a restarted entry is active, and no
+  entry holds the unused state code;
+* every engine is in one of its five states, an entry is active exactly when its sub-array's
+  engine is busy with it, and that entry is the head of the sub-array's order;
+* each order holds at most its two rows, its write pointer is its read pointer plus its count,
+  and its slots from the read pointer on hold exactly the valid entries of its sub-array that
+  are not retiring, each at the slot the harness noted when the entry was pushed.
+
+Yosys maps the memories of the stand-ins and FIFOs to flip-flops before the SMT model is
+written (``memory_map``). A Yices run on part of these helpers took 147 s to its
+counterexample with SMT arrays and 19 s with the memories mapped. With all the helpers,
+Boolector did not decide the step within 5 minutes, and Bitwuzla decided it. The proof was
+first written for ways 0 and 1 of every set (four rows per sub-array). There the step was
+stopped undecided after about 5 minutes with Bitwuzla and with Boolector, with and without the
+order helpers below, and after 10 minutes with Boolector for an earlier form of the helpers, so
+the proof keeps one way. The earlier abc pdr harness on two rows no longer elaborated, because
+``bt_mramc`` now takes the bank index as a port.
+
+The arrival order of each sub-array (``a_start_in_order``) has its own proof,
+``mramc_queue_order``, which runs the same harness with ``WITH_ORDER`` defined. The harness
+then also records which of any two entries was allocated first, asserts that this relation is
+strict between valid entries and agrees with their places in a sub-array's order, and checks
+that an engine starts the oldest queued entry of its sub-array. It is kept apart from
+``mramc_queue`` because it takes two to four times as long.
+
+``mramc_port_wait`` runs the same harness with ``PORT_WAIT_ONLY`` defined, with writes and
+reads to any of the 12 ways. It counts, as ``bt_mramc_checker`` does, the cycles that an idle
+engine with a queued head waits without a start and that a retirement request waits for its
+line, and asserts at most 4. The helper asserts that the round-robin turn is one of the five
+requesters and that the wait plus the number of requesters ahead of the waiting one in the turn
+order is at most 4.
 
 ``mshr_read_hazard`` is the proof of mutant M14 of ``dv/mutants.tsv``. That mutant reads
 ``evict_valid[8]`` and ``evict_line[8]`` past the end of the eight eviction entries.
@@ -1178,13 +1238,14 @@ In simulation the write bound of ``bt_mramc_subarray_checker`` is 218 cycles fro
 rather than 154. Each of the up to 16 reads let ahead of an aged command can wait two more
 cycles while the other three sub-arrays take the shared read issue, in the compare phase and in
 the write phase. That figure is reasoned from the round-robin issue of ``bt_mramc_read`` and is
-not proved. ``a_start_wait`` in ``bt_mramc_checker`` adds at most 4 cycles before the start, so
-a write offered to an idle engine leaves within 222 cycles in simulation.
+not proved. ``a_start_wait`` in ``bt_mramc_checker`` adds at most 4 cycles before the start,
+which ``mramc_port_wait`` proves, so a write offered to an idle engine leaves within 222 cycles
+in simulation.
 
 The write queue of ``bt_mramc`` (merging into an entry, the restart of an active entry,
-forwarding to reads and the per-sub-array arrival order) has no proof in ``make formal``, and
-the proof on two rows described above does not close reliably. It is checked by the assertions
-below. Most are written about entry control, entry identity and
+forwarding to reads and the per-sub-array arrival order) is proved by ``mramc_queue`` and
+``mramc_queue_order`` on one way of every set. Every row and the full line are checked by the
+assertions below. Most are written about entry control, entry identity and
 order, and the data seen at the controller's ports, so they hold however the queue stores its
 lines. The line-RAM and port-wait assertions of ``bt_mramc_checker`` and those of
 ``bt_mramc_read_checker`` cover the RAMs that hold the queue lines and the read slots.
@@ -1274,6 +1335,33 @@ is caught by the helper assertion that bounds the command's age, within 30 cycle
 RAM, after that run. ``make formal-faults PROOFS=bank_replay`` caught ``F6`` and ``F12`` in
 4 s, and ``make formal PROOFS=bank_replay`` passed in 29 s. The other proofs and faults were
 not rerun.
+
+The write-queue proofs came after those runs. ``make formal`` passed all thirteen proofs in
+178 s on the shared machine, with 37.0 s for ``mramc_queue``, 110.5 s for
+``mramc_queue_order`` and 6.1 s for ``mramc_port_wait``. Three runs of each proof alone all passed. ``mramc_queue`` took 75 s,
+42 s and 40 s of wall time (28 s to 32 s of CPU time), ``mramc_queue_order`` 173 s, 103 s and
+104 s (92 s to 106 s of CPU time), and ``mramc_port_wait`` 9.4 s, 9.4 s and 10.7 s. An
+earlier run of ``mramc_queue_order``, with other proof runs of ours on the machine, took 400 s
+(113 s of CPU time). ``make formal-faults PROOFS="mramc_port_wait mramc_queue"`` caught ``F13`` to ``F15`` in 24 s,
+and ``make formal-faults PROOFS=mramc_queue_order`` caught ``F16`` in 16 s:
+
+* ``F13`` lets no engine start in a cycle with a forwarded read, the fault that
+  ``a_start_wait`` found in simulation. Bmc fails the helper on the turn at step 5, and with
+  the helper taken out of a copy of the harness, the 4-cycle bound itself fails at step 8;
+* ``F14`` never takes the bypass copy for a forwarded read, so the forward RAM is read at the
+  row being written, and the forwarding property fails at step 4;
+* ``F15`` drops the restart of a merge into an active entry, and the restart property fails at
+  step 5;
+* ``F16`` makes each order offer its newest entry rather than its oldest. Bmc fails the helper
+  that the engine's entry is the head of its order at step 4, when a second entry joins a
+  sub-array whose engine is busy. With the helpers taken out of a copy of the harness, bmc
+  found no counterexample up to step 14 and was stopped after 400 s. The order property itself
+  needs two queued entries when the engine becomes free, so the engine must first finish an
+  entry, which takes at least the 13-cycle compare read, and that depth was not reached.
+
+The three proofs have no row in ``dv/mutants.tsv``. ``make mutants`` runs a proof unchanged, and
+at k = 1 the base case looks at one step from reset, so a fault would only fail the induction
+step, which is not counted as a kill.
 
 Each new simulation assertion should be shown to fire against a deliberate test bug planted in
 a copy of the tree, never in the product, with one test run on the copy. The table gives the

@@ -137,7 +137,7 @@ module bt_mramc_queue_formal
 `else
   // KEYS
   function automatic logic [KEY_W-1:0] key_of(input logic [SET_W-1:0] set,
-                                               input logic [MRAM_WAY_W-1:0] way);
+                                              input logic [MRAM_WAY_W-1:0] way);
     return KEY_W'({way, set});
   endfunction
 
@@ -154,20 +154,20 @@ module bt_mramc_queue_formal
   // NEWEST LINE OF EACH ROW
   // Bit 0 of each row is followed at the port, after the accept stage and after the write
   // stage, which writes the line RAMs.
-  logic [KEYS-1:0] accepted_q;
-  logic [KEYS-1:0] passed_q;
-  logic [KEYS-1:0] stored_q;
-  logic            in_valid_q;
+  logic [ KEYS-1:0] accepted_q;
+  logic [ KEYS-1:0] passed_q;
+  logic [ KEYS-1:0] stored_q;
+  logic             in_valid_q;
   logic [KEY_W-1:0] in_key_q;
-  logic            in_bit_q;
-  logic            stage_valid_q;
+  logic             in_bit_q;
+  logic             stage_valid_q;
   logic [KEY_W-1:0] stage_key_q;
-  logic            stage_bit_q;
-  logic            read_valid_q;
+  logic             stage_bit_q;
+  logic             read_valid_q;
   logic [KEY_W-1:0] read_key_q;
-  logic            expect_accept_q;  // bit 0 of the row as the read was accepted
-  logic            expect_forward_q;
-  logic            check_forward_q;
+  logic             expect_accept_q;  // bit 0 of the row as the read was accepted
+  logic             expect_forward_q;
+  logic             check_forward_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,9 +251,9 @@ module bt_mramc_queue_formal
   for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_sub
     assign engine_state[s] = u_dut.g_sub[s].u_subarray.state_q;
     assign engine_entry[s] = u_dut.g_sub[s].u_subarray.active_entry_q;
-    assign order_count[s] = u_dut.g_sub[s].u_write_order.count_q;
-    assign order_read[s] = u_dut.g_sub[s].u_write_order.read_ptr_q;
-    assign order_write[s] = u_dut.g_sub[s].u_write_order.write_ptr_q;
+    assign order_count[s]  = u_dut.g_sub[s].u_write_order.count_q;
+    assign order_read[s]   = u_dut.g_sub[s].u_write_order.read_ptr_q;
+    assign order_write[s]  = u_dut.g_sub[s].u_write_order.write_ptr_q;
     for (genvar i = 0; i < ENTRIES; i++) begin : g_slot
       assign order_slot[s][i] = u_dut.g_sub[s].u_write_order.storage_q[i];
     end
@@ -284,7 +284,7 @@ module bt_mramc_queue_formal
     for (int e = 0; e < ENTRIES; e++) begin
       valid_count += (ENTRY_W + 1)'(u_dut.wq_valid_q[e]);
       queued[e] = u_dut.wq_valid_q[e] && u_dut.wq_state_q[e] != ENTRY_RETIRE;
-      place[e] = order_place_q[e] - order_read[entry_sub[e]];
+      place[e]  = order_place_q[e] - order_read[entry_sub[e]];
     end
     for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
       for (int p = 0; p < ENTRIES; p++) begin
@@ -297,13 +297,15 @@ module bt_mramc_queue_formal
     if (rst_n) begin
       // accept and write stages follow the port
       assert (u_dut.wr_in_valid_q == in_valid_q);
-      assert (!in_valid_q || (key_of(u_dut.wr_in_set_q, u_dut.wr_in_way_q) == in_key_q &&
-                              u_dut.wr_in_way_q < 4'(WAYS) && u_dut.wr_in_data_q[0] == in_bit_q));
+      assert (!in_valid_q || (key_of(
+          u_dut.wr_in_set_q, u_dut.wr_in_way_q
+      ) == in_key_q && u_dut.wr_in_way_q < 4'(WAYS) && u_dut.wr_in_data_q[0] == in_bit_q));
       assert (u_dut.write_stage_valid_q == stage_valid_q);
       assert (!stage_valid_q || u_dut.write_stage_row_q[0] == stage_bit_q);
       assert (u_dut.rd_in_valid_q == read_valid_q);
-      assert (!read_valid_q || (key_of(u_dut.rd_in_set_q, u_dut.rd_in_way_q) == read_key_q &&
-                                u_dut.rd_in_way_q < 4'(WAYS)));
+      assert (!read_valid_q || (key_of(
+          u_dut.rd_in_set_q, u_dut.rd_in_way_q
+      ) == read_key_q && u_dut.rd_in_way_q < 4'(WAYS)));
       assert (!read_valid_q || expect_accept_q == passed_q[read_key_q]);
       assert (!in_valid_q || accepted_q[in_key_q] == in_bit_q);
       assert (!stage_valid_q || passed_q[stage_key_q] == stage_bit_q);
@@ -333,8 +335,7 @@ module bt_mramc_queue_formal
                   ENTRY_W'(unsigned'(e))) || entry_key[e] == stage_key_q);
         for (int f = 0; f < ENTRIES; f++) begin
           if (f != e) begin
-            assert (!(u_dut.wq_valid_q[e] && u_dut.wq_valid_q[f]) ||
-                    entry_key[e] != entry_key[f]);
+            assert (!(u_dut.wq_valid_q[e] && u_dut.wq_valid_q[f]) || entry_key[e] != entry_key[f]);
 `ifdef WITH_ORDER
             assert (!(u_dut.wq_valid_q[e] && u_dut.wq_valid_q[f]) ||
                     older_q[e][f] != older_q[f][e]);
