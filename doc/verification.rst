@@ -1338,12 +1338,13 @@ not rerun.
 
 The write-queue proofs came after those runs. ``make formal`` passed all thirteen proofs in
 178 s on the shared machine, with 37.0 s for ``mramc_queue``, 110.5 s for
-``mramc_queue_order`` and 6.1 s for ``mramc_port_wait``. Three runs of each proof alone all passed. ``mramc_queue`` took 75 s,
-42 s and 40 s of wall time (28 s to 32 s of CPU time), ``mramc_queue_order`` 173 s, 103 s and
-104 s (92 s to 106 s of CPU time), and ``mramc_port_wait`` 9.4 s, 9.4 s and 10.7 s. An
-earlier run of ``mramc_queue_order``, with other proof runs of ours on the machine, took 400 s
-(113 s of CPU time). ``make formal-faults PROOFS="mramc_port_wait mramc_queue"`` caught ``F13`` to ``F15`` in 24 s,
-and ``make formal-faults PROOFS=mramc_queue_order`` caught ``F16`` in 16 s:
+``mramc_queue_order`` and 6.1 s for ``mramc_port_wait``. Three runs of each proof alone all
+passed. ``mramc_queue`` took 75 s, 42 s and 40 s of wall time (28 s to 32 s of CPU time), and
+25 s, 27 s and 30 s in three more runs after the harness was reformatted.
+``mramc_queue_order`` took 173 s, 103 s and 104 s (92 s to 106 s of CPU time), and an earlier
+run with other proof runs of ours on the machine took 400 s (113 s of CPU time).
+``mramc_port_wait`` took 9.4 s, 9.4 s and 10.7 s. ``make formal-faults PROOFS="mramc_port_wait
+mramc_queue mramc_queue_order"`` caught ``F13`` to ``F16`` in 35 s:
 
 * ``F13`` lets no engine start in a cycle with a forwarded read, the fault that
   ``a_start_wait`` found in simulation. Bmc fails the helper on the turn at step 5, and with

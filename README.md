@@ -187,7 +187,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `mramc_queue_order` | the same | the above, and each engine starts the oldest queued entry of its sub-array | k-induction with Bitwuzla, k = 1 |
 | `mramc_port_wait` | `bt_mramc`, 8 sets, any row | an idle engine with a queued head starts, and a retirement request is raised, within 4 cycles (`a_start_wait`, `a_retire_wait`) | k-induction, k = 1 |
 
-`make formal` passed the first ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal` then passed all thirteen in 178 s on the same shared machine (110 s for the longest, `mramc_queue_order`). Three runs of `mramc_queue` alone took 75 s, 42 s and 40 s, three of `mramc_queue_order` 173 s, 103 s and 104 s, and three of `mramc_port_wait` 9 s to 11 s. `make formal-faults` plants sixteen deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units. The first eleven were each found (270 s), `F12`, added with the replay RAM, was found with `F6` in a run of the `bank_replay` faults alone, and `F13` to `F16` were found in runs of the faults of the write-queue proofs. The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
+`make formal` passed the first ten in 275 s with two jobs on a loaded 8-core machine (148 s for the longest, `bank_filter_exclusive`). `make formal` then passed all thirteen in 178 s on the same shared machine (110 s for the longest, `mramc_queue_order`). Three runs of `mramc_queue` alone took 75 s, 42 s and 40 s (25 s to 30 s for three more after the harness was reformatted), three of `mramc_queue_order` 173 s, 103 s and 104 s, and three of `mramc_port_wait` 9 s to 11 s. `make formal-faults` plants sixteen deliberate test bugs (`dv/formal/faults.tsv`) in copies of their units. The first eleven were each found (270 s), `F12`, added with the replay RAM, was found with `F6` in a run of the `bank_replay` faults alone, and `F13` to `F16` were found in runs of the faults of the write-queue proofs. The contracts each proof assumes are in `doc/verification.rst`, "Formal proofs".
 
 ### Coverage
 
