@@ -183,7 +183,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `rr_arbiter` | `bt_rr_arbiter`, four requesters | a held request is granted after at most three grants to others | pdr |
 | `mramc_write` | `bt_mramc_subarray`, four rows, macro timing model | an entry starts only when the engine is free and finishes once, and is freed only after one verified write or a compare that found no changed word | pdr |
 | `mramc_write_bound` | the same | with no restart and no verify failure, an entry offered to the idle engine at any time leaves within 158 cycles of the first cycle of the offer under a read stream to its sub-array, and the finishing entry is the one that started | k-induction, k = 2 |
-| `mramc_queue` | `bt_mramc`, 8 sets, way 0 of each set | a forwarded read returns its row as it was when the read was accepted, a merge into an active entry (or one starting in that cycle) marks it for a restart, a merge keeps its entry and one that meets the finish leaves it queued, a restarted entry ends with a requeue and stays at the head, and an engine starts only the head of its own sub-array's order and only when free | k-induction with Bitwuzla, k = 1 |
+| `mramc_queue` | `bt_mramc`, 8 sets, way 0 of each set | a forwarded read returns its row as it was when the read was accepted, a merge into an active entry (or one starting in that cycle) marks it for a restart, a merge keeps its entry unless the retirement takes the line in that cycle, a merge that meets the finish leaves the entry queued, a restarted entry ends with a requeue and stays at the head, and an engine starts only the head of its own sub-array's order and only when free | k-induction with Bitwuzla, k = 1 |
 | `mramc_queue_order` | the same | the above, and each engine starts the oldest queued entry of its sub-array | k-induction with Bitwuzla, k = 1 |
 | `mramc_port_wait` | `bt_mramc`, 8 sets, any row | an idle engine with a queued head starts, and a retirement request is raised, within 4 cycles (`a_start_wait`, `a_retire_wait`) | k-induction, k = 1 |
 
