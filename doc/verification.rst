@@ -1188,8 +1188,9 @@ counterexample with SMT arrays and 19 s with the memories mapped. With all the h
 Boolector did not decide the step within 5 minutes, and Bitwuzla decided it. The proof was
 first written for ways 0 and 1 of every set (four rows per sub-array). There the step was
 stopped undecided after about 5 minutes with Bitwuzla and with Boolector, with and without the
-order helpers below, and after 10 minutes with Boolector for an earlier form of the helpers, so
-the proof keeps one way. The earlier abc pdr harness on two rows no longer elaborated, because
+order helpers below, and after 10 minutes with Boolector for an earlier form of the helpers. A
+last run of the final harness with two ways and Bitwuzla was stopped undecided after 20
+minutes, so the proof keeps one way. The earlier abc pdr harness on two rows no longer elaborated, because
 ``bt_mramc`` now takes the bank index as a port.
 
 The arrival order of each sub-array (``a_start_in_order``) has its own proof,

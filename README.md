@@ -313,7 +313,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 
 - CI time. The `.ci/run` of this tree's candidate took 18 minutes (1,107 s) on 8 cores and 50 minutes of CPU time per core on two cores, within the targets. With another CI run beside it, the tree before its stress-traffic change took 30 minutes.
 - Testbench builds. Each top-level testbench build still takes about 730 CPU s with coverage in `make ci`, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
-- Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction was stopped undecided after about 5 minutes with Bitwuzla and Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
+- Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
 - Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
