@@ -56,10 +56,12 @@ module bt_axi_mem_bfm
   // KNOBS
   int latency;
   int backpressure;
+  bit interleave;  // R beats of up to four reads interleaved, with idle cycles inside bursts
 
   initial begin
     if (!$value$plusargs("MEM_LATENCY=%d", latency)) latency = 60;
     if (!$value$plusargs("AXI_BP=%d", backpressure)) backpressure = 0;
+    interleave = $test$plusargs("AXI_R_INTERLEAVE");
   end
 
   // STORAGE, kept across reset
@@ -104,6 +106,18 @@ module bt_axi_mem_bfm
   write_t                             writes      [     $];
   write_rsp_t                         write_rsps  [     $];
   int                                 aw_pending  [line_t];  // AW accepted, B not yet taken
+
+  typedef struct {
+    read_t      read;
+    line_data_t data;
+    int         beat;
+  } active_read_t;
+
+  localparam int ActiveReads = 4;
+
+  active_read_t                       active      [     $];
+  int                                 r_slot;
+  longint                             interleaved_beats = 0;  // beats sent inside another burst
 
   int                                 r_beat;
   bit                                 r_busy;
@@ -201,6 +215,8 @@ module bt_axi_mem_bfm
       aw_pending.delete();
       r_busy = 0;
       r_beat = 0;
+      active.delete();
+      r_slot = -1;
       b_busy = 0;
       w_beat = 0;
       ar_stalled = 0;
@@ -251,8 +267,38 @@ module bt_axi_mem_bfm
         reads.push_back('{id: arid, line: line, ready_cycle: cycle + latency});
       end
 
+      // R, beat by beat from several reads
+      if (interleave) begin
+        if (rvalid && rready) begin
+          bit other_open;
+          other_open = 0;
+          foreach (active[a]) if (a != r_slot && active[a].beat > 0) other_open = 1;
+          if (other_open) interleaved_beats++;
+          active[r_slot].beat++;
+          if (active[r_slot].beat == AXI_BEATS_PER_LINE) begin
+            active.delete(r_slot);
+            reads_done++;
+          end
+          r_slot = -1;
+        end
+        while (active.size() < ActiveReads) begin
+          int index;
+          bit id_busy;
+          index = pick_read();
+          if (index < 0) break;
+          id_busy = 0;
+          foreach (active[a]) if (active[a].read.id == reads[index].id) id_busy = 1;
+          if (id_busy) break;
+          active.push_back('{read: reads[index], data: peek(reads[index].line), beat: 0});
+          reads.delete(index);
+        end
+        if (r_slot < 0 && active.size() > 0 && $urandom_range(99) >= backpressure) begin
+          r_slot = $urandom_range(active.size() - 1);
+        end
+      end
+
       // R
-      if (rvalid && rready) begin
+      if (!interleave && rvalid && rready) begin
         r_beat++;
         if (r_beat == AXI_BEATS_PER_LINE) begin
           r_busy = 0;
@@ -260,7 +306,7 @@ module bt_axi_mem_bfm
           reads_done++;
         end
       end
-      if (!r_busy && ($urandom_range(99) >= backpressure)) begin
+      if (!interleave && !r_busy && ($urandom_range(99) >= backpressure)) begin
         int index;
         index = pick_read();
         if (index >= 0) begin
@@ -334,13 +380,25 @@ module bt_axi_mem_bfm
       end
 
       // drive
-      rvalid <= r_busy;
-      rid <= r_current.id;
-      rdata <= r_line[AXI_DATA_W*r_beat+:AXI_DATA_W];
-      rlast <= (r_beat == AXI_BEATS_PER_LINE - 1);
-      rresp <= (read_error_line.exists(
-          r_current.line
-      ) && r_beat == int'(r_current.line[0])) ? RESP_SLVERR : RESP_OKAY;
+      if (interleave) begin
+        rvalid <= (r_slot >= 0);
+        if (r_slot >= 0) begin
+          rid <= active[r_slot].read.id;
+          rdata <= active[r_slot].data[AXI_DATA_W*active[r_slot].beat+:AXI_DATA_W];
+          rlast <= (active[r_slot].beat == AXI_BEATS_PER_LINE - 1);
+          rresp <= (read_error_line.exists(active[r_slot].read.line) &&
+                    active[r_slot].beat == int'(active[r_slot].read.line[0])) ? RESP_SLVERR :
+              RESP_OKAY;
+        end
+      end else begin
+        rvalid <= r_busy;
+        rid <= r_current.id;
+        rdata <= r_line[AXI_DATA_W*r_beat+:AXI_DATA_W];
+        rlast <= (r_beat == AXI_BEATS_PER_LINE - 1);
+        rresp <= (read_error_line.exists(
+            r_current.line
+        ) && r_beat == int'(r_current.line[0])) ? RESP_SLVERR : RESP_OKAY;
+      end
       bvalid <= b_busy;
       bid <= b_busy ? write_rsps[b_index].id : '0;
       bresp <= (b_busy && write_rsps[b_index].error) ? RESP_SLVERR : RESP_OKAY;

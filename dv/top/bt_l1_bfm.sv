@@ -58,6 +58,8 @@ module bt_l1_bfm
   bit late_snoops;  // answer each snoop after a random delay instead of in the next cycle
   int late_max;  // longest answer delay, cycles
   int late_drop_percent;  // chance that a held snooped line is evicted while its snoop waits
+  bit request_noise;  // random values in the request fields that the opcode leaves unused
+  bit id_reuse;  // lowest free ID first, so a freed ID is used again at once
 
   initial begin
     if (!$value$plusargs("L1_LINES=%d", capacity)) capacity = 32;
@@ -68,6 +70,8 @@ module bt_l1_bfm
     late_snoops = $test$plusargs("SNP_LATE");
     if (!$value$plusargs("SNP_LATE_MAX=%d", late_max)) late_max = 300;
     if (!$value$plusargs("SNP_LATE_DROP=%d", late_drop_percent)) late_drop_percent = 30;
+    request_noise = $test$plusargs("REQ_NOISE");
+    id_reuse = $test$plusargs("ID_REUSE");
   end
 
   // CACHE AND BUFFERS
@@ -169,7 +173,7 @@ module bt_l1_bfm
     /*verilator no_inline_task*/
     for (int k = 0; k < 64; k++) begin
       int id;
-      id = (next_id + k) % 64;
+      id = id_reuse ? k : (next_id + k) % 64;
       if (!table_q[id].valid) begin
         next_id = (id + 1) % 64;
         return id;
@@ -208,6 +212,21 @@ module bt_l1_bfm
     request.poison = poison;
     request.data = payload;
     request.beats = (opcode == REQ_WRITE_BACK) ? BEATS_PER_LINE : 1;
+
+    // offset bits, poison, atomic fields and data that the opcode does not use
+    if (request_noise) begin
+      if (opcode != REQ_ATOMIC && cmd.kind != CMD_RAW) begin
+        request.addr[OFFSET_W-1:0] = OFFSET_W'($urandom);
+      end
+      if (opcode != REQ_WRITE_BACK) request.poison = 1'($urandom);
+      if (opcode != REQ_ATOMIC) begin
+        request.amo_op = 4'($urandom);
+        request.size64 = 1'($urandom);
+      end
+      if (opcode != REQ_WRITE_BACK && opcode != REQ_ATOMIC) begin
+        for (int w = 0; w < LINE_W / 32; w++) request.data[32*w+:32] = $urandom;
+      end
+    end
     send_q.push_back(request);
     return id;
   endfunction
@@ -278,6 +297,29 @@ module bt_l1_bfm
     state[line] = MESI_M;
     set_state(CORE, line, MESI_M);
     set_value(line, data[line]);
+  endfunction
+
+  // Lines whose next data response may carry poison or not, with the data checked either way
+  bit either_poison[line_t];
+
+  function automatic void allow_either_poison(input line_t line, input bit allow);
+    /*verilator no_inline_task*/
+    if (allow) either_poison[line] = 1;
+    else either_poison.delete(line);
+  endfunction
+
+  // Overwrite a line held in E or M as a full-line store, with the poison bit its WriteBack
+  // will carry.
+  function automatic void rewrite_line(input line_t line, input line_data_t value,
+                                       input bit poison);
+    /*verilator no_inline_task*/
+    expect_true(state.exists(line) && (state[line] == MESI_E || state[line] == MESI_M),
+                $sformatf("%s: full-line store to a line not held in E or M", where(line)));
+    data[line] = value;
+    line_poison[line] = poison;
+    state[line] = MESI_M;
+    set_state(CORE, line, MESI_M);
+    set_value(line, value);
   endfunction
 
   // COMMANDS
@@ -386,12 +428,15 @@ module bt_l1_bfm
   function automatic void expect_data(input line_t line, input line_data_t payload,
                                       input bit poison);
     /*verilator no_inline_task*/
-    if (read_error_line.exists(line) || poisoned.exists(line)) begin
+    if (either_poison.exists(line)) begin
+      // the test decides on the poison bit from what it saw at the ports
+    end else if (read_error_line.exists(line) || poisoned.exists(line)) begin
       expect_true(poison, $sformatf("%s: fill after a read error without poison", where(line)));
       poisoned[line] = 1;
       return;
+    end else begin
+      expect_true(!poison, $sformatf("%s: unexpected poison on a data response", where(line)));
     end
-    expect_true(!poison, $sformatf("%s: unexpected poison on a data response", where(line)));
     if (!resolve(line, payload)) begin
       line_data_t latest;
       latest = current(line);
