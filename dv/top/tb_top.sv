@@ -1565,6 +1565,7 @@ module tb_top;
   `include "tb_top_ecc.svh"
   `include "tb_top_gate_wake.svh"
   `include "tb_top_restore_counters.svh"
+  `include "tb_top_probe.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1623,6 +1624,14 @@ module tb_top;
       "stream_misses_dirty": test_stream_misses_dirty();
       "cover_regions":       test_cover_regions();
       "gate_wake":           test_gate_wake();
+      "probe_random":        test_probe_random();
+      "probe_pwr_release":   test_probe_pwr_release();
+      "probe_maint_pwr":     test_probe_maint_pwr();
+      "probe_apb":           test_probe_apb();
+      "probe_poison":        test_probe_poison();
+      "probe_pair_pwr":      test_probe_pair_during_pwr();
+      "probe_reset_mid_ops": test_probe_reset_mid_ops();
+      "probe_clean_ack":     test_probe_clean_ack();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
