@@ -309,6 +309,78 @@ Top-level tests
        with the reset weights and with random weights
    * - ``top_bandwidth_misses_dirty``
      - miss streams over lines left dirty in MRAM and SRAM (review case B4, see Bandwidth)
+   * - ``top_probe_order_small``
+     - random traffic with heavy response backpressure under the stream-order probe (see Port
+       probes)
+   * - ``top_probe_axi_interleave_small``
+     - random traffic with the R beats of up to four reads interleaved and idle cycles inside
+       bursts
+   * - ``top_probe_req_noise_small``
+     - random traffic with random offset bits, poison, atomic fields and data in every request
+       field the opcode leaves unused
+   * - ``top_probe_in_flight_small``
+     - random traffic with up to 64 requests of each core in flight and backpressure on every
+       channel
+   * - ``top_probe_id_reuse_small``
+     - random traffic in which each core takes its lowest free ID, so IDs come back at once
+   * - ``top_probe_pwr_release_small``
+     - accept and deny fall in the cycle after ``pwr_req`` falls; a request dropped at three
+       points of the power-down and raised again one cycle later must be accepted and restore;
+       a request dropped mid-way and left low gets no answer and leaves no checkpoint
+   * - ``top_probe_maint_pwr_small``
+     - ``pwr_req`` first seen in the cycle of a MAINT_CMD start write, and in the cycle after
+       it, for reserved, by-address, set/way and flush-all operations, must be denied
+   * - ``top_probe_apb_small``
+     - misaligned APB accesses fail and change nothing, and refused accesses between the
+       EVENT_LO and EVENT_HI reads keep the latched word
+   * - ``top_probe_poison_small``
+     - a taken WriteBack replaces a line's poison bit with its own, in both regions, and later
+       readers and the ``wuser`` bit of the line's memory write follow it on every path to
+       memory (see Port probes)
+   * - ``top_probe_clean_ack_small``
+     - the Ack of CleanShared and CleanInvalid, and ``maint_done`` of a clean by address, come
+       after the write response of the line's memory write
+   * - ``top_probe_pair_pwr_small``
+     - a PAIR_GATE write during a power-down waits for it, and a power-down request during a
+       pair drain is denied
+   * - ``top_probe_reset_mid_ops_small``
+     - reset during a flush all, pair transitions, scrub and traffic, then every register and
+       counter at its reset value and the block working again
+
+Port probes
+-----------
+
+The ``top_probe_*`` tests watch the ports with two monitors. The stream-order probe records the
+line of every accepted request by core and ID. A snoop presented to a core in the same cycle as
+a response of the same bank, or between the beats of such a response, fails the test, because
+the bank sends both as one ordered stream and the next message leaves only once the previous one
+is fully accepted. Error Acks are left out, since the specification does not say which unit sends
+them. The power probe fails a test when ``pwr_accept`` or ``pwr_deny`` is high in the cycle after
+one in which ``pwr_req`` was low.
+
+Three knobs of the models serve these tests and are off elsewhere. ``+AXI_R_INTERLEAVE`` makes
+the memory model interleave the R beats of up to four reads of different IDs, with the
+``+AXI_BP`` chance of an idle cycle before each beat. ``+REQ_NOISE`` fills the fields an opcode
+does not use with random values: ``core_req_addr[5:0]`` except for Atomic, ``core_req_poison``
+except for WriteBack, the atomic fields except for Atomic and the data except for WriteBack and
+Atomic. ``+ID_REUSE`` makes each L1 model take its lowest free ID.
+
+``top_probe_poison_small`` gives a line a poison bit by a taken WriteBack (set over a clean fill,
+or cleared over a fill with an RRESP error), reads it from two other cores and then writes it to
+memory by one of seven paths: CleanInvalid, CleanShared, clean-invalidate and clean by address,
+flush all, a drain of the bank's way pairs and a power-down, the last two for SRAM lines only.
+Two more paths let another core's CleanShared or CleanInvalid collect poisoned dirty data from
+an L1 by snoop. The memory write must carry the line's bit in ``wuser``. A read after the
+snooping CleanShared must be poisoned when it hits the L2 copy and clean when it reads memory,
+which the test tells apart by the AXI reads of the line.
+
+``top_probe_pwr_release_small`` drops ``pwr_req`` before any answer and raises it again one
+cycle later. The interface says both that the request is held until accept or deny and that the
+power-down aborts when it falls, and an abort answers deny while the request is high. We accept
+a deny there and require the next request after a release to be accepted and to restore every
+line. ``top_probe_in_flight_small`` allows 64 requests per core. Its peak was 37 per core at
+70% response backpressure and 43 to 44 at 90%, because the request ports stop accepting well
+before the ID space is used up, so the test runs at 90% and asks for a peak of 40.
 
 Late snoop answers
 ------------------
