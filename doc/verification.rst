@@ -318,6 +318,8 @@ Top-level tests
    * - ``top_probe_req_noise_small``
      - random traffic with random offset bits, poison, atomic fields and data in every request
        field the opcode leaves unused
+   * - ``top_probe_order_full``, ``top_probe_axi_interleave_full``, ``top_probe_req_noise_full``
+     - the three tests above at 1,024 sets, with 800 operations per core
    * - ``top_probe_in_flight_small``
      - random traffic with up to 64 requests of each core in flight and backpressure on every
        channel
