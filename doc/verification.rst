@@ -327,8 +327,9 @@ Top-level tests
      - random traffic in which each core takes its lowest free ID, so IDs come back at once
    * - ``top_probe_pwr_release_small``
      - accept and deny fall in the cycle after ``pwr_req`` falls; a request dropped at three
-       points of the power-down and raised again one cycle later must be accepted and restore;
-       a request dropped mid-way and left low gets no answer and leaves no checkpoint
+       points of the power-down and raised again one cycle later must be answered, and the
+       next request must be accepted and restore; a request dropped mid-way and left low gets
+       no answer and leaves no checkpoint
    * - ``top_probe_maint_pwr_small``
      - ``pwr_req`` first seen in the cycle of a MAINT_CMD start write, and in the cycle after
        it, for reserved, by-address, set/way and flush-all operations, must be denied
@@ -352,13 +353,14 @@ Top-level tests
 Port probes
 -----------
 
-The ``top_probe_*`` tests watch the ports with two monitors. The stream-order probe records the
+The ``top_probe_*`` tests watch the ports with three monitors. The stream-order probe records the
 line of every accepted request by core and ID. A snoop presented to a core in the same cycle as
 a response of the same bank, or between the beats of such a response, fails the test, because
 the bank sends both as one ordered stream and the next message leaves only once the previous one
 is fully accepted. Error Acks are left out, since the specification does not say which unit sends
 them. The power probe fails a test when ``pwr_accept`` or ``pwr_deny`` is high in the cycle after
-one in which ``pwr_req`` was low.
+one in which ``pwr_req`` was low. The clean probe matches each B to the oldest AW of its ID and
+fails the Ack of a CleanShared or CleanInvalid taken while an AW of its line waits for its B.
 
 Three knobs of the models serve these tests and are off elsewhere. ``+AXI_R_INTERLEAVE`` makes
 the memory model interleave the R beats of up to four reads of different IDs, with the
@@ -374,15 +376,19 @@ flush all, a drain of the bank's way pairs and a power-down, the last two for SR
 Two more paths let another core's CleanShared or CleanInvalid collect poisoned dirty data from
 an L1 by snoop. The memory write must carry the line's bit in ``wuser``. A read after the
 snooping CleanShared must be poisoned when it hits the L2 copy and clean when it reads memory,
-which the test tells apart by the AXI reads of the line.
+which the test tells apart by the AXI reads of the line, and a read after the snooping
+CleanInvalid must read memory. The test fails (``make test``, seed 408) on CleanInvalid and
+CleanShared, whose memory writes of a poisoned line carry ``wuser`` low in all eight cases, and
+is listed in ``dv/known_issues.txt``. Every other path carried the bit.
 
 ``top_probe_pwr_release_small`` drops ``pwr_req`` before any answer and raises it again one
 cycle later. The interface says both that the request is held until accept or deny and that the
 power-down aborts when it falls, and an abort answers deny while the request is high. We accept
 a deny there and require the next request after a release to be accepted and to restore every
-line. ``top_probe_in_flight_small`` allows 64 requests per core. Its peak was 37 per core at
-70% response backpressure and 43 to 44 at 90%, because the request ports stop accepting well
-before the ID space is used up, so the test runs at 90% and asks for a peak of 40.
+line. ``top_probe_in_flight_small`` allows 64 requests per core. Its peak in ``make test`` was
+37 per core at 70% response backpressure and 43 to 44 at 90%, because the request ports stop
+accepting well before the ID space is used up, so the test runs at 90% and asks for a peak of
+40.
 
 Late snoop answers
 ------------------
