@@ -386,7 +386,8 @@ cycle later. The interface says both that the request is held until accept or de
 power-down aborts when it falls, and an abort answers deny while the request is high. We accept
 a deny there and require the next request after a release to be accepted and to restore every
 line. ``top_probe_in_flight_small`` allows 64 requests per core. Its peak in ``make test`` was
-37 per core at 70% response backpressure and 43 to 44 at 90%, because the request ports stop
+37 per core at 70% response backpressure with a 150-cycle memory and 43 to 44 at 90% with a
+300-cycle memory, because the request ports stop
 accepting well before the ID space is used up, so the test runs at 90% and asks for a peak of
 40.
 
