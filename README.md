@@ -359,6 +359,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
 - Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). A ReadShared of a poisoned line that is being demoted waits for the demotion's commit and is answered from MRAM with poison (`bank_poison_demote_read`, which fails on mutant M53). The test covers a dirty SRAM line poisoned by a double-bit error and one core's read, not a line poisoned by an RRESP error.
+- Poison lost on a core's clean. `top_probe_poison_small` fails (listed in `dv/known_issues.txt`): a CleanShared or CleanInvalid from a core writes a dirty line whose poison bit is set to memory with `m_axi_wuser` low, in the SRAM and MRAM regions alike (8 of 8 such writes at seed 408), while maintenance cleans, flush all, the pair drain and the power-down write the same lines with `wuser` high. Memory then holds the line as good data.
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
 - The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
