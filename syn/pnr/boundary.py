@@ -82,6 +82,8 @@ def classify(netlist, top):
 
     # OUTPUTS
     # An output driven by a clock-gating cell is a gated clock, not data.
+    input_bits = {bit for port in ports.values() if port["direction"] == "input"
+                  for bit in port["bits"]}
     output_class = {}
     for name, port in ports.items():
         if port["direction"] != "output":
@@ -96,8 +98,6 @@ def classify(netlist, top):
                 continue
             source = driver.get(bit)
             if source is None:
-                input_bits = {b for p in ports.values() if p["direction"] == "input"
-                              for b in p["bits"]}
                 direct = direct and bit not in input_bits
                 continue
             if not is_sequential(cells[source[0]]):
@@ -117,6 +117,7 @@ def classify(netlist, top):
             continue
         reached = set()
         seen = set()
+        entered = set()
         frontier = [b for b in port["bits"] if not isinstance(b, str)]
         while frontier:
             bit = frontier.pop()
@@ -125,6 +126,11 @@ def classify(netlist, top):
             seen.add(bit)
             reached |= output_of_bit.get(bit, set())
             for cell_name, _pin in loads.get(bit, []):
+                # A wide mux is reached through many of its input bits, and its outputs are
+                # queued once, because queueing them per bit made the walk quadratic.
+                if cell_name in entered:
+                    continue
+                entered.add(cell_name)
                 cell = cells[cell_name]
                 if is_sequential(cell):
                     continue
