@@ -22,10 +22,22 @@ set output_min 0
 # port a 0 ps minimum delay charged the whole insertion delay of the unit's own tree (about
 # 300 ps at WC) to every input as hold, which bt_axi could not repair. Before clock tree
 # synthesis the leaf clock is ideal, so the budgets are the same as from the port.
+# The reference is taken from a register that reaches an output through logic alone, because
+# the floorplan removes registers that drive nothing, and a removed reference pin crashed STA.
 set leaf_clocks [all_registers -clock_pins -edge_triggered]
 set reference {}
 if {[llength $leaf_clocks] > 0} {
+  set live [dict create]
+  foreach cell [get_fanin -to [all_outputs] -flat -only_cells] {
+    dict set live [get_full_name $cell] 1
+  }
   set reference [list -reference_pin [lindex $leaf_clocks 0]]
+  foreach pin $leaf_clocks {
+    if {[dict exists $live [get_full_name [get_cells -of_objects $pin]]]} {
+      set reference [list -reference_pin $pin]
+      break
+    }
+  }
 }
 
 # PORT CLASSES
