@@ -251,7 +251,7 @@ Port delays count from the clock pin of one register of the unit (the first that
 
 RAMs map onto the ASAP7 fakeram and fakeregfile macros as in `make synth` (`ADDITIONAL_LEFS`, `ADDITIONAL_LIBS`, a 2 um halo, `GDS_ALLOW_EMPTY`). The platform has no MRAM macro, so every MRAM sub-array and tag-shadow MRAM stands in as an SRAM macro of its width (`bt_mram_sram`), and the layout gives the area and timing of SRAM in their place. The MRAM latencies come from the controller's counters and do not change with the stand-in.
 
-Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.py` elaborates `bt_l2` at 16 sets and fails if a module is in none; 77 modules, none left out).
+Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.py` elaborates `bt_l2` at 16 sets and fails if a module is in none; 79 modules, none left out). The count includes the bound RAM address checker (`bt_ram_addr_checker`), which is empty in synthesis and is left out of the table below.
 
 | Run | Modules |
 | --- | --- |
@@ -265,20 +265,20 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_pwr_shadow_glue` | `bt_ecc_bch_enc`, `bt_flop_fifo`, `bt_pwr_crc32`, `bt_pwr_shadow`, `bt_pwr_shadow_checkpoint`, `bt_pwr_shadow_restore` |
 | `bt_pwr_slot` | `bt_mram_macro`, `bt_mram_sram`, `bt_pwr_slot`, `bt_ram_sp` |
 | `bt_pwr_decode` | `bt_ecc_bch_dec` |
-| `bt_bank_glue` | `bt_bank`, `bt_bank_activity` |
+| `bt_bank_glue` | `bt_bank` |
 | `bt_bank_inq` | `bt_bank_inq`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_reports` | `bt_bank_errors`, `bt_bank_reports`, `bt_ecc_scrub` |
-| `bt_bank_power` | `bt_bank_power` |
+| `bt_bank_activity` | `bt_bank_activity`, `bt_bank_power` |
 | `bt_bank_replay` | `bt_bank_replay`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_select` | `bt_bank_select` |
-| `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_sp` |
+| `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_1r1w`, `bt_ram_1r1w_macro`, `bt_ram_sp`, `bt_ram_sp_macro` |
 | `bt_bank_data_glue` | `bt_bank_data` |
 | `bt_bank_refetch` | `bt_bank_refetch` |
 | `bt_mshr` | `bt_mshr` |
 | `bt_bank_egress` | `bt_bank_egress` |
 | `bt_bank_pipe_glue` | `bt_bank_drain`, `bt_bank_pipe`, `bt_bank_read_errors` |
 | `bt_bank_migrate` | `bt_bank_migrate`, `bt_migrate` |
-| `bt_bank_match` | `bt_bank_match` |
+| `bt_bank_match` | `bt_bank_candidates`, `bt_bank_match` |
 | `bt_bank_stages` | `bt_bank_stages`, `bt_maint_atomic` |
 | `bt_bank_arrays` | `bt_bank_arrays`, `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_ram_sp_macro` |
 | `bt_snoopf` | `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_snoopf` |
