@@ -1914,13 +1914,15 @@ bank's own runs, so it takes no output delay. The clock-gating cell and its outp
 a bank's clock arrive later than the ungated clock of the other units (about 100 ps in
 ``bt_l2_glue``), and the budgets above do not include that skew.
 
-Port delays count from the clock pin of one register of the unit (the first that OpenSTA
-lists), not from the clock port. The registers of a neighbour hang from the leaves of the same
-balanced tree as the unit's own, so after clock tree synthesis their clock edge is taken to
-arrive with the reference leaf. Timed from the clock port instead, a minimum input delay of
-0 ps would charge the whole insertion delay of the unit's tree (about 300 ps at WC) to every
-input as hold. Before clock tree synthesis the clocks are ideal and both references give the
-same budgets. A glue run with no register of its own is timed from the clock port.
+Port delays count from the clock pin of one register of the unit, not from the clock port.
+The reference is the first register that OpenSTA lists among those that reach an output
+through logic alone, which the removal of dead logic in the floorplan keeps. The registers of
+a neighbour hang from the leaves of the same balanced tree as the unit's own, so after clock
+tree synthesis their clock edge is taken to arrive with the reference leaf. Timed from the
+clock port instead, a minimum input delay of 0 ps would charge the whole insertion delay of the
+unit's tree (about 300 ps at WC) to every input as hold. Before clock tree synthesis the clocks
+are ideal and both references give the same budgets. A glue run with no register of its own
+is timed from the clock port.
 
 The minimum delays give no credit for the neighbour's clock-to-output time or for clock skew.
 Hold is then met at every port even with the launching or capturing register right at the
