@@ -297,11 +297,12 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_bank_refetch` | 9,349 | 0 | 1,135.7 | 42.2% | +289.1 | +20.6 | 0 | 0 | pass | 29fc65c |
 | `bt_bank_data_glue` | 4,346 | 0 | 275.5 | 2.1% | +191.2 | +42.6 | 0 | 0 | pass | 381958e |
 | `bt_bank_glue` | 527 | 0 | 27.4 | 2.6% | +401.4 | +42.0 | 0 | 0 | pass | 18fff69 |
-| `bt_bank_pipe_glue` | 6,595 as synthesized | 0 | 658.5 as synthesized | 1% | not reached | not reached | not reached | not reached | stopped by the kernel in detailed routing at 23.2 GB | 7dea810 |
-| `bt_bank_replay` | 6,026 as synthesized | 13 | 1,894.7 as synthesized | 25% | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 70c7f90 |
+| `bt_bank_pipe_glue` | 6,595 as synthesized | 0 | 658.5 at the floorplan | 1% | not reached | not reached | not reached | not reached | stopped by the kernel in detailed routing at 23.2 GB | 7dea810 |
+| `bt_bank_replay` | 6,026 as synthesized | 13 | 2,151.2 at the floorplan | 25% | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 70c7f90 |
+| `bt_bank_match` | 11,831 as synthesized | 0 | 1,527.7 at the floorplan | 6% | -570.4 (flow estimate after global routing) | not reached | not reached | not reached | stopped in detailed routing at 8.1 GB | 86ad2a9 |
 | `bt_axi` | 42,149 | 12 | 6,813.3 | 43.3% | not reached | not reached | not reached | not reached | stopped in detailed routing | ff5661f |
 
-The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), `bt_regs` passes with the older constraints only, `bt_bank_replay` fails, `bt_axi` and `bt_bank_pipe_glue` were stopped, and 18 have no result (known issues). `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class.
+The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), `bt_regs` passes with the older constraints only, `bt_bank_replay` fails, `bt_axi`, `bt_bank_pipe_glue` and `bt_bank_match` were stopped, and 17 have no result (known issues). `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class.
 
 The runs of this branch shared the machine with other work (load average 8 to 22 on 8 cores) and ran with `NUM_CORES=3`. Peak memory is the largest resident set of one process of the flow (`time.txt` of the run).
 
@@ -316,18 +317,26 @@ The runs of this branch shared the machine with other work (load average 8 to 22
 | `bt_bank_replay` | 38 min 15 s, to the failure | 0.5 GB |
 | `bt_bank_glue` | 2 min 36 s | 1.2 GB |
 | `bt_bank_pipe_glue` | 14 min 13 s, to the stop | 23.2 GB |
+| `bt_bank_match` | 19 min 57 s, to the stop | 8.1 GB |
 
 `bt_bank_power`, `bt_bank_stages` and `bt_bank_match` have far more pins than their cells need room for. At 40% the die of `bt_bank_power` (2,343 pins) had a perimeter of 61.4 um against the 224.9 um its pins need, and its first run stopped in pin placement, so it runs at 2% like a glue run. `bt_bank_stages` (5,506 pins) is set to 12% and `bt_bank_match` (6,053 pins) to 6% for the same reason. The bank glue could not start, because `bt_bank_power` is instantiated inside `bt_bank_activity` and `syn/pnr/glue.tcl` black-boxes only parts that the glue's own top instantiates. `bt_bank_activity` is now a run of its own with `bt_bank_power` inside it, and the bank glue black-boxes it whole.
 
 `bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` the setup repair of clock tree synthesis ended at +11.9 ps. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 796 endpoints started at -58.4 ps. The repair stopped at the flow's buffer limit after 1,853 hold buffers, at -23.1 ps against its 20 ps margin. Before placement, setup was limited by another path, from `releases` through the replay pick to the read enables of all 13 macros, which one unbuffered inverter and one gate drive (-485.4 ps on the wire-load model, -275.9 ps after the floorplan repair, which does not buffer).
 
-The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist. The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have. Port classes (`syn/pnr/boundary.py`) of `bt_bank_egress` had not finished after 41 minutes at low priority, because the walk from each input queued the outputs of a wide cell once per input bit. Each cell is now entered once per walk, which gives the same classes on `bt_maint`, `bt_bank_power` and `bt_l2_glue` and takes 22 s on `bt_bank_egress`.
+The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist. The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have.
+
+`bt_bank_match` fails setup on real paths of the RTL. After global routing the flow estimates -570.4 ps at WC (total -4.5 ns, 21 endpoints), and a timing of that placement with placement parasitics gives the worst endpoints below. Its detailed router then grew as the pipeline glue's did (5.2 GB at 10% of the first iteration) and was stopped at 8.1 GB to protect the other work of the machine. Both runs have a die sized by about 6,000 pins.
+
+| Startpoint | Endpoint | Slack at WC | Path |
+| --- | --- | --- | --- |
+| `lookup_valid[5]` (input, half the period) | `step_busy` register | -542.3 ps | way pick from the step way, line compare against the MSHRs and eviction entries, 19 gates and 16 buffers after clock tree synthesis |
+| `p1_pass[769]` (input) | `p1_match[27]` to `p1_match[33]` (outputs) | -242.2 to -179.5 ps | not traced |
+| `lookup_tag[123]` (input) | `candidates[28]` to `candidates[38]` registers | -209.8 to -177.9 ps | not traced | Port classes (`syn/pnr/boundary.py`) of `bt_bank_egress` had not finished after 41 minutes at low priority, because the walk from each input queued the outputs of a wide cell once per input bit. Each cell is now entered once per walk, which gives the same classes on `bt_maint`, `bt_bank_power` and `bt_l2_glue` and takes 22 s on `bt_bank_egress`.
 
 The runs without a result were synthesized alone (`make pnr UNIT=<run> PNR_STEP=synth`) to order them by size. These trees differ from one another only in `syn/pnr`, which does not change synthesis. `bt_ingress` and `bt_place` have the figures of their unit synthesis above.
 
 | Run | Cells as synthesized | Tree |
 | --- | --- | --- |
-| `bt_bank_match` | 11,831 | 381958e |
 | `bt_bank_stages` | 15,528 | 29fc65c |
 | `bt_bank_reports` | 16,258 | 381958e |
 | `bt_pwr_slot` | 16,959 | d64861a |
@@ -361,7 +370,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Formal. The write queue of `bt_mramc` (merging into an entry, the restart of an active entry, forwarding, the per-sub-array order) has simulation assertions in `bt_mramc_checker`, bound into every bank and top test, and no proof in `make formal`. A proof of forwarding and restarts on two rows (`dv/formal/mramc_queue.sby`) passed once in 206 s and was stopped undecided after 420 s on a second run, so it is not in `dv/formal/proofs.tsv`. The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved; the proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free and that the controller grants the queue-line port to an idle engine within 4 cycles, which `a_start_wait` checks in simulation only. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not met. The full-size `make synth` of the design before this release's changes (commit 9020177) has a worst setup slack of -128.5 ps at the slow corner as synthesized, through the P3 decision to the SRAM data tile addresses, and a worst hold slack of -42.2 ps at the fast corner. There is no figure after buffering, because `repair_design` ran out of memory (13.6 GB) next to other builds. The tree that lands has no full-size figure. In unit synthesis the P3 decision (`bt_bank_decision`) has -1,215.4 ps, on the path from the snoop-filter hit way through the presence bit, victim choice, the request flow and the outcome to the SRAM data enable (47 cells). Those figures predate the P5 data stage: the SRAM data RAM now takes its enable, write, way, set and data from P4 registers, its line is used in P5, and victim choice, the hit way and the filter victim are registered at the end of P2, so P3 ends at registers on every side. This pipeline has not been synthesized at unit or full size, so the longer P2 path and the P3 decision have no figure. `bt_bank_match` has -183.7 ps port to port and `bt_bank_select` -57.3 ps port to port, both with 30% of the period on every port. The tag SECDED decode and the P2 compares were not timed together, because the `bt_bank_pipe` run did not finish. `bt_pwr` and the bank modules `bt_bank_lookup`, `bt_bank_outcome`, `bt_bank_read_errors`, `bt_bank_decide`, `bt_bank_data`, `bt_bank_activity`, `bt_bank_reports` and `bt_bank_stages` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_match` (-12.2 ps), `bt_place` (-5.5 ps) and `bt_pwr_shadow` (-2.0 ps).
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). The forward copy of the queue lines came after that run and has no unit figure. There is no full-size figure of this tree, so the budget of 2,000,000 cells is not shown to hold.
-- Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), and 18 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -23.1 ps against its 20 ps margin. Its setup before placement is limited by the replay pick from `releases` to the read enables of its 13 macros. The detailed router of `bt_bank_pipe_glue` grew to 23.2 GB in its first iteration and was stopped by the kernel, for a reason we have not found. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port and needs a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start.
+- Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), and 17 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -23.1 ps against its 20 ps margin. Its setup before placement is limited by the replay pick from `releases` to the read enables of its 13 macros. The detailed routers of `bt_bank_pipe_glue` and `bt_bank_match`, whose dies are sized by about 6,000 pins, grew to 23.2 GB and 8.1 GB early in their first iteration and were stopped, for a reason we have not found. `bt_bank_match` also fails setup by about -570 ps after global routing, on the path from `lookup_valid` to the `step_busy` register and on paths from `p1_pass` and `lookup_tag`. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port and needs a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start.
 - The gate-level test (`make gate`) has no result. Its synthesis at 16 sets was stopped after an hour in Yosys to keep memory for the full-size run, and it has not run again since, so neither the reset X check nor `top_flows_small` on the netlist has a result.
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Seven of its assertions have no planted fault of their own (`doc/verification.rst`). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
