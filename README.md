@@ -323,15 +323,17 @@ The runs of this branch shared the machine with other work (load average 8 to 22
 
 `bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` the setup repair of clock tree synthesis ended at +11.9 ps. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 796 endpoints started at -58.4 ps. The repair stopped at the flow's buffer limit after 1,853 hold buffers, at -23.1 ps against its 20 ps margin. Before placement, setup was limited by another path, from `releases` through the replay pick to the read enables of all 13 macros, which one unbuffered inverter and one gate drive (-485.4 ps on the wire-load model, -275.9 ps after the floorplan repair, which does not buffer).
 
-The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist. The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have.
+The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist (checked by hand in OpenROAD, which crashes with the old constraints and times the netlist with the new ones). The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have.
 
-`bt_bank_match` fails setup on real paths of the RTL. After global routing the flow estimates -570.4 ps at WC (total -4.5 ns, 21 endpoints), and a timing of that placement with placement parasitics gives the worst endpoints below. Its detailed router then grew as the pipeline glue's did (5.2 GB at 10% of the first iteration) and was stopped at 8.1 GB to protect the other work of the machine. Both runs have a die sized by about 6,000 pins.
+`bt_bank_match` fails setup on real paths of the RTL. After global routing the flow estimates -570.4 ps at WC (total -4.5 ns, 21 endpoints), and the worst endpoints below come from timing its global-route database (`5_1_grt.odb`) by hand in OpenROAD with placement parasitics, outside any make target. Its detailed router then grew as the pipeline glue's did (5.2 GB at 10% of the first iteration) and was stopped at 8.1 GB to protect the other work of the machine. Both runs have a die sized by about 6,000 pins.
 
 | Startpoint | Endpoint | Slack at WC | Path |
 | --- | --- | --- | --- |
 | `lookup_valid[5]` (input, half the period) | `step_busy` register | -542.3 ps | way pick from the step way, line compare against the MSHRs and eviction entries, 19 gates and 16 buffers after clock tree synthesis |
 | `p1_pass[769]` (input) | `p1_match[27]` to `p1_match[33]` (outputs) | -242.2 to -179.5 ps | not traced |
-| `lookup_tag[123]` (input) | `candidates[28]` to `candidates[38]` registers | -209.8 to -177.9 ps | not traced | Port classes (`syn/pnr/boundary.py`) of `bt_bank_egress` had not finished after 41 minutes at low priority, because the walk from each input queued the outputs of a wide cell once per input bit. Each cell is now entered once per walk, which gives the same classes on `bt_maint`, `bt_bank_power` and `bt_l2_glue` and takes 22 s on `bt_bank_egress`.
+| `lookup_tag[123]` (input) | `candidates[28]` to `candidates[38]` registers | -209.8 to -177.9 ps | not traced |
+
+Port classes (`syn/pnr/boundary.py`) of `bt_bank_egress` had not finished after 41 minutes at low priority, because the walk from each input queued the outputs of a wide cell once per input bit. Each cell is now entered once per walk, which gives the same classes on `bt_maint`, `bt_bank_power` and `bt_l2_glue` and takes 22 s on `bt_bank_egress`.
 
 The runs without a result were synthesized alone (`make pnr UNIT=<run> PNR_STEP=synth`) to order them by size. These trees differ from one another only in `syn/pnr`, which does not change synthesis. `bt_ingress` and `bt_place` have the figures of their unit synthesis above.
 
