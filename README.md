@@ -259,11 +259,11 @@ At full size `bt_l2` maps to about 3.5 million cells, too many to place and rout
 
 Units with a set count run at 16 sets per bank, the smallest size the RTL accepts. The set count sets the depth of the arrays and the width of the set fields, while the pipeline, MSHRs, queues and flip-flop arrays keep their full size. Units without a set count run at full size. A bank is split into its parts, and its pipeline and data path again into theirs, and the logic that joins the parts of a unit has its own glue run with the parts as black boxes (`syn/pnr/glue.tcl`). Ports that reach no cell of the glue are plain wires between the parts and are listed in `wires_only.txt` of the run. Every port is constrained from its class in the boundary timing table of `doc/architecture.rst`.
 
-Port delays count from the clock pin of one register of the unit (the first that OpenSTA lists), not from the clock port, so the registers of a neighbour are taken as clocked by the same balanced tree. Timed from the port, the minimum input delay of 0 ps charged the whole insertion delay of the unit's own tree to every input as hold, and the first `bt_axi` run stopped in clock tree synthesis on it (below). Runs on trees before ff5661f were timed from the port.
+Port delays count from the clock pin of one register of the unit (the first that OpenSTA lists among those that reach an output through logic alone), not from the clock port, so the registers of a neighbour are taken as clocked by the same balanced tree. Timed from the port, the minimum input delay of 0 ps charged the whole insertion delay of the unit's own tree to every input as hold, and the first `bt_axi` run stopped in clock tree synthesis on it (below). Runs on trees before ff5661f were timed from the port.
 
 RAMs map onto the ASAP7 fakeram and fakeregfile macros as in `make synth` (`ADDITIONAL_LEFS`, `ADDITIONAL_LIBS`, a 2 um halo, `GDS_ALLOW_EMPTY`). The platform has no MRAM macro, so every MRAM sub-array and tag-shadow MRAM stands in as an SRAM macro of its width (`bt_mram_sram`), and the layout gives the area and timing of SRAM in their place. The MRAM latencies come from the controller's counters and do not change with the stand-in.
 
-Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.py` elaborates `bt_l2` at 16 sets and fails if a module is in none; 77 modules, none left out).
+Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.py` elaborates `bt_l2` at 16 sets and fails if a module is in none; 79 modules, none left out). The count includes the bound RAM address checker (`bt_ram_addr_checker`), which is empty in synthesis and is left out of the table below.
 
 | Run | Modules |
 | --- | --- |
@@ -277,20 +277,20 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_pwr_shadow_glue` | `bt_ecc_bch_enc`, `bt_flop_fifo`, `bt_pwr_crc32`, `bt_pwr_shadow`, `bt_pwr_shadow_checkpoint`, `bt_pwr_shadow_restore` |
 | `bt_pwr_slot` | `bt_mram_macro`, `bt_mram_sram`, `bt_pwr_slot`, `bt_ram_sp` |
 | `bt_pwr_decode` | `bt_ecc_bch_dec` |
-| `bt_bank_glue` | `bt_bank`, `bt_bank_activity` |
+| `bt_bank_glue` | `bt_bank` |
 | `bt_bank_inq` | `bt_bank_inq`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_reports` | `bt_bank_errors`, `bt_bank_reports`, `bt_ecc_scrub` |
-| `bt_bank_power` | `bt_bank_power` |
+| `bt_bank_activity` | `bt_bank_activity`, `bt_bank_power` |
 | `bt_bank_replay` | `bt_bank_replay`, `bt_ram_1r1w`, `bt_ram_1r1w_macro` |
 | `bt_bank_select` | `bt_bank_select` |
-| `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_sp` |
+| `bt_mramc` | `bt_ecc_bch_dec`, `bt_ecc_bch_enc`, `bt_mram_macro`, `bt_mram_sram`, `bt_mramc`, `bt_mramc_fifo`, `bt_mramc_read`, `bt_mramc_subarray`, `bt_ram_1r1w`, `bt_ram_1r1w_macro`, `bt_ram_sp`, `bt_ram_sp_macro` |
 | `bt_bank_data_glue` | `bt_bank_data` |
 | `bt_bank_refetch` | `bt_bank_refetch` |
 | `bt_mshr` | `bt_mshr` |
 | `bt_bank_egress` | `bt_bank_egress` |
 | `bt_bank_pipe_glue` | `bt_bank_drain`, `bt_bank_pipe`, `bt_bank_read_errors` |
 | `bt_bank_migrate` | `bt_bank_migrate`, `bt_migrate` |
-| `bt_bank_match` | `bt_bank_match` |
+| `bt_bank_match` | `bt_bank_candidates`, `bt_bank_match` |
 | `bt_bank_stages` | `bt_bank_stages`, `bt_maint_atomic` |
 | `bt_bank_arrays` | `bt_bank_arrays`, `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_ram_sp_macro` |
 | `bt_snoopf` | `bt_bank_rows`, `bt_ecc_secded_dec`, `bt_ecc_secded_enc`, `bt_ram_sp`, `bt_snoopf` |
@@ -300,13 +300,72 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 
 | Run | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold BC (ps) | DRC | Unrouted | Result | Tree |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bt_maint` | 1,348 | 0 | 142.8 | 50.1% | +352.2 | +20.6 | 0 | 0 | pass | ca47515 |
-| `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.0 | +21.2 | 0 | 0 | pass | 191f9be |
-| `bt_regs` | 27,658 | 0 | 3,344.6 | 45.5% | +80.7 | +44.8 | 0 | 0 | pass | c16c9f3 |
+| `bt_maint` | 1,133 | 0 | 127.1 | 44.6% | +452.7 | +22.7 | 0 | 0 | pass | bf81f93 |
+| `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.3 | +21.0 | 0 | 0 | pass | bf81f93 |
+| `bt_regs` | 27,658 | 0 | 3,344.6 | 45.5% | +80.7 | +44.8 | 0 | 0 | pass, ports timed from the clock port | c16c9f3 |
 | `bt_pwr_glue` | 4,414 | 0 | 324.4 | 1.5% | +221.6 | +24.2 | 0 | 0 | pass | 9e92ba2 |
+| `bt_bank_power` | 1,294 | 0 | 100.1 | 2.8% | +382.6 | +25.2 | 0 | 0 | pass, run since replaced by `bt_bank_activity` | d64861a |
+| `bt_bank_activity` | 1,559 | 0 | 122.4 | 3.0% | +453.8 | +26.0 | 0 | 0 | pass | 7dea810 |
+| `bt_bank_refetch` | 9,349 | 0 | 1,135.7 | 42.2% | +289.1 | +20.6 | 0 | 0 | pass | 29fc65c |
+| `bt_bank_data_glue` | 4,346 | 0 | 275.5 | 2.1% | +191.2 | +42.6 | 0 | 0 | pass | 381958e |
+| `bt_bank_glue` | 527 | 0 | 27.4 | 2.6% | +401.4 | +42.0 | 0 | 0 | pass | 18fff69 |
+| `bt_bank_pipe_glue` | 6,595 as synthesized | 0 | 658.5 at the floorplan | 1% | not reached | not reached | not reached | not reached | stopped by the kernel in detailed routing at 23.2 GB | 7dea810 |
+| `bt_bank_replay` | 6,026 as synthesized | 13 | 2,151.2 at the floorplan | 25% | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 70c7f90 |
+| `bt_bank_match` | 11,831 as synthesized | 0 | 1,527.7 at the floorplan | 6% | -570.4 (flow estimate after global routing) | not reached | not reached | not reached | stopped in detailed routing at 8.1 GB | 86ad2a9 |
 | `bt_axi` | 42,149 | 12 | 6,813.3 | 43.3% | not reached | not reached | not reached | not reached | stopped in detailed routing | ff5661f |
 
-The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. Four of the 30 runs have a result, and 26 have none yet (known issues).
+The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), `bt_regs` passes with the older constraints only, `bt_bank_replay` fails, `bt_axi`, `bt_bank_pipe_glue` and `bt_bank_match` were stopped, and 17 have no result (known issues). `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class.
+
+The runs of this branch shared the machine with other work (load average 8 to 22 on 8 cores) and ran with `NUM_CORES=3`. Peak memory is the largest resident set of one process of the flow (`time.txt` of the run).
+
+| Run | Wall time | Peak memory |
+| --- | --- | --- |
+| `bt_maint` | 8 min 45 s | 1.5 GB |
+| `bt_l2_glue` | 7 min 45 s | 1.0 GB |
+| `bt_bank_power` | 24 min 19 s | 2.3 GB |
+| `bt_bank_activity` | 5 min 37 s | 2.1 GB |
+| `bt_bank_refetch` | 1 h 3 min 34 s | 3.5 GB |
+| `bt_bank_data_glue` | 10 min 12 s | 3.2 GB |
+| `bt_bank_replay` | 38 min 15 s, to the failure | 0.5 GB |
+| `bt_bank_glue` | 2 min 36 s | 1.2 GB |
+| `bt_bank_pipe_glue` | 14 min 13 s, to the stop | 23.2 GB |
+| `bt_bank_match` | 19 min 57 s, to the stop | 8.1 GB |
+
+`bt_bank_power`, `bt_bank_stages` and `bt_bank_match` have far more pins than their cells need room for. At 40% the die of `bt_bank_power` (2,343 pins) had a perimeter of 61.4 um against the 224.9 um its pins need, and its first run stopped in pin placement, so it runs at 2% like a glue run. `bt_bank_stages` (5,506 pins) is set to 12% and `bt_bank_match` (6,053 pins) to 6% for the same reason. The bank glue could not start, because `bt_bank_power` is instantiated inside `bt_bank_activity` and `syn/pnr/glue.tcl` black-boxes only parts that the glue's own top instantiates. `bt_bank_activity` is now a run of its own with `bt_bank_power` inside it, and the bank glue black-boxes it whole.
+
+`bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` the setup repair of clock tree synthesis ended at +11.9 ps. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 796 endpoints started at -58.4 ps. The repair stopped at the flow's buffer limit after 1,853 hold buffers, at -23.1 ps against its 20 ps margin. Before placement, setup was limited by another path, from `releases` through the replay pick to the read enables of all 13 macros, which one unbuffered inverter and one gate drive (-485.4 ps on the wire-load model, -275.9 ps after the floorplan repair, which does not buffer).
+
+The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist (checked by hand in OpenROAD, which crashes with the old constraints and times the netlist with the new ones). The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have.
+
+`bt_bank_match` fails setup on real paths of the RTL. After global routing the flow estimates -570.4 ps at WC (total -4.5 ns, 21 endpoints), and the worst endpoints below come from timing its global-route database (`5_1_grt.odb`) by hand in OpenROAD with placement parasitics, outside any make target. Its detailed router then grew as the pipeline glue's did (5.2 GB at 10% of the first iteration) and was stopped at 8.1 GB to protect the other work of the machine. Both runs have a die sized by about 6,000 pins.
+
+| Startpoint | Endpoint | Slack at WC | Path |
+| --- | --- | --- | --- |
+| `lookup_valid[5]` (input, half the period) | `step_busy` register | -542.3 ps | way pick from the step way, line compare against the MSHRs and eviction entries, 19 gates and 16 buffers after clock tree synthesis |
+| `p1_pass[769]` (input) | `p1_match[27]` to `p1_match[33]` (outputs) | -242.2 to -179.5 ps | not traced |
+| `lookup_tag[123]` (input) | `candidates[28]` to `candidates[38]` registers | -209.8 to -177.9 ps | not traced |
+
+Port classes (`syn/pnr/boundary.py`) of `bt_bank_egress` had not finished after 41 minutes at low priority, because the walk from each input queued the outputs of a wide cell once per input bit. Each cell is now entered once per walk, which gives the same classes on `bt_maint`, `bt_bank_power` and `bt_l2_glue` and takes 22 s on `bt_bank_egress`.
+
+The runs without a result were synthesized alone (`make pnr UNIT=<run> PNR_STEP=synth`) to order them by size. These trees differ from one another only in `syn/pnr`, which does not change synthesis. `bt_ingress` and `bt_place` have the figures of their unit synthesis above.
+
+| Run | Cells as synthesized | Tree |
+| --- | --- | --- |
+| `bt_bank_stages` | 15,528 | 29fc65c |
+| `bt_bank_reports` | 16,258 | 381958e |
+| `bt_pwr_slot` | 16,959 | d64861a |
+| `bt_bank_migrate` | 18,515 | 381958e |
+| `bt_bank_place` | 19,449 | d64861a |
+| `bt_snoopf` | 19,919 | 8311863 |
+| `bt_bank_select` | 20,478 | 70c7f90 |
+| `bt_pwr_decode` | 21,442 | 8311863 |
+| `bt_pwr_shadow_glue` | 21,963 | 7dea810 |
+| `bt_bank_inq` | 39,788 and 13 macros | 7dea810 |
+| `bt_bank_decision` | 74,947 | 7dea810 |
+| `bt_mramc` | 89,003 | 18fff69 |
+| `bt_mshr` | 90,632 | 8311863 |
+| `bt_bank_egress` | 113,940 | 381958e |
+| `bt_bank_arrays` | 116,574 | 0eb9349 |
 
 `bt_regs` took 2 hours 20 minutes and 7.8 GB at most, 93 minutes of it in detailed routing. It ran with the ports timed from the clock port, and its clock tree synthesis added 4,121 hold buffers for the insertion delay (133 to 241 ps). Timed with the leaf reference on its placed tree, before routing, the same netlist has -89.8 ps setup at WC on `paddr` through those buffers to a counter register, so the row holds for the older constraints only. The `bt_axi` row gives the figures after global routing (flow estimates of +38.1 ps setup and +20.0 ps hold), because the run was stopped in the first iteration of detailed routing to end within the working window. Its first run, on c16c9f3 with the ports timed from the clock port, stopped in clock tree synthesis: 7,774 endpoints started with hold slack down to -351.6 ps, the worst on a data pin of a first-beat macro, and the repair reached the flow's buffer limit after 8,197 hold buffers with -304.3 ps left. The second run met hold in clock tree synthesis with 1,156 buffers.
 
@@ -354,7 +413,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of this tree (bf81f93) has a worst setup slack of -200.2 ps at the slow corner as synthesized, from an MSHR address register through the replay buffer's hazard logic to the read enable of its request RAM, and +10.8 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of this tree gives 3,002,102 cells for the block (596,916 per bank, 2,387,664 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102), and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
-- Layout. `make pnr` does not pass: of the 30 runs of `syn/pnr/units.txt`, four pass (`bt_maint`, `bt_l2_glue`, `bt_regs` and `bt_pwr_glue`) and the other 26 have no result, because a run of a few tens of thousands of cells took hours next to the other work of the machine and only two could run at a time. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold), and its first run failed clock tree synthesis with hold at -304.3 ps after 8,197 buffers, which the leaf-referenced port delays of ff5661f removed. `bt_pwr` has 468,436 cells at 16 sets and is now split into four runs, of which `bt_pwr_shadow_glue`, `bt_pwr_slot` and `bt_pwr_decode` have not run. `bt_maint`, `bt_l2_glue` and `bt_regs` were timed from the clock port and need a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, `bt_regs` has -89.8 ps setup at WC. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed.
+- Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, seven pass with the leaf-referenced port delays (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch` and `bt_bank_data_glue`), and 17 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -23.1 ps against its 20 ps margin. Its setup before placement is limited by the replay pick from `releases` to the read enables of its 13 macros. The detailed routers of `bt_bank_pipe_glue` and `bt_bank_match`, whose dies are sized by about 6,000 pins, grew to 23.2 GB and 8.1 GB early in their first iteration and were stopped, for a reason we have not found. `bt_bank_match` also fails setup by about -570 ps after global routing, on the path from `lookup_valid` to the `step_busy` register and on paths from `p1_pass` and `lookup_tag`. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port and needs a rerun with the leaf reference, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start.
 - The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
