@@ -691,8 +691,11 @@
       do_op(0, OP_EVICT, lines[i]);
       wait_mram_write(sets[i], writes_before, $sformatf("the fill of %h", lines[i]));
     end
+
+    // Every set gets three flips, the most the line code always detects. Four flips can decode
+    // as a two-bit correction into another line, which is returned as corrected.
     flip_set_rows(13, random_flips(3));
-    flip_set_rows(14, random_flips(4));
+    flip_set_rows(14, random_flips(3));
     flip_set_rows(15, random_flips(3));
     foreach (lines[i]) reads_before[i] = memory_reads(lines[i]);
 
