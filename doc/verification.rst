@@ -602,6 +602,11 @@ for an uncorrectable one. ERR_COUNT is checked against counters 12 and 13 since 
 of the log, minus the logged first error, because a demand read that finds an error may start a
 scrub that reads the line again.
 
+A test flips at most three bits of an MRAM row that a checked read will return. The line code
+detects every three-bit error, but four flipped bits can decode as a two-bit correction into
+another line. The controller then returns that line as corrected, and ``a_mram_read_current`` and
+``a_read_data`` fail although the bank did nothing wrong.
+
 The memory read that refetches a clean line with an uncorrectable error is not a demand miss.
 ``top_errors_small`` checks the refetch on the AXI read channel and requires counter 4 to stand
 still.
