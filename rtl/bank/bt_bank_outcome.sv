@@ -194,6 +194,7 @@ module bt_bank_outcome
           mshr_cmd = results.c_mshr_cmd;
           evict_alloc.valid = results.c_evict_valid;
           evict_alloc.source = results.c_evict_source;
+          if (results.c_evict_source != DATA_NONE) evict_alloc.poison = hit_state.poison;
           backinv_done = results.c_backinv_done;
           reply = results.c_reply;
           sram_valid = results.c_sram_valid;

@@ -462,6 +462,7 @@ module bt_bank_request
             end
             evict_alloc.valid = 1'b1;
             evict_alloc.source = hit_source(hit_mram);
+            evict_alloc.poison = hit_state.poison;
             mram_tag = tag_evict(evict_next_index);
             read_hit = 1'b1;
             new_state[hit_way].dirty = 1'b0;
@@ -494,6 +495,7 @@ module bt_bank_request
               end
               evict_alloc.valid = 1'b1;
               evict_alloc.source = hit_source(hit_mram);
+              evict_alloc.poison = hit_state.poison;
               mram_tag = tag_evict(evict_next_index);
               read_hit = 1'b1;
             end else begin
