@@ -1019,6 +1019,7 @@ module tb_bank #(
   `include "tb_bank_gaps.svh"
   `include "tb_bank_p5.svh"
   `include "tb_bank_holds.svh"
+  `include "tb_bank_clean_poison.svh"
 
   // MAIN
   string test_name;

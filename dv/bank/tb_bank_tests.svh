@@ -1045,6 +1045,7 @@
       "reserved_way_sram": test_reserved_way_sram();
       "reserved_way_mram": test_reserved_way_mram();
       "poison_demote_read": test_poison_demote_read();
+      "clean_poison": test_clean_poison();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
