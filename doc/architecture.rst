@@ -659,7 +659,11 @@ way's poison bit with the result of the line's own check:
   egress slot in P4, and the SRAM check in P5 or the MRAM check on the line's return adds its
   uncorrectable flag.
 * An eviction entry takes the poison bit at allocation, and the SRAM or MRAM line adds its flag
-  when it arrives, so the write-back carries ``wuser`` poison.
+  when it arrives, so the write-back carries ``wuser`` poison. A CleanShared or CleanInvalid that
+  drains the L2 copy follows the same rule, whether P3 allocates its entry or the completion pass
+  does after a snoop. Data that goes to memory without an L2 copy (a bypassed WriteBack, snoop
+  data for a line the L2 does not hold, an atomic result with no way) keeps the poison of the
+  pass that carries it.
 * A demotion carries the poison bit in the cold line's state, with the SRAM flag added in P5.
 * An atomic's read of the L2 copy sets its MSHR's poison from the way, and the line's check adds
   its flag when the line arrives, so the atomic answers with poison and writes the line back
