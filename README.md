@@ -170,7 +170,7 @@ Hold is before any hold repair. The `bt_mramc` row of a80f3b9 has one queue-line
 
 The stage boundaries inside `bt_bank_pipe` are registers, so its register-to-register paths are timed against the whole period. Most of its ports are registers on one side as well. The stage outputs `p1` to `p5`, the P4 decision outputs (`q_*`, `mram_read`, `mram_read_tag`, `mram_read_way`) and the P4 error and scrub results leave from registers, and `cfg`, `over_threshold`, `pair_off`, `mshr`, the eviction and await tables and `replay_older` come from registers in `bt_regs`, `bt_mramc`, `bt_pwr`, `bt_mshr` and `bt_bank_replay`. Three groups are port paths with logic on both sides in the bank. `p0` is built by P0 selection without a register. The P5 results `sram_line`, `sram_corrected`, `sram_uncorrectable` and `sram_error` leave the SECDED decode of the SRAM line unregistered and are used in `bt_bank_data` and `bt_bank_reports`. The free counts and next indices of the egress streams and eviction entries are derived in `bt_bank_data` from P4 registers and used in P3.
 
-The full-size `make synth` of `bt_l2` ran on commit bf81f93, the RTL of this release, with no other large job beside its timing steps. Its flow took 68 minutes with 7.3 GB at most (Yosys 4.8 GB) and gave 3,002,102 cells and 2,178,044 um2, macros included (3,748 macros, each counted as one cell). As synthesized, the worst setup slack at the slow corner is -200.2 ps (total -76.6 ns, 2,428 violating endpoints, all inside the banks), on the path from an address register of an MSHR entry through the replay buffer's hazard logic to the read enable of its request RAM, where one NAND2 drives 17 loads. `repair_design` resized 224 instances and added no cells, after which setup is met at the slow corner with +10.8 ps, on paths of 34 cells that end at the row bypass register of the MRAM controller. The worst hold slack at the fast corner is -42.2 ps (total -30.7 ns) before any hold repair, from the AXI read data port to the first-beat macro of `bt_axi`, which takes the port's minimum input delay of 0 ps. OpenSTA took 3.6 minutes and 8.6 GB for each corner, and the buffered run 21.5 minutes and 16.6 GB. These figures come from synthesis and carry no wire load, so they are not a layout result. The earlier full-size run, on commit 9020177 before the P5 stage and the RAM cuts, gave 4,006,693 cells and -128.5 ps as synthesized, and its buffered run was stopped by the kernel at 13.6 GB. The bank body is flattened, so the full-size statistics give the bank as a whole (596,916 cells per bank) and its parts come from the unit runs above.
+The full-size `make synth` of `bt_l2` ran on commit bf81f93, with no other large job beside its timing steps. The RTL that lands differs from it only in the poison bit that a core's clean gives its eviction entry (two assignments in `bt_bank_request` and `bt_bank_outcome`), which was not synthesized again. Its flow took 68 minutes with 7.3 GB at most (Yosys 4.8 GB) and gave 3,002,102 cells and 2,178,044 um2, macros included (3,748 macros, each counted as one cell). As synthesized, the worst setup slack at the slow corner is -200.2 ps (total -76.6 ns, 2,428 violating endpoints, all inside the banks), on the path from an address register of an MSHR entry through the replay buffer's hazard logic to the read enable of its request RAM, where one NAND2 drives 17 loads. `repair_design` resized 224 instances and added no cells, after which setup is met at the slow corner with +10.8 ps, on paths of 34 cells that end at the row bypass register of the MRAM controller. The worst hold slack at the fast corner is -42.2 ps (total -30.7 ns) before any hold repair, from the AXI read data port to the first-beat macro of `bt_axi`, which takes the port's minimum input delay of 0 ps. OpenSTA took 3.6 minutes and 8.6 GB for each corner, and the buffered run 21.5 minutes and 16.6 GB. These figures come from synthesis and carry no wire load, so they are not a layout result. The earlier full-size run, on commit 9020177 before the P5 stage and the RAM cuts, gave 4,006,693 cells and -128.5 ps as synthesized, and its buffered run was stopped by the kernel at 13.6 GB. The bank body is flattened, so the full-size statistics give the bank as a whole (596,916 cells per bank) and its parts come from the unit runs above.
 
 The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`, modules above 2,000 NAND2 equivalents kept, `syn/config.mk`), and the four banks share one mapped body (`syn/share_bank.tcl`). ABC's area script is not used.
 
@@ -417,8 +417,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
-- Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). A ReadShared of a poisoned line that is being demoted waits for the demotion's commit and is answered from MRAM with poison (`bank_poison_demote_read`, which fails on mutant M53). The test covers a dirty SRAM line poisoned by a double-bit error and one core's read, not a line poisoned by an RRESP error.
-- Poison lost on a core's clean. `top_probe_poison_small` fails (listed in `dv/known_issues.txt`): a CleanShared or CleanInvalid from a core writes a dirty line whose poison bit is set to memory with `m_axi_wuser` low, in the SRAM and MRAM regions alike (8 of 8 such writes at seed 408), while maintenance cleans, flush all, the pair drain and the power-down write the same lines with `wuser` high. Memory then holds the line as good data.
+- Poison. Answers, completions and MRAM eviction entries take the way's stored poison bit as well as the line's check (`bank_poison_hit`, `bank_p5_demote_error`). A ReadShared of a poisoned line that is being demoted waits for the demotion's commit and is answered from MRAM with poison (`bank_poison_demote_read`, which fails on mutant M53). The test covers a dirty SRAM line poisoned by a double-bit error and one core's read, not a line poisoned by an RRESP error. A core's CleanShared or CleanInvalid of a poisoned dirty line wrote it to memory with `m_axi_wuser` low, because its eviction entry took the request's poison bit rather than the way's. It now takes the way's bit, with and without a snoop first (`bank_clean_poison`, `top_probe_poison_small`).
 - A clean-invalidate by address of a line that a waiting MSHR holds is taken ahead of core requests and is refused again and again until memory answers the MSHR. In a probe with the memory read held for 300 cycles, P0 took 60 passes, all of them that step, and the requests of two cores for the same set waited at their queue heads the whole time (seen on a copy; `bank_read_evict` sends that operation last).
 - The BCH decoder's input checker allows one idle cycle after a refused word, because the MRAM read slots park a refused array return in their row RAM and offer it again from its port two cycles later (`a_input_held`). The decoder loses a cycle there.
 - A swap started with a line in M, planted in the pipeline model, is not found by it, because every write or snooping read of a line in a swap waits for the swap anyway. The error reporting treats a swap's MRAM read as a demand read, so a corrected error on it asks for a scrub, which then skips the busy way.
