@@ -132,7 +132,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores, which differs from the tree that lands only in documents. The synthesis and layout rows name their own trees.
+The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores, which differs from the tree that lands only in documents and in the F2 row of `dv/formal/faults.tsv`, which `make ci` does not read. The synthesis and layout rows name their own trees.
 
 The energy and release-regression figures come from `make regress` on the RTL of bf81f93 with the testbench of that tree, on a machine shared with a CI run. The RTL that lands adds the poison fix of a core's clean, and the testbench adds the port probes and their model options (off by default), neither of which has run through `make regress`. The `make model` rows come from a run on the current models (14 minutes).
 
