@@ -120,7 +120,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 18.2% (write-heavy), 22.8% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 5.0 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
-| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,047 s on 3 jobs (1,330 CPU s of runs, 1,063 of builds). The 16-set stress runs take 37 to 43 s each, the 1,024-set runs 231 to 243 s, and each makes 857 to 1,064 maintenance operations and 7,823 to 9,047 back-invalidations | `make regress` |
+| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 890 s on 4 jobs (1,511 CPU s of runs, 1,976 of builds). The 16-set stress runs take 41 to 48 s each, the 1,024-set runs 262 to 270 s, and each makes 857 to 1,064 maintenance operations and 7,823 to 9,047 back-invalidations | `make regress` |
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
@@ -134,7 +134,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 
 The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores, which differs from the tree that lands only in documents and in the F2 row of `dv/formal/faults.tsv`, which `make ci` does not read. The synthesis and layout rows name their own trees.
 
-The energy and release-regression figures come from `make regress` on the RTL of bf81f93 with the testbench of that tree, on a machine shared with a CI run. The RTL that lands adds the poison fix of a core's clean, and the testbench adds the port probes and their model options (off by default), neither of which has run through `make regress`. The `make model` rows come from a run on the current models (14 minutes).
+The energy and release-regression figures come from `make regress` on a clean clone of the tree that lands (d1dd57e, which differs from it only in the README), with nothing else running. The `make model` rows come from a run on the current models (14 minutes).
 
 ### Synthesis
 
@@ -251,7 +251,7 @@ The CI run of this tree on the landing machine did not finish: test, formal and 
 | `dv/tests.txt` | `make test`, in CI | every test not listed below |
 | `dv/regress.txt` | `make regress`, before each release | `energy_read_heavy`, `energy_write_heavy`, `energy_mixed`, `energy_streaming`, `top_long_full`, `top_long_full_learned`, and the eight 50,000-operation runs `top_regress_small_s401` to `s404` (16 sets per bank) and `top_regress_full_s411` to `s414` (1,024 sets per bank) |
 
-No test is on both lists, and `make test` and `make regress` fail if one is. The energy comparisons need their own build of the whole cache, and the long runs take several minutes each. The long runs have learned placement, migration, prefetch, patrol scrub, clock and pair gating, maintenance and late snoop answers on at once, with 30 to 50% backpressure on every core and AXI channel. The 16-set seeds s402, s403 and s404 last ran on an earlier RTL, before its prefetcher and counter 15 changes (264 to 335 s each), and failed only the PERF[2] + PERF[3] and counter 15 checks that those changes address. No long run, and not `make regress` as a whole, has run on this tree (known issues).
+No test is on both lists, and `make test` and `make regress` fail if one is. The energy comparisons need their own build of the whole cache, and the long runs take several minutes each. The long runs have learned placement, migration, prefetch, patrol scrub, clock and pair gating, maintenance and late snoop answers on at once, with 30 to 50% backpressure on every core and AXI channel. `make regress` passed whole on the tree that lands (Measured results).
 
 ### Layout
 
