@@ -551,8 +551,9 @@ held it in M is dropped as from any writer that is not listed, so its dirty data
 Patrol scrub and error reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-While ``CTRL.scrub_en`` is set, each bank starts a scrub read every ``SCRUB_INTERVAL`` cycles,
-counted from the previous one. The reads walk the sets in order. A read takes the first valid
+While ``CTRL.scrub_en`` is set, each bank starts a scrub read ``SCRUB_INTERVAL`` + 1 cycles after
+the previous one started, or later while that read has not finished or the pipeline has another
+pass. The reads walk the sets in order. A read takes the first valid
 way of its set at or after the position the walk has reached, so invalid ways cost no read, and
 a read that finds none moves the walk to the next set. The line is checked with its code
 (SECDED for SRAM, BCH for MRAM) and then:
@@ -579,8 +580,9 @@ ungated clock, in every cycle while ``scrub_en`` is set, whether the bank clock 
 the count expires in a gated bank, the expiry is a wake source (see Bank clock gating), and the
 scrub read starts as soon as the bank's pipeline has no other pass, so a gated idle bank is
 scrubbed at the programmed rate. A scrub read keeps its bank from being idle until its outcome is
-written. A value of 0 or 1 in ``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank
-has no other pass, which keeps its clock running.
+written. A bank has one scrub read in flight at a time, and a value of 0 or 1 in
+``SCRUB_INTERVAL`` starts the next read as soon as the previous one has finished and the bank has
+no other pass, which keeps its clock running.
 
 Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
 way, line address and syndrome. A tag or way-state error names its way (0-15) and a filter error
@@ -907,7 +909,8 @@ read back as written. W1C bits clear when written with one.
      - SCRUB_INTERVAL
      - RW
      - 0x10000
-     - [31:0] cycles between patrol-scrub reads in each bank
+     - [31:0] the walk's scrub reads in each bank start at least ``SCRUB_INTERVAL`` + 1 cycles
+       apart (see Patrol scrub)
    * - 0x028
      - INC
      - RW

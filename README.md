@@ -35,7 +35,7 @@ These are built and run in `make test`:
 - The power sequencer (`bt_pwr`): idle-bank clock gating, SRAM way-pair gating with drain, and cluster power-down that checkpoints the MRAM tags of every set with CRC-32 and the line BCH into a tag-shadow MRAM per bank and restores them after reset. The banks take quiesce, set/way steps and tag-row reads and writes from it.
 - The AXI4 master (ARID per bank and MSHR, one AWID per bank, poison on WUSER) and the APB4 registers with the 16 event counters, the running energy estimate (counter 15, the E_* weights times every tag, SRAM and MRAM array access and every AXI line transfer), consistent 64-bit counter reads and four statistics counters.
 - The maintenance sequencer (`bt_maint`): clean, clean-invalidate and invalidate by set/way, clean and clean-invalidate by address (the bank snoops the cores that hold the line), and flush all, walked in the four banks at once with up to eight operations in flight per bank, with `STATUS.maint_busy` and `INT_STATUS.maint_done`. A set/way step refused eight times makes new requests for its line wait behind it, so traffic on the line cannot hold it off for ever.
-- Patrol scrub in every bank at the SCRUB_INTERVAL rate: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A dirty back-invalidation answer that reaches a line while its scrub is in flight marks the scrub superseded, and a superseded scrub writes nothing. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts. The scrub interval counts on the ungated clock, and its expiry wakes a gated bank, so an idle bank behind its clock gate is scrubbed at the programmed rate. A report that finds a bank's four-entry report queue full is not logged, but it counts in ERR_COUNT and sets ERR_COUNT.lost.
+- Patrol scrub in every bank, with a read starting SCRUB_INTERVAL + 1 cycles after the previous one at the earliest: corrected lines are rewritten, an uncorrectable clean line is dropped and refetched on its next access, an uncorrectable dirty line is poisoned. A dirty back-invalidation answer that reaches a line while its scrub is in flight marks the scrub superseded, and a superseded scrub writes nothing. A clean line with uncorrectable data found while the refetch entry is busy waits for its own refetch. The banks' error reports are merged into the error log (ERR_ADDR, ERR_INFO, ERR_COUNT) and the ecc interrupts. The scrub interval counts on the ungated clock, and its expiry wakes a gated bank, so an idle bank behind its clock gate is scrubbed at the programmed rate. A report that finds a bank's four-entry report queue full is not logged, but it counts in ERR_COUNT and sets ERR_COUNT.lost.
 - Migration in every bank (`bt_migrate`): MRAM write counts, swaps of hot MRAM lines with an SRAM line of the set, demotion of live SRAM victims into MRAM instead of eviction, two migration buffers, backoff above the write-queue threshold. A ReadShared that needs no snoop is answered from a migration buffer, counts as a read hit of the region the line left and trains the line's signature as that hit, and other requests for the lines, set/way and by-address maintenance of the set and pair drains wait for the migration. A bound assertion checks in every bank test that a line is in at most one way of its set or in a buffer.
 - Error injection into every RAM model (SRAM data, tag, way-state and snoop-filter rows, MRAM lines), error reports with the syndrome and the way of the failing entry, and `INT_STATUS.ecc_fatal` for uncorrectable tag, way-state and filter entries.
 
@@ -121,7 +121,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 18.2% (write-heavy), 22.8% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 5.0 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
 | Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 890 s on 4 jobs (1,511 CPU s of runs, 1,976 of builds). The 16-set stress runs take 41 to 48 s each, the 1,024-set runs 262 to 270 s, and each makes 857 to 1,064 maintenance operations and 7,823 to 9,047 back-invalidations | `make regress` |
-| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
+| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
 | Formal proofs | every proof passes | 13 of 13, all unbounded; 16 of 16 deliberate faults found (F2 had not applied since the P5 stage rewrote its line and now names that line) | `make formal`, `make formal-faults` |
