@@ -745,8 +745,10 @@ instead of leaving the L2 (a demotion).
   swaps the line with the SRAM line that victim choice gives for the writing core. A threshold
   of 0 makes every write hit in MRAM ask for a swap.
 * Migration only starts while the MRAM write queue holds fewer than ``WQ_THRESHOLD`` lines, and a
-  migration not yet committed waits while the queue is at or above it. A demotion and a swap each
-  write at most one line into the queue.
+  migration not yet committed waits while the queue is at or above it. After 512 cycles of waiting
+  a swap ends with both lines in their ways, and a demotion is given up, so its line leaves the L2
+  and a dirty one is written to memory. A demotion and a swap each write at most one line into the
+  queue.
 * Way masks apply to migration as to fills, with the masks of the core whose request started it.
   Gated pairs and retired ways take no migrated line.
 * Counter 10 counts every completed swap and demotion once. A migration sends no training event,
