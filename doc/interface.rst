@@ -1310,6 +1310,7 @@ runs again in the same cycle as any wake source:
 * the ingress decodes a core request for the bank, or presents a request or a snoop response to
   it;
 * the predictor sends a decision update to the bank;
+* the maintenance sequencer offers an operation to the bank;
 * the bank's scrub interval expires while ``scrub_en`` is set;
 * the power sequencer presents a step, a tag-row read or a tag-row write to the bank, holds or
   changes ``quiesce_req``, ``restore_busy`` or a ``pair_off_req`` bit.
