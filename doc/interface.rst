@@ -613,8 +613,9 @@ Latency and bandwidth
 
 An unloaded read hit returns its first data beat within 12 cycles of the cycle its request is
 accepted when the line is in an SRAM way, and within 24 cycles when it is in an MRAM way. Four
-cores streaming read hits get at least 90% of their response channels. Miss streams reach at
-least 80% of AXI read bandwidth with a 60-cycle memory.
+cores streaming read hits get at least 90% of their response channels. Miss streams, each core
+reading consecutive lines of its own, reach at least 80% of AXI read bandwidth with a 60-cycle
+memory. Misses to random lines spread unevenly over the banks and reach less of the R channel.
 
 Placement
 ---------
