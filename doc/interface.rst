@@ -380,7 +380,8 @@ APB4 slave
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``,
 ``pprot[2:0]`` in; ``prdata[31:0]``, ``pready``, ``pslverr`` out. Accesses are 32-bit and
 word-aligned. ``pstrb`` is honoured per byte on writes and ``pprot`` is ignored. ``pready`` is high
-in the access phase of every transfer (no wait states) once out of reset. An access to an
+in the access phase of every transfer (no wait states) once initialization has ended. An access
+that starts earlier waits with ``pready`` low until ``l2_ready`` rises. An access to an
 unmapped address, an access with ``paddr[1:0]`` not zero, or a write to a read-only register
 completes with ``pslverr`` and has no effect. Such a read returns zero.
 
