@@ -1349,7 +1349,9 @@ Clearing the PAIR_GATE bit raises ``sram_pair_pwr_en`` again, invalidates both w
 PAIR_STATUS bit. A PAIR_GATE change that arrives during a transition takes effect when the
 transition has ended. A bank runs one pair transition at a time, pair 0 first. Pair transitions
 wait while a cluster power-down is in progress. ``STATUS.pwr_busy`` is high while a pair
-transition, a power-down or a restore is in progress.
+transition that has started, a power-down or a restore is in progress. It can be low for a cycle
+between two pair transitions while a PAIR_GATE change still waits, so software waits for
+PAIR_STATUS to equal PAIR_GATE.
 
 Cluster power-down
 ~~~~~~~~~~~~~~~~~~
