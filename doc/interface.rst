@@ -1467,6 +1467,9 @@ the bank become ready, so ``l2_ready`` rises after the restore and the clear, an
 ``l2_restored`` is high with it when any set of any bank was restored. The snoop filter starts
 empty, because the L1s lose their contents with the cluster. A reset during a checkpoint finds no
 valid record and initializes. A reset during a restore, before the clear has verified, restores
-again from the same checkpoint.
+again from the same checkpoint. Each bank clears its record as its own restore ends, which the
+ports cannot see, and the last clear has verified from the third cycle before the one in which
+``l2_ready`` rises. A reset asserted in any of those three cycles, or later, therefore finds no
+valid record and initializes every bank.
 
 Restore takes at most 8,000 cycles from the end of reset to ``l2_ready`` at 1,024 sets per bank.
