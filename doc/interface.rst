@@ -1469,7 +1469,7 @@ empty, because the L1s lose their contents with the cluster. A reset during a ch
 valid record and initializes. A reset during a restore, before the clear has verified, restores
 again from the same checkpoint. Each bank clears its record as its own restore ends, which the
 ports cannot see, and the last clear has verified from the third cycle before the one in which
-``l2_ready`` rises. A reset asserted in any of those three cycles, or later, therefore finds no
-valid record and initializes every bank.
+``l2_ready`` rises. A reset asserted in any of those three cycles, or in the one in which
+``l2_ready`` would have risen, therefore finds no valid record and initializes every bank.
 
 Restore takes at most 8,000 cycles from the end of reset to ``l2_ready`` at 1,024 sets per bank.
