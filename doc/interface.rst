@@ -145,10 +145,11 @@ Core request channel (core to L2)
      - 1
      - last beat of the request
 
-A WriteBack takes four consecutive beats with the same opcode, ID, address, PC and poison on
-every beat. Beat ``i`` carries bytes ``16*i`` to ``16*i+15`` of the line, and ``core_req_last`` is
-high on beat 3 only. Every other request is one beat with ``core_req_last`` high. Beats of one
-request are never interleaved with another request on the same port.
+A WriteBack takes four beats with the same opcode, ID, address, PC and poison on every beat, and
+idle cycles may come between them. Beat ``i`` carries bytes ``16*i`` to ``16*i+15`` of the line,
+and ``core_req_last`` is high on beat 3 only. Every other request is one beat with
+``core_req_last`` high. Beats of one request are never interleaved with another request on the
+same port.
 
 For Atomic, ``core_req_data[63:0]`` is the operand (the compare value for compare-and-swap) and
 ``core_req_data[127:64]`` is the swap value of compare-and-swap. A 32-bit atomic uses bits [31:0]
@@ -301,6 +302,8 @@ Core snoop channel (L2 to core)
      - 40
      - line address, bits [5:0] zero
 
+A core's unanswered snoops have distinct IDs.
+
 Snoop response channel (core to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -329,7 +332,8 @@ Snoop response channel (core to L2)
      - 1
      - last beat
 
-A hit-dirty response has four data beats, the others one beat with ``core_snprsp_last`` high.
+A hit-dirty response has four data beats, and idle cycles may come between them. The others have
+one beat with ``core_snprsp_last`` high.
 
 AXI4 master
 ~~~~~~~~~~~
