@@ -1400,8 +1400,9 @@ bound checkers assert (``a_ram_rows`` in ``bt_bank_inq_checker`` and
 ``bt_bank_replay_checker``), so no design array depends on it.
 
 The MRAM macro stands in as SRAM of its width (``bt_mram_sram``). It keeps the port timing of the
-model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write that
-raises ``wr_done_o`` at its end. The row of a read travels down the latency and reads the RAM one
+model: ``busy_o``, a read latency of 13 cycles, a read interval of 2 and a 40-cycle write.
+``busy_o`` is high in the 40 cycles after a write command and ``wr_done_o`` in the cycle after
+them. The row of a read travels down the latency and reads the RAM one
 cycle before its data is due. The write is held in a register and written in its last cycle, so
 a late read never meets a write commit. There are nine RAMs per sub-array, one per write-enable
 group (eight 64-bit words and the 21 check bits). Each group registers its RAM enable, write
