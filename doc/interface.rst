@@ -145,10 +145,11 @@ Core request channel (core to L2)
      - 1
      - last beat of the request
 
-A WriteBack takes four consecutive beats with the same opcode, ID, address, PC and poison on
-every beat. Beat ``i`` carries bytes ``16*i`` to ``16*i+15`` of the line, and ``core_req_last`` is
-high on beat 3 only. Every other request is one beat with ``core_req_last`` high. Beats of one
-request are never interleaved with another request on the same port.
+A WriteBack takes four beats with the same opcode, ID, address, PC and poison on every beat, and
+idle cycles may come between them. Beat ``i`` carries bytes ``16*i`` to ``16*i+15`` of the line,
+and ``core_req_last`` is high on beat 3 only. Every other request is one beat with
+``core_req_last`` high. Beats of one request are never interleaved with another request on the
+same port.
 
 For Atomic, ``core_req_data[63:0]`` is the operand (the compare value for compare-and-swap) and
 ``core_req_data[127:64]`` is the swap value of compare-and-swap. A 32-bit atomic uses bits [31:0]
@@ -301,6 +302,8 @@ Core snoop channel (L2 to core)
      - 40
      - line address, bits [5:0] zero
 
+A core's unanswered snoops have distinct IDs.
+
 Snoop response channel (core to L2)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -329,7 +332,8 @@ Snoop response channel (core to L2)
      - 1
      - last beat
 
-A hit-dirty response has four data beats, the others one beat with ``core_snprsp_last`` high.
+A hit-dirty response has four data beats, and idle cycles may come between them. The others have
+one beat with ``core_snprsp_last`` high.
 
 AXI4 master
 ~~~~~~~~~~~
@@ -380,7 +384,8 @@ APB4 slave
 ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``,
 ``pprot[2:0]`` in; ``prdata[31:0]``, ``pready``, ``pslverr`` out. Accesses are 32-bit and
 word-aligned. ``pstrb`` is honoured per byte on writes and ``pprot`` is ignored. ``pready`` is high
-in the access phase of every transfer (no wait states) once out of reset. An access to an
+in the access phase of every transfer (no wait states) once initialization has ended. An access
+that starts earlier waits with ``pready`` low until ``l2_ready`` rises. An access to an
 unmapped address, an access with ``paddr[1:0]`` not zero, or a write to a read-only register
 completes with ``pslverr`` and has no effect. Such a read returns zero.
 
@@ -551,8 +556,9 @@ held it in M is dropped as from any writer that is not listed, so its dirty data
 Patrol scrub and error reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-While ``CTRL.scrub_en`` is set, each bank starts a scrub read every ``SCRUB_INTERVAL`` cycles,
-counted from the previous one. The reads walk the sets in order. A read takes the first valid
+While ``CTRL.scrub_en`` is set, each bank starts a scrub read ``SCRUB_INTERVAL`` + 1 cycles after
+the previous one started, or later while that read has not finished or the pipeline has another
+pass. The reads walk the sets in order. A read takes the first valid
 way of its set at or after the position the walk has reached, so invalid ways cost no read, and
 a read that finds none moves the walk to the next set. The line is checked with its code
 (SECDED for SRAM, BCH for MRAM) and then:
@@ -579,8 +585,9 @@ ungated clock, in every cycle while ``scrub_en`` is set, whether the bank clock 
 the count expires in a gated bank, the expiry is a wake source (see Bank clock gating), and the
 scrub read starts as soon as the bank's pipeline has no other pass, so a gated idle bank is
 scrubbed at the programmed rate. A scrub read keeps its bank from being idle until its outcome is
-written. A value of 0 or 1 in ``SCRUB_INTERVAL`` asks for a read in every cycle in which the bank
-has no other pass, which keeps its clock running.
+written. A bank has one scrub read in flight at a time, and a value of 0 or 1 in
+``SCRUB_INTERVAL`` starts the next read as soon as the previous one has finished and the bank has
+no other pass, which keeps its clock running.
 
 Every error found by a bank is reported to the log as one ``err_report`` with its type, store,
 way, line address and syndrome. A tag or way-state error names its way (0-15) and a filter error
@@ -611,8 +618,9 @@ Latency and bandwidth
 
 An unloaded read hit returns its first data beat within 12 cycles of the cycle its request is
 accepted when the line is in an SRAM way, and within 24 cycles when it is in an MRAM way. Four
-cores streaming read hits get at least 90% of their response channels. Miss streams reach at
-least 80% of AXI read bandwidth with a 60-cycle memory.
+cores streaming read hits get at least 90% of their response channels. Miss streams, each core
+reading consecutive lines of its own, reach at least 80% of AXI read bandwidth with a 60-cycle
+memory. Misses to random lines spread unevenly over the banks and reach less of the R channel.
 
 Placement
 ---------
@@ -715,7 +723,10 @@ In learned mode a fill is placed as follows.
   the larger log weight (MRAM when the MRAM magnitude is the smaller). On a tie, for an entry not
   yet trained, and for a bypass decision that allocates, the static rule applies.
 * The write-queue threshold overrides the region: while the MRAM write queue of the bank holds
-  ``WQ_THRESHOLD`` or more lines, fills go to SRAM.
+  ``WQ_THRESHOLD`` or more lines, fills go to SRAM. A taken WriteBack that hits an MRAM line while
+  the queue holds ``WQ_THRESHOLD`` or more lines, as the bank decides it, moves the line to the
+  SRAM way that victim choice gives for the writing core and counts as an SRAM write hit. When
+  victim choice finds no SRAM way, the line is written in MRAM. An Atomic stays in MRAM.
 
 Way masks apply in both modes and only to the fills of the requesting core. A fill goes to the
 other region when the chosen region has no usable way for the core (in its ``WAY_MASK`` field,
@@ -743,8 +754,10 @@ instead of leaving the L2 (a demotion).
   swaps the line with the SRAM line that victim choice gives for the writing core. A threshold
   of 0 makes every write hit in MRAM ask for a swap.
 * Migration only starts while the MRAM write queue holds fewer than ``WQ_THRESHOLD`` lines, and a
-  migration not yet committed waits while the queue is at or above it. A demotion and a swap each
-  write at most one line into the queue.
+  migration not yet committed waits while the queue is at or above it. After 512 cycles of waiting
+  a swap ends with both lines in their ways, and a demotion is given up, so its line leaves the L2
+  and a dirty one is written to memory. A demotion and a swap each write at most one line into the
+  queue.
 * Way masks apply to migration as to fills, with the masks of the core whose request started it.
   Gated pairs and retired ways take no migrated line.
 * Counter 10 counts every completed swap and demotion once. A migration sends no training event,
@@ -907,7 +920,8 @@ read back as written. W1C bits clear when written with one.
      - SCRUB_INTERVAL
      - RW
      - 0x10000
-     - [31:0] cycles between patrol-scrub reads in each bank
+     - [31:0] the walk's scrub reads in each bank start at least ``SCRUB_INTERVAL`` + 1 cycles
+       apart (see Patrol scrub)
    * - 0x028
      - INC
      - RW
@@ -1305,6 +1319,7 @@ runs again in the same cycle as any wake source:
 * the ingress decodes a core request for the bank, or presents a request or a snoop response to
   it;
 * the predictor sends a decision update to the bank;
+* the maintenance sequencer offers an operation to the bank;
 * the bank's scrub interval expires while ``scrub_en`` is set;
 * the power sequencer presents a step, a tag-row read or a tag-row write to the bank, holds or
   changes ``quiesce_req``, ``restore_busy`` or a ``pair_off_req`` bit.
@@ -1338,7 +1353,9 @@ Clearing the PAIR_GATE bit raises ``sram_pair_pwr_en`` again, invalidates both w
 PAIR_STATUS bit. A PAIR_GATE change that arrives during a transition takes effect when the
 transition has ended. A bank runs one pair transition at a time, pair 0 first. Pair transitions
 wait while a cluster power-down is in progress. ``STATUS.pwr_busy`` is high while a pair
-transition, a power-down or a restore is in progress.
+transition that has started, a power-down or a restore is in progress. It can be low for a cycle
+between two pair transitions while a PAIR_GATE change still waits, so software waits for
+PAIR_STATUS to equal PAIR_GATE.
 
 Cluster power-down
 ~~~~~~~~~~~~~~~~~~
@@ -1454,6 +1471,9 @@ the bank become ready, so ``l2_ready`` rises after the restore and the clear, an
 ``l2_restored`` is high with it when any set of any bank was restored. The snoop filter starts
 empty, because the L1s lose their contents with the cluster. A reset during a checkpoint finds no
 valid record and initializes. A reset during a restore, before the clear has verified, restores
-again from the same checkpoint.
+again from the same checkpoint. Each bank clears its record as its own restore ends, which the
+ports cannot see, and the last clear has verified from the third cycle before the one in which
+``l2_ready`` rises. A reset asserted in any of those three cycles, or in the one in which
+``l2_ready`` would have risen, therefore finds no valid record and initializes every bank.
 
 Restore takes at most 8,000 cycles from the end of reset to ``l2_ready`` at 1,024 sets per bank.
