@@ -119,11 +119,12 @@ package bt_bank_pkg;
     BLOCK_WRITE       = 4'd2,
     BLOCK_BACKINV     = 4'd3,
     BLOCK_REPLAY      = 4'd4,
-    BLOCK_ANY_MSHR    = 4'd5,
+    BLOCK_ANY_MSHR    = 4'd5,  // no free MSHR
     BLOCK_ANY_EVICT   = 4'd6,
     BLOCK_ANY_BACKINV = 4'd7,
     BLOCK_MIGRATE     = 4'd8,  // a busy migration buffer
-    BLOCK_STEP        = 4'd9   // a set/way step refused too often on the line's way, id 1 for maintenance
+    BLOCK_STEP        = 4'd9,  // a set/way step refused too often on the line's way, id 1 for maintenance
+    BLOCK_ANY_HOLD    = 4'd10  // every victim way or filter entry held by an MSHR or a migration
   } block_e;
 
   typedef struct packed {
@@ -167,6 +168,7 @@ package bt_bank_pkg;
       BLOCK_BACKINV: return events.backinv[blocker.id[BACKINV_W-1:0]];
       BLOCK_REPLAY: return events.replay[blocker.id[REPLAY_W-1:0]];
       BLOCK_ANY_MSHR: return |events.mshr;
+      BLOCK_ANY_HOLD: return |events.mshr || |events.migrate;
       BLOCK_ANY_EVICT: return events.evict;
       BLOCK_ANY_BACKINV: return |events.backinv;
       BLOCK_MIGRATE: return events.migrate[blocker.id[0]];

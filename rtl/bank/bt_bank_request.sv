@@ -518,7 +518,7 @@ module bt_bank_request
       if (do_victim && !bypass) begin
         if (!victim_found) begin
           ok = 1'b0;
-          blocker.kind = held_by_backinv ? BLOCK_ANY_BACKINV : BLOCK_ANY_MSHR;
+          blocker.kind = held_by_backinv ? BLOCK_ANY_BACKINV : BLOCK_ANY_HOLD;
         end
         alloc.allocate = 1'b1;
         alloc.hold_way = 1'b1;
@@ -570,7 +570,7 @@ module bt_bank_request
         filter_way = sf_free_found ? sf_free_way : sf_victim_way;
         if (!sf_free_found && !sf_victim_found) begin
           ok = 1'b0;
-          blocker.kind = BLOCK_ANY_MSHR;
+          blocker.kind = BLOCK_ANY_HOLD;
         end
         if (!sf_free_found && sf_valid[sf_victim_way] && sf_presence[sf_victim_way] != '0) begin
           if (!bi_free_found) begin
