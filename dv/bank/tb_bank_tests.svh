@@ -1049,6 +1049,8 @@
       "reserved_way_mram": test_reserved_way_mram();
       "poison_demote_read": test_poison_demote_read();
       "clean_poison": test_clean_poison();
+      "wake_writeback": test_wake_writeback();
+      "wake_read_unique": test_wake_read_unique();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
