@@ -411,8 +411,12 @@ The protocol models settled a few details of this scheme:
   the request asleep.
 * The P1 lookup checks for an earlier waiting request for the line first, so requests for one
   line replay in arrival order.
-* A pass that lacks an MSHR, eviction entry, queue slot or victim commits nothing. A core request
-  stays in its input queue and a replayed one stays in its slot, awake.
+* A pass that lacks an MSHR, eviction entry, back-invalidation entry or victim commits nothing
+  and waits in the replay buffer for any release that can end the wait. No free MSHR waits for an
+  MSHR release, and no free eviction or back-invalidation entry for a release of that kind. When
+  every usable victim way or snoop-filter entry is held by an MSHR or a migration buffer, the pass
+  waits for an MSHR or a migration-buffer release (``BLOCK_ANY_HOLD``). The pipeline model keeps
+  such a pass awake instead, so its liveness check does not cover these waits.
 * A read hit takes its place in the core's ordered stream in P4, its SRAM line fills the place in
   P5, and the MRAM controller returns the row as it was when the read was accepted, so a later
   write of the line or of its row cannot change what the read returns.
