@@ -154,6 +154,34 @@ package bt_ref_place_pkg;
     return next;
   endfunction
 
+  // EVENTS OF THE TRAINING RULES
+  // ReadShared, ReadUnique and CleanUnique with data train as reads, Atomic and a taken
+  // WriteBack as writes. The caller decides whether the access trains at all (a CleanUnique
+  // answered with Ack, a dropped WriteBack, an Evict or a clean request does not).
+  function automatic bit trains_as_write(input req_op_e opcode);
+    return opcode == REQ_ATOMIC || opcode == REQ_WRITE_BACK;
+  endfunction
+
+  function automatic place_event_t demand_event(input int index, input req_op_e opcode,
+                                                input reuse_e reuse);
+    place_event_t event_out;
+    event_out = '0;
+    event_out.sig_index = SIG_INDEX_W'(index);
+    event_out.is_write = trains_as_write(opcode);
+    event_out.reuse = reuse;
+    return event_out;
+  endfunction
+
+  // A line that leaves the L2 by eviction, invalidation or retirement
+  function automatic place_event_t leave_event(input int index, input bit reused);
+    place_event_t event_out;
+    event_out = '0;
+    event_out.sig_index = SIG_INDEX_W'(index);
+    event_out.eviction = 1'b1;
+    event_out.reused = reused;
+    return event_out;
+  endfunction
+
   function automatic place_decision_t decision_of(input place_entry_t entry);
     place_decision_t decision;
     decision.valid = entry.trained && (entry.sram_weight != entry.mram_weight);
