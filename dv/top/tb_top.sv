@@ -1566,6 +1566,7 @@ module tb_top;
   `include "tb_top_gate_wake.svh"
   `include "tb_top_restore_counters.svh"
   `include "tb_top_probe.svh"
+  `include "tb_top_train_events.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1632,6 +1633,8 @@ module tb_top;
       "probe_pair_pwr":      test_probe_pair_during_pwr();
       "probe_reset_mid_ops": test_probe_reset_mid_ops();
       "probe_clean_ack":     test_probe_clean_ack();
+      "train_reads":         test_train_reads();
+      "evict_events":        test_evict_events();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
