@@ -1567,6 +1567,7 @@ module tb_top;
   `include "tb_top_restore_counters.svh"
   `include "tb_top_probe.svh"
   `include "tb_top_train_events.svh"
+  `include "tb_top_replay_wake.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1635,6 +1636,7 @@ module tb_top;
       "probe_clean_ack":     test_probe_clean_ack();
       "train_reads":         test_train_reads();
       "evict_events":        test_evict_events();
+      "replay_wake":         test_replay_wake();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
