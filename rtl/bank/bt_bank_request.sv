@@ -280,7 +280,7 @@ module bt_bank_request
             event_push[0] = 1'b1;
             event_data[0].sig_index = l2_hit ? sig[hit_way] : from_buffer ? migrate_sig
                 : request_sig;
-            event_data[0].is_write = pass.opcode != REQ_READ_SHARED;
+            event_data[0].is_write = 1'b0;
             event_data[0].reuse = (from_buffer && !l2_hit) ? REUSE_SHORT
                 : (!l2_hit || hit_state.prefetch) ? REUSE_LONG
                 : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
