@@ -11,23 +11,24 @@ module bt_bank_complete
     input logic [WORD_W-1:0] amo_old,
 
     // lookup
-    input logic       [NUM_CORES-1:0]                core_bit,
-    input logic                                      l2_hit,
-    input logic       [    WAY_W-1:0]                hit_way,
-    input logic                                      hit_mram,
-    input way_state_t [ NUM_WAYS-1:0]                state,
-    input logic       [ NUM_WAYS-1:0][    WAY_W-1:0] age,
-    input logic                                      sf_hit,
-    input logic       [ SF_WAY_W-1:0]                sf_hit_way,
-    input logic       [  SF_WAYS-1:0]                sf_valid,
-    input logic       [  SF_WAYS-1:0]                sf_exclusive,
-    input logic       [  SF_WAYS-1:0][NUM_CORES-1:0] sf_presence,
-    input logic       [NUM_CORES-1:0]                presence,
-    input logic                                      exclusive,
-    input logic                                      backinv_last,
-    input logic                                      backinv_clean,
-    input logic                                      scrub_held,     // a scrub MSHR holds the line
-    input logic       [   MSHR_W-1:0]                scrub_index,
+    input logic       [NUM_CORES-1:0]                  core_bit,
+    input logic                                        l2_hit,
+    input logic       [    WAY_W-1:0]                  hit_way,
+    input logic                                        hit_mram,
+    input logic       [ NUM_WAYS-1:0][SIG_INDEX_W-1:0] sig,
+    input way_state_t [ NUM_WAYS-1:0]                  state,
+    input logic       [ NUM_WAYS-1:0][      WAY_W-1:0] age,
+    input logic                                        sf_hit,
+    input logic       [ SF_WAY_W-1:0]                  sf_hit_way,
+    input logic       [  SF_WAYS-1:0]                  sf_valid,
+    input logic       [  SF_WAYS-1:0]                  sf_exclusive,
+    input logic       [  SF_WAYS-1:0][  NUM_CORES-1:0] sf_presence,
+    input logic       [NUM_CORES-1:0]                  presence,
+    input logic                                        exclusive,
+    input logic                                        backinv_last,
+    input logic                                        backinv_clean,
+    input logic                                        scrub_held,     // a scrub MSHR holds the line
+    input logic       [   MSHR_W-1:0]                  scrub_index,
 
     // resources
     input logic                                      evict_spare,
@@ -58,7 +59,11 @@ module bt_bank_complete
     output logic                  mram_full,
     output logic [MRAM_WAY_W-1:0] mram_way,
     output logic [MRAM_TAG_W-1:0] mram_tag,
-    output logic                  write_hit
+    output logic                  write_hit,
+
+    // eviction event of a line that leaves the L2
+    output logic         event_push,
+    output place_event_t event_data
 );
 
   // DATA ACCESS OF ONE WAY
@@ -113,6 +118,11 @@ module bt_bank_complete
     mram_full = 1'b0;
     mram_tag = tag_egress(pass.core, egress_next_slot[pass.core]);
     write_hit = 1'b0;
+    event_push = 1'b0;
+    event_data = '0;
+    event_data.sig_index = sig[hit_way];
+    event_data.eviction = 1'b1;
+    event_data.reused = state[hit_way].reused;
     dirty_data = pass.snoop_rsp == SRSP_HIT_DIRTY;
     last = 1'b0;
     wants_data = 1'b0;
@@ -209,6 +219,7 @@ module bt_bank_complete
           end else begin
             new_state[hit_way] = '0;
             new_state[hit_way].retired = state[hit_way].retired;
+            event_push = 1'b1;
           end
         end else if (current.corrected) begin
           access_write = 1'b1;
@@ -328,7 +339,10 @@ module bt_bank_complete
             new_state[hit_way].dirty = 1'b0;
           end
           if (current.opcode == REQ_CLEAN_INVALID) begin
-            if (l2_hit) new_state[hit_way] = '0;
+            if (l2_hit) begin
+              new_state[hit_way] = '0;
+              event_push = 1'b1;
+            end
             if (sf_hit) new_sf_valid[sf_hit_way] = 1'b0;
           end else if (l2_hit) begin
             new_state[hit_way].state = state_from_filter(sf_hit, exclusive, presence);

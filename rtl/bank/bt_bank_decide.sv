@@ -252,6 +252,7 @@ module bt_bank_decide
       .l2_hit          (l2_hit),
       .hit_way         (hit_way),
       .hit_mram        (hit_mram),
+      .sig             (sig),
       .state           (row_state),
       .age             (age),
       .sf_hit          (sf_hit),
@@ -289,7 +290,9 @@ module bt_bank_decide
       .mram_full       (results.c_mram_full),
       .mram_way        (results.c_mram_way),
       .mram_tag        (results.c_mram_tag),
-      .write_hit       (results.c_write_hit)
+      .write_hit       (results.c_write_hit),
+      .event_push      (results.c_event_push),
+      .event_data      (results.c_event_data)
   );
 
   // REQUESTS

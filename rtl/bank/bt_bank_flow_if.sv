@@ -33,6 +33,8 @@ interface bt_bank_flow_if #(
   logic [MRAM_WAY_W-1:0] c_mram_way;
   logic [MRAM_TAG_W-1:0] c_mram_tag;
   logic c_write_hit;
+  logic c_event_push;
+  place_event_t c_event_data;
 
   // REQUESTS
   logic r_ok;
@@ -127,6 +129,8 @@ interface bt_bank_flow_if #(
       input c_mram_way,
       input c_mram_tag,
       input c_write_hit,
+      input c_event_push,
+      input c_event_data,
       input r_ok,
       input r_blocker,
       input r_state,

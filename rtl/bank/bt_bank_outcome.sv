@@ -207,6 +207,8 @@ module bt_bank_outcome
           mram_tag = results.c_mram_tag;
           events.write_hit_sram = results.c_write_hit && !hit_mram;
           events.write_hit_mram = results.c_write_hit && hit_mram;
+          event_push[1] = results.c_event_push;
+          event_data[1] = results.c_event_data;
         end
 
         // RETIREMENT
@@ -220,6 +222,12 @@ module bt_bank_outcome
           tag_write[pass_way] = 1'b1;
           new_tag[pass_way] = '0;
           new_sig[pass_way] = '0;
+          if (way_valid[pass_way]) begin
+            event_push[1] = 1'b1;
+            event_data[1].sig_index = sig[pass_way];
+            event_data[1].eviction = 1'b1;
+            event_data[1].reused = state[pass_way].reused;
+          end
           if (way_valid[pass_way] && state[pass_way].dirty) begin
             evict_alloc.valid  = 1'b1;
             evict_alloc.source = DATA_NONE;
@@ -234,6 +242,10 @@ module bt_bank_outcome
           if (l2_hit && !hit_state.dirty) begin
             new_state[hit_way] = '0;
             new_state[hit_way].retired = hit_state.retired;
+            event_push[1] = 1'b1;
+            event_data[1].sig_index = sig[hit_way];
+            event_data[1].eviction = 1'b1;
+            event_data[1].reused = hit_state.reused;
           end
         end
 

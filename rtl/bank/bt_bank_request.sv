@@ -481,7 +481,13 @@ module bt_bank_request
             snoop_op = SNP_INVALID;
           end else begin
             if (sf_hit) new_sf_valid[sf_hit_way] = 1'b0;
-            if (l2_hit) new_state[hit_way] = '0;
+            if (l2_hit) begin
+              new_state[hit_way] = '0;
+              event_push[1] = 1'b1;
+              event_data[1].sig_index = sig[hit_way];
+              event_data[1].eviction = 1'b1;
+              event_data[1].reused = hit_state.reused;
+            end
             if (l2_hit && hit_state.dirty) begin
               need_mshr = 1'b1;
               alloc.phase = MSHR_DRAIN;
