@@ -284,6 +284,11 @@ module bt_bank_request
             event_data[0].reuse = (from_buffer && !l2_hit) ? REUSE_SHORT
                 : (!l2_hit || hit_state.prefetch) ? REUSE_LONG
                 : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
+            // A hit that waits for snoops is the line's hit as well.
+            if (l2_hit) begin
+              new_state[hit_way].reused = 1'b1;
+              new_state[hit_way].prefetch = 1'b0;
+            end
             if (pass.opcode == REQ_READ_SHARED && exclusive && others != '0) begin
               need_mshr = 1'b1;
               alloc.phase = MSHR_SNOOP;
