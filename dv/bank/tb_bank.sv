@@ -1020,6 +1020,7 @@ module tb_bank #(
   `include "tb_bank_p5.svh"
   `include "tb_bank_holds.svh"
   `include "tb_bank_clean_poison.svh"
+  `include "tb_bank_train.svh"
 
   // MAIN
   string test_name;

@@ -1049,6 +1049,13 @@
       "reserved_way_mram": test_reserved_way_mram();
       "poison_demote_read": test_poison_demote_read();
       "clean_poison": test_clean_poison();
+      "train_read_unique": test_train_read_unique();
+      "train_clean_unique": test_train_clean_unique();
+      "evict_clean_invalid": test_evict_clean_invalid();
+      "evict_clean_invalid_snoop": test_evict_clean_invalid_snoop();
+      "evict_retire": test_evict_retire();
+      "evict_refetch": test_evict_refetch();
+      "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
