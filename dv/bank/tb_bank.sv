@@ -1021,6 +1021,7 @@ module tb_bank #(
   `include "tb_bank_holds.svh"
   `include "tb_bank_clean_poison.svh"
   `include "tb_bank_wake.svh"
+  `include "tb_bank_train.svh"
 
   // MAIN
   string test_name;

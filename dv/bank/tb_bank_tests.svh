@@ -1051,6 +1051,13 @@
       "clean_poison": test_clean_poison();
       "wake_writeback": test_wake_writeback();
       "wake_read_unique": test_wake_read_unique();
+      "train_read_unique": test_train_read_unique();
+      "train_clean_unique": test_train_clean_unique();
+      "evict_clean_invalid": test_evict_clean_invalid();
+      "evict_clean_invalid_snoop": test_evict_clean_invalid_snoop();
+      "evict_retire": test_evict_retire();
+      "evict_refetch": test_evict_refetch();
+      "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

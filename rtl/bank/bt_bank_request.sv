@@ -280,10 +280,15 @@ module bt_bank_request
             event_push[0] = 1'b1;
             event_data[0].sig_index = l2_hit ? sig[hit_way] : from_buffer ? migrate_sig
                 : request_sig;
-            event_data[0].is_write = pass.opcode != REQ_READ_SHARED;
+            event_data[0].is_write = 1'b0;
             event_data[0].reuse = (from_buffer && !l2_hit) ? REUSE_SHORT
                 : (!l2_hit || hit_state.prefetch) ? REUSE_LONG
                 : hit_mram ? REUSE_MEDIUM : REUSE_SHORT;
+            // A hit that waits for snoops is the line's hit as well.
+            if (l2_hit) begin
+              new_state[hit_way].reused = 1'b1;
+              new_state[hit_way].prefetch = 1'b0;
+            end
             if (pass.opcode == REQ_READ_SHARED && exclusive && others != '0) begin
               need_mshr = 1'b1;
               alloc.phase = MSHR_SNOOP;
@@ -481,7 +486,13 @@ module bt_bank_request
             snoop_op = SNP_INVALID;
           end else begin
             if (sf_hit) new_sf_valid[sf_hit_way] = 1'b0;
-            if (l2_hit) new_state[hit_way] = '0;
+            if (l2_hit) begin
+              new_state[hit_way] = '0;
+              event_push[1] = 1'b1;
+              event_data[1].sig_index = sig[hit_way];
+              event_data[1].eviction = 1'b1;
+              event_data[1].reused = hit_state.reused;
+            end
             if (l2_hit && hit_state.dirty) begin
               need_mshr = 1'b1;
               alloc.phase = MSHR_DRAIN;
