@@ -44,11 +44,19 @@ module bt_pwr_pair
   logic        [SRAM_PAIRS-1:0] status_q;
   logic        [SRAM_PAIRS-1:0] turn_off;
   logic        [SRAM_PAIRS-1:0] turn_on;
+  logic                         start;
+  logic                         start_pair;
   logic                         walk_done;
 
-  assign turn_off  = pair_gate & ~status_q;
-  assign turn_on   = ~pair_gate & status_q;
-  assign walk_done = !walk_busy && steps_idle;
+  assign turn_off   = pair_gate & ~status_q;
+  assign turn_on    = ~pair_gate & status_q;
+  assign walk_done  = !walk_busy && steps_idle;
+
+  // NEXT TRANSITION
+  // Pair 0 goes first. Only the pair that starts is touched, because the other one's request
+  // may be withdrawn before its turn.
+  assign start      = !hold && (turn_off | turn_on) != '0;
+  assign start_pair = !(turn_off[0] || turn_on[0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,17 +68,14 @@ module bt_pwr_pair
     end else begin
       case (state_q)
         PAIR_IDLE: begin
-          if (!hold) begin
-            for (int p = SRAM_PAIRS - 1; p >= 0; p--) begin
-              if (turn_off[p]) begin
-                state_q      <= PAIR_OFF_DRAIN_WAIT;
-                pair_q       <= 1'(p);
-                off_req_q[p] <= 1'b1;
-              end else if (turn_on[p]) begin
-                state_q       <= PAIR_ON_JOB;
-                pair_q        <= 1'(p);
-                power_en_q[p] <= 1'b1;
-              end
+          if (start) begin
+            pair_q <= start_pair;
+            if (turn_off[start_pair]) begin
+              state_q               <= PAIR_OFF_DRAIN_WAIT;
+              off_req_q[start_pair] <= 1'b1;
+            end else begin
+              state_q                <= PAIR_ON_JOB;
+              power_en_q[start_pair] <= 1'b1;
             end
           end
         end
