@@ -19,7 +19,8 @@ bind bt_pwr bt_pwr_checker u_checker (
       pwr_if[3].pair_off_req, pwr_if[2].pair_off_req, pwr_if[1].pair_off_req, pwr_if[0].pair_off_req
     }),
     .sram_pair_pwr_en(sram_pair_pwr_en),
-    .pair_status(pair_status)
+    .pair_status(pair_status),
+    .pair_moving(pair_moving)
 );
 
 bind bt_pwr_shadow bt_pwr_shadow_checker u_checker (

@@ -15,7 +15,8 @@ module bt_pwr_checker
     input logic [           NUM_BANKS-1:0]                 step_ready,
     input logic [           NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_off_req,
     input logic [NUM_BANKS*SRAM_PAIRS-1:0]                 sram_pair_pwr_en,
-    input logic [NUM_BANKS*SRAM_PAIRS-1:0]                 pair_status
+    input logic [NUM_BANKS*SRAM_PAIRS-1:0]                 pair_status,
+    input logic [           NUM_BANKS-1:0]                 pair_moving
 );
 
   a_accept_or_deny :
@@ -51,6 +52,21 @@ module bt_pwr_checker
       a_status_off :
       assert property (@(posedge clk) disable iff (!rst_n) pair_status[b*SRAM_PAIRS+p] |->
                        !sram_pair_pwr_en[b*SRAM_PAIRS+p] || pair_off_req[b][p]);
+
+      // With no transition in progress, enable and allocation follow the status bit alone.
+      a_rest_agrees :
+      assert property (@(posedge clk) disable iff (!rst_n) !pair_moving[b] |->
+                       sram_pair_pwr_en[b*SRAM_PAIRS+p] == !pair_status[b*SRAM_PAIRS+p] &&
+                       pair_off_req[b][p] == pair_status[b*SRAM_PAIRS+p])
+      else
+        $error(
+            "pwr: bank %0d pair %0d at rest with enable %0d, off request %0d, status %0d",
+            b,
+            p,
+            sram_pair_pwr_en[b*SRAM_PAIRS+p],
+            pair_off_req[b][p],
+            pair_status[b*SRAM_PAIRS+p]
+        );
     end
   end
 
