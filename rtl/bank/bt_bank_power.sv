@@ -58,7 +58,11 @@ module bt_bank_power
   end
 
   // IDLE AND QUIESCE
-  assign bank_idle = bank_ready && !pipe_busy && !tables_busy && !queues_busy;
+  // The step and operation records below still change after their last write response has
+  // arrived, and op_done would stay high on a stopped clock, so they keep the bank busy.
+  logic records_busy;
+
+  assign bank_idle = bank_ready && !pipe_busy && !tables_busy && !queues_busy && !records_busy;
   assign quiesced  = quiesce_req && !pipe_busy && !tables_busy;
 
   // WAY PAIRS
@@ -154,6 +158,7 @@ module bt_bank_power
     end
   end
 
-  assign steps_idle = !power_pending;
+  assign steps_idle   = !power_pending;
+  assign records_busy = power_pending || op_count != '0 || op_done;
 
 endmodule
