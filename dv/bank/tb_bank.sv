@@ -123,7 +123,8 @@ module tb_bank #(
   assign place_if.update_decision = decision_value;
 
   // UNUSED UNITS
-  assign pwr_if.wake = 1'b1;
+  // pwr_if.wake carries the clock enable, as in bt_l2, for the bank checker.
+  assign pwr_if.wake = gate_open;
   assign port_if.wake = 1'b1;
 
   // POWER AND MAINTENANCE PORTS

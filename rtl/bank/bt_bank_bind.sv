@@ -61,7 +61,15 @@ bind bt_bank bt_bank_checker #(
     .hot_valid          (migrate_hot_valid),
     .cold_valid         (migrate_cold_valid),
     .cold_key           (migrate_cold_key),
-    .way_busy           (u_pipe.way_busy)
+    .way_busy           (u_pipe.way_busy),
+    .clk_free           (clk_free),
+    .clock_en           (pwr_if.wake),
+    .op_done            (maint_if.op_done),
+    .report_valid       (err_report.valid),
+    .report_lost        (err_lost != '0),
+    .tag_rsp_valid      (pwr_if.tag_rsp_valid),
+    .event_valid        (place_if.event_valid),
+    .events_active      (events != '0)
 );
 `endif
 

@@ -91,7 +91,17 @@ module bt_bank_checker
     input logic [MIGRATE_BUFFERS-1:0]                  hot_valid,
     input logic [MIGRATE_BUFFERS-1:0]                  cold_valid,
     input logic [MIGRATE_BUFFERS-1:0][LINE_ADDR_W-3:0] cold_key,
-    input logic [       NUM_WAYS-1:0]                  way_busy      // P3, named by a swap
+    input logic [       NUM_WAYS-1:0]                  way_busy,     // P3, named by a swap
+
+    // outputs on the gated clock
+    input logic clk_free,
+    input logic clock_en,       // enable of the bank's clock gate
+    input logic op_done,
+    input logic report_valid,
+    input logic report_lost,
+    input logic tag_rsp_valid,
+    input logic event_valid,
+    input logic events_active   // an event is counted in this cycle
 );
 
   default clocking cb @(posedge clk);
@@ -533,6 +543,23 @@ module bt_bank_checker
   a_sf_grant_e :
   assert property (p4_pass.valid && p4_commit && filter_known |-> (granted_e & ~listed_alone) == '0)
   else $error("bank: E granted to a core that the filter does not list alone");
+
+  // STOPPED CLOCK
+  // An edge of the block clock that the bank does not see must find no pulse and no valid on
+  // the bank's outputs, because the receiver would count or take it again at every such edge.
+  a_stopped_op_done :
+  assert property (@(posedge clk_free) disable iff (!rst_n) !clock_en |-> !op_done)
+  else $error("bank: clock stopped with op_done high");
+
+  a_stopped_reports :
+  assert property (@(posedge clk_free) disable iff (!rst_n) !clock_en |->
+                   !report_valid && !report_lost && !tag_rsp_valid && !events_active)
+  else $error("bank: clock stopped with an error report, a tag-row response or an event");
+
+  a_stopped_valids :
+  assert property (@(posedge clk_free) disable iff (!rst_n) !clock_en |->
+                   msg_valid == '0 && !rd_valid && !wr_valid && !event_valid && req_credit == '0)
+  else $error("bank: clock stopped with a message, a memory request, a training event or a credit");
 
 endmodule
 `endif
