@@ -699,6 +699,95 @@ module tb_pwr
           "invalidate steps over the pair");
   endtask
 
+  // PAIR CHANGES THAT MEET
+  // A second PAIR_GATE write lands 2 to 40 cycles after the first, while pair 0 of the bank
+  // is on its way. Whenever nothing is in progress, every enable and off request must follow
+  // its PAIR_STATUS bit, and the end state must follow the last write.
+  bit rest_watch = 1'b0;
+  int unsigned rest_cycles = 0;
+
+  function automatic logic [NUM_BANKS*SRAM_PAIRS-1:0] off_req_all();
+    return {
+      pwr_if[3].pair_off_req, pwr_if[2].pair_off_req, pwr_if[1].pair_off_req, pwr_if[0].pair_off_req
+    };
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rest_watch && !pwr_busy) begin
+      rest_cycles++;
+      if (sram_pair_pwr_en != ~pair_status || off_req_all() != pair_status) begin
+        check(1'b0, $sformatf(
+              "at rest: enables %b, off requests %b, PAIR_STATUS %b",
+              sram_pair_pwr_en,
+              off_req_all(),
+              pair_status
+              ));
+      end
+    end
+  end
+
+  task automatic settle_pairs(input string what);
+    int unsigned quiet;
+    longint start;
+    quiet = 0;
+    start = now;
+    while (quiet < 8) begin
+      tick();
+      quiet = pwr_busy ? 0 : quiet + 1;
+      if (now - start > 100_000) begin
+        check(1'b0, $sformatf("%s: pair transitions still running after 100,000 cycles", what));
+        break;
+      end
+    end
+  endtask
+
+  task automatic pair_writes(input int bank, input logic [SRAM_PAIRS-1:0] start_gate,
+                             input logic [SRAM_PAIRS-1:0] first, input logic [SRAM_PAIRS-1:0] last,
+                             input int offset);
+    string what;
+    what = $sformatf("bank %0d, PAIR_GATE %b then %b after %0d cycles", bank, first, last, offset);
+    cfg.pair_gate[bank*SRAM_PAIRS+:SRAM_PAIRS] <= start_gate;
+    settle_pairs(what);
+    check(pair_status[bank*SRAM_PAIRS+:SRAM_PAIRS] == start_gate, $sformatf(
+          "%s: PAIR_STATUS %b before the writes", what, pair_status[bank*SRAM_PAIRS+:SRAM_PAIRS]));
+    cfg.pair_gate[bank*SRAM_PAIRS+:SRAM_PAIRS] <= first;
+    tick(offset);
+    check(pwr_busy, $sformatf("%s: no transition in progress at the second write", what));
+    cfg.pair_gate[bank*SRAM_PAIRS+:SRAM_PAIRS] <= last;
+    settle_pairs(what);
+    check(
+        pair_status == cfg.pair_gate && sram_pair_pwr_en == ~cfg.pair_gate &&
+            off_req_all() == cfg.pair_gate,
+        $sformatf(
+        "%s: PAIR_STATUS %b, enables %b, off requests %b",
+        what,
+        pair_status,
+        sram_pair_pwr_en,
+        off_req_all()
+        ));
+  endtask
+
+  task automatic test_pairs_meet();
+    int unsigned step;
+    int unsigned cases;
+    if (!$value$plusargs("MEET_STEP=%d", step)) step = 1;
+    cases = 0;
+    rest_watch = 1'b1;
+    for (int offset = 2; offset <= 40; offset += int'(step)) begin
+      int bank;
+      bank = offset % NUM_BANKS;
+      // both off, on again, then pair 1 off during pair 0's power-up
+      pair_writes(bank, 2'b11, 2'b00, 2'b10, offset);
+      // pair 0 on with pair 1 off, then pair 1's change withdrawn
+      pair_writes(bank, 2'b01, 2'b10, 2'b00, offset);
+      cases += 2;
+    end
+    cfg.pair_gate <= '0;
+    settle_pairs("pairs back on");
+    rest_watch = 1'b0;
+    $display("pairs_meet: %0d cases, %0d cycles at rest checked", cases, rest_cycles);
+  endtask
+
   // Clock gating against idle time and wake sources.
   task automatic test_gate();
     int unsigned edges_before;
@@ -775,6 +864,7 @@ module tb_pwr
       "reset": test_reset();
       "pairs": test_pairs();
       "gate": test_gate();
+      "pairs_meet": test_pairs_meet();
       default: $fatal(1, "unknown test %s", name);
     endcase
     report($sformatf("tb_pwr %s at %0d sets", name, SETS));
