@@ -52,13 +52,15 @@ module tb_bank #(
   bt_maint_if #(.SET_W(SET_W)) maint_if ();
 
   // BANK CLOCK
-  // In the gated build the gate closes after two idle cycles with no wake source, as bt_pwr
-  // does, and the testbench's own inputs to the bank are wake sources.
+  // In the gated build the gate closes after gate_idle idle cycles (two unless a test sets it)
+  // with no wake source, as bt_pwr does, and the testbench's own inputs to the bank are wake
+  // sources.
   logic bank_clk;
   logic gate_on;
   logic gate_open;
   logic tb_wake;
   logic extra_wake;  // wake pulses with no input behind them
+  logic [15:0] gate_idle = 16'd2;
 
   assign tb_wake = port_if.req_valid || port_if.srsp_valid || pwr_if.step_valid
       || pwr_if.quiesce_req || pwr_if.tag_rd_valid || pwr_if.tag_wr_valid || maint_if.op_valid;
@@ -68,7 +70,7 @@ module tb_bank #(
         .clk      (clk),
         .rst_n    (rst_n),
         .gate_en  (gate_on),
-        .gate_idle(16'd2),
+        .gate_idle(gate_idle),
         .bank_idle(pwr_if.bank_idle),
         .wake     (scrub_wake || tb_wake || extra_wake),
         .clock_en (gate_open)
@@ -1021,6 +1023,7 @@ module tb_bank #(
   `include "tb_bank_p5.svh"
   `include "tb_bank_holds.svh"
   `include "tb_bank_clean_poison.svh"
+  `include "tb_bank_gate_ops.svh"
 
   // MAIN
   string test_name;

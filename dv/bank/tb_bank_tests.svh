@@ -1049,6 +1049,7 @@
       "reserved_way_mram": test_reserved_way_mram();
       "poison_demote_read": test_poison_demote_read();
       "clean_poison": test_clean_poison();
+      "maint_gated": test_maint_gated();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
