@@ -1058,6 +1058,7 @@
       "evict_retire": test_evict_retire();
       "evict_refetch": test_evict_refetch();
       "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
+      "maint_gated": test_maint_gated();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
