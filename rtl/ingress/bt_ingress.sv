@@ -65,7 +65,7 @@ module bt_ingress
     assign bank_ready[bank] = port_if[bank].bank_ready;
   end
 
-  assign all_ready = &bank_ready;
+  assign all_ready = rst_n && (&bank_ready);  // closed from the first cycle of a reset
 
   // REQUEST PORTS
   logic      [NUM_CORES-1:0][ Slots-1:0]             head_valid;

@@ -91,6 +91,10 @@ module bt_ingress_checker
     a_ports_closed_until_ready :
     assert property (@(posedge clk) !(&bank_ready) |-> !core_req_ready[core] &&
                      !core_snprsp_ready[core]);
+
+    // Not disabled by the reset, so that its first cycle is checked too.
+    a_ports_closed_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !core_req_ready[core] && !core_snprsp_ready[core]);
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_port

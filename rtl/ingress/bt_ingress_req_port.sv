@@ -7,7 +7,7 @@ module bt_ingress_req_port
 ) (
     input logic clk,
     input logic rst_n,
-    input logic enable,  // every bank is ready
+    input logic enable,  // out of reset and every bank ready
     input logic req_valid,
     output logic req_ready,
     input logic [$bits(req_op_e)-1:0] req_opcode,

@@ -6,7 +6,7 @@ module bt_ingress_srsp_port
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    input  logic                            enable,       // every bank is ready
+    input  logic                            enable,       // out of reset and every bank ready
     input  logic                            srsp_valid,
     output logic                            srsp_ready,
     input  logic     [        SNP_ID_W-1:0] srsp_id,

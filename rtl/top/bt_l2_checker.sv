@@ -6,6 +6,12 @@ module bt_l2_checker
 (
     input logic                                         clk,
     input logic                                         rst_n,
+    input logic                                         l2_ready,
+    input logic         [NUM_CORES-1:0]                 core_req_ready,
+    input logic         [NUM_CORES-1:0]                 core_snprsp_ready,
+    input logic                                         pready,
+    input logic                                         m_axi_bready,
+    input logic                                         m_axi_rready,
     input logic                                         psel,
     input logic         [          2:0]                 pprot,
     input logic                                         pwr_req,
@@ -20,6 +26,18 @@ module bt_l2_checker
     input logic         [NUM_BANKS-1:0][SRAM_PAIRS-1:0] pair_busy
 );
 
+  // READIES IN RESET
+  // Not disabled by the reset, so that its first cycle is checked too.
+  a_core_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> core_req_ready == '0 && core_snprsp_ready == '0);
+
+  a_status_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !l2_ready && !pready);
+
+  a_axi_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axi_bready && !m_axi_rready);
+
+  // INPUTS AND ANSWERS
   a_pprot_known :
   assert property (@(posedge clk) disable iff (!rst_n) psel |-> !$isunknown(pprot));
 
@@ -49,6 +67,12 @@ endmodule
 bind bt_l2 bt_l2_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .l2_ready(l2_ready),
+    .core_req_ready(core_req_ready),
+    .core_snprsp_ready(core_snprsp_ready),
+    .pready(pready),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_rready(m_axi_rready),
     .psel(psel),
     .pprot(pprot),
     .pwr_req(pwr_req),
