@@ -52,9 +52,16 @@ module bt_bank_replay_checker
         assert property (entry_valid[i] && entry_valid[j] |-> older[i][j] != older[j][i])
         else $error("replay: entries %0d and %0d are not ordered", i, j);
 
-        // An entry is older than i only if it was live when i was inserted.
+        // An entry is older than i only if it was live when i was inserted. The first cycle
+        // after a reset is left out, because its previous cycle is from before the reset.
         a_no_new_elder :
-        assert property (older[j][i] && !$past(older[j][i]) |-> !$past(entry_valid[i]))
+        assert property (older[j][i] && !$past(
+            older[j][i]
+        ) && $past(
+            rst_n
+        ) |-> !$past(
+            entry_valid[i]
+        ))
         else $error("replay: entry %0d became older than live entry %0d", j, i);
       end
     end

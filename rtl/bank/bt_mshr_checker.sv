@@ -58,10 +58,14 @@ module bt_mshr_checker
         line_queued ? "" : "not "
     );
 
+  // In the first cycle after a reset the previous cycle shows the state from before the reset,
+  // so properties that look back also require rst_n in the previous cycle.
   a_read_clear :
   assert property ($rose(
       read_valid
-  ) && !read_refetch |-> $past(
+  ) && !read_refetch && $past(
+      rst_n
+  ) |-> $past(
       candidate_valid && !line_queued
   ) && read_index == $past(
       candidate

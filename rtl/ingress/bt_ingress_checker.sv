@@ -77,13 +77,19 @@ module bt_ingress_checker
                       prefetch_send[2][core] || prefetch_send[3][core]) |=>
                      prefetch_issued[core]);
 
+    // In the first cycle after a reset the previous cycle shows the state from before the
+    // reset, so properties that look back also require rst_n in the previous cycle.
     a_prefetch_drop_while_enabled :
-    assert property (@(posedge clk) disable iff (!rst_n) prefetch_dropped[core] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_dropped[core] && $past(
+        rst_n
+    ) |-> $past(
         prefetch_en
     ));
 
     a_prefetch_issue_after_send :
-    assert property (@(posedge clk) disable iff (!rst_n) prefetch_issued[core] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_issued[core] && $past(
+        rst_n
+    ) |-> $past(
         prefetch_send[0][core] || prefetch_send[1][core] ||
         prefetch_send[2][core] || prefetch_send[3][core]
     ));

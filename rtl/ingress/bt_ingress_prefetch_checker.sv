@@ -30,7 +30,9 @@ module bt_ingress_prefetch_checker #(
   a_waiting_offered :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_q != '0 |-> offer_valid);
 
-  // previous cycle
+  // PREVIOUS CYCLE
+  // These are not reset, so in the first cycle after a reset they still describe the last cycle
+  // of the reset, and the properties that read them also require rst_n in the previous cycle.
   logic                       taken_past_q;
   logic [$clog2(STREAMS)-1:0] taken_stream_q;
   logic                       waited_past_q;
@@ -46,18 +48,23 @@ module bt_ingress_prefetch_checker #(
   end
 
   a_taken_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_past_q |-> !waiting_q[taken_stream_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) taken_past_q && $past(
+      rst_n
+  ) |-> !waiting_q[taken_stream_q]);
 
   a_issue_counted :
   assert property (@(posedge clk) disable iff (!rst_n) offer_taken |=> issued);
 
   a_candidate_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   waited_past_q |-> waiting_q[candidate_stream_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) waited_past_q && $past(
+      rst_n
+  ) |-> waiting_q[candidate_stream_q]);
 
   // A drop follows exactly a prefetch displaced from a waiting stream.
   a_drop_displaced :
-  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> displaced_past_q);
+  assert property (@(posedge clk) disable iff (!rst_n) dropped && $past(
+      rst_n
+  ) |-> displaced_past_q);
 
   a_off_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n)

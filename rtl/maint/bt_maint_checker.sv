@@ -26,8 +26,14 @@ module bt_maint_checker
   a_start_raises_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
 
+  // In the first cycle after a reset the previous cycle shows the state from before the reset,
+  // so properties that look back also require rst_n in the previous cycle.
   a_done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy));
+  assert property (@(posedge clk) disable iff (!rst_n) done && $past(
+      rst_n
+  ) |-> !busy && $past(
+      busy
+  ));
 
   a_busy_falls_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) busy && !start ##1 !busy |-> done);

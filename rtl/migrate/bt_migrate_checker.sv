@@ -82,10 +82,14 @@ module bt_migrate_checker
   ))
   else $error("migrate: step withdrawn or changed before it was taken");
 
+  // In the first cycle after a reset the previous cycle shows the state from before the reset,
+  // so properties that look back also require rst_n in the previous cycle.
   a_commit_below_threshold :
   assert property ($rose(
       step_valid
-  ) && step_kind != 2'(STEP_READ) && step_kind != 2'(STEP_GIVE_UP) |-> $past(
+  ) && step_kind != 2'(STEP_READ) && step_kind != 2'(STEP_GIVE_UP) && $past(
+      rst_n
+  ) |-> $past(
       !over_threshold
   ))
   else $error("migrate: commit offered above the write-queue threshold");
@@ -134,7 +138,7 @@ module bt_migrate_checker
       && done_result == 2'(RESULT_DONE);
 
   a_migration_commit :
-  assert property (migration |-> $past(commit_done))
+  assert property (migration && $past(rst_n) |-> $past(commit_done))
   else $error("migrate: migration counted without a commit");
 
   // EVERY REQUEST ANSWERED

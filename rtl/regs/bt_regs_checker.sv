@@ -52,8 +52,12 @@ module bt_regs_checker
       pwdata
   ));
 
+  // In the first cycle after a reset the previous cycle shows the state from before the reset,
+  // so properties that look back also require rst_n in the previous cycle.
   a_irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq == $past(
       |(int_status_q & int_enable_q)
   ));
 

@@ -45,8 +45,14 @@ module bt_l2_checker
   a_accept_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n) pwr_accept |-> &quiesced);
 
+  // In the first cycle after a reset the previous cycle shows the state from before the reset,
+  // so properties that look back also require rst_n in the previous cycle.
   a_answer_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) pwr_accept || pwr_deny |-> $past(pwr_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (pwr_accept || pwr_deny) && $past(
+      rst_n
+  ) |-> $past(
+      pwr_req
+  ));
 
   // Bank outputs toward the predictor, power and maintenance sequencers are read by nobody
   // yet, so they are at least checked to be known.
