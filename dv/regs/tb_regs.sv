@@ -44,31 +44,31 @@ module tb_regs;
 
   always #5 clk = ~clk;
 
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic         [         11:0] paddr;
-  logic         [         31:0] pwdata;
-  logic         [          3:0] pstrb;
-  logic         [         31:0] prdata;
-  logic                         pready;
-  logic                         pslverr;
-  logic                         l2_ready;
-  bank_events_t [NUM_BANKS-1:0] bank_events;
-  logic         [NUM_CORES-1:0] prefetch_issued;
-  logic         [NUM_CORES-1:0] prefetch_dropped;
-  logic                         irq;
-  bank_cfg_t                    cfg;
-  place_cfg_t                   place_cfg;
-  pwr_cfg_t                     pwr_cfg;
-  logic                         prefetch_en;
-  maint_cmd_t                   maint_cmd;
-  err_report_t  [NUM_BANKS-1:0] err_report;
-  logic  [NUM_BANKS-1:0][1:0]   err_lost;
-  logic                         maint_busy;
-  logic                         maint_done;
-  logic                         restore_error;
-  logic                         axi_write_error;
+  logic                              psel;
+  logic                              penable;
+  logic                              pwrite;
+  logic         [         11:0]      paddr;
+  logic         [         31:0]      pwdata;
+  logic         [          3:0]      pstrb;
+  logic         [         31:0]      prdata;
+  logic                              pready;
+  logic                              pslverr;
+  logic                              l2_ready;
+  bank_events_t [NUM_BANKS-1:0]      bank_events;
+  logic         [NUM_CORES-1:0]      prefetch_issued;
+  logic         [NUM_CORES-1:0]      prefetch_dropped;
+  logic                              irq;
+  bank_cfg_t                         cfg;
+  place_cfg_t                        place_cfg;
+  pwr_cfg_t                          pwr_cfg;
+  logic                              prefetch_en;
+  maint_cmd_t                        maint_cmd;
+  err_report_t  [NUM_BANKS-1:0]      err_report;
+  logic         [NUM_BANKS-1:0][1:0] err_lost;
+  logic                              maint_busy;
+  logic                              maint_done;
+  logic                              restore_error;
+  logic                              axi_write_error;
 
   bt_regs u_dut (
       .clk             (clk),
@@ -1121,6 +1121,44 @@ module tb_regs;
     $display("maintenance command: done");
   endtask
 
+  // rst_n low for exactly one rising edge, with l2_ready low alongside as the top level gates it
+  task automatic short_reset();
+    rst_n = 1'b0;
+    l2_ready = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    ticks(3);
+    l2_ready = 1'b1;
+    tick();
+  endtask
+
+  // A one-cycle reset with an enabled interrupt pending, then one in the middle of event
+  // traffic. irq, INT_STATUS, INT_ENABLE and the counters must come back at their reset values,
+  // and no checker property may fire on the first edge after the reset.
+  task automatic test_short_reset();
+    logic [31:0] data;
+    quiet();
+    apb_write(AddrIntEnable, 32'(1) << IntMaintDone, 4'hF);
+    pulse_source(IntMaintDone);
+    check(irq, "short reset: no irq before the reset");
+    short_reset();
+    check(!irq, "short reset: irq after the reset");
+    apb_read(AddrIntStatus, data);
+    check(data == 0, $sformatf("short reset: INT_STATUS %h", data));
+    apb_read(AddrIntEnable, data);
+    check(data == 0, $sformatf("short reset: INT_ENABLE %h", data));
+    test_reset_values();
+
+    event_percent = 50;
+    events_on = 1;
+    ticks(40);
+    short_reset();
+    ticks(40);
+    quiet();
+    test_reset_values();
+    $display("short reset: done");
+  endtask
+
   // SEQUENCE
   initial begin
     psel = 1'b0;
@@ -1170,6 +1208,7 @@ module tb_regs;
     test_error_random(2000, 10);
     lost_percent = 0;
     test_maint_cmd();
+    test_short_reset();
 
     report("tb_regs");
     $finish;
