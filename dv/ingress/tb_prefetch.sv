@@ -761,6 +761,26 @@ module tb_prefetch;
     wait_idle();
   endtask
 
+  // A reset of one cycle with the banks still ready in it, as real banks are until the reset
+  // edge clears bank_ready. Neither core port may be ready in that cycle.
+  task automatic phase_reset();
+    wait_idle();
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(posedge clk);
+    check(core_req_ready == '0, $sformatf(
+          "core_req_ready %b in the first cycle of a reset", core_req_ready));
+    check(core_snprsp_ready == '0, $sformatf(
+          "core_snprsp_ready %b in the first cycle of a reset", core_snprsp_ready));
+    bank_ready = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    bank_ready = '1;
+    repeat (2) @(posedge clk);
+    check(core_req_ready == '1 && core_snprsp_ready == '1, "core ports closed after the reset");
+  endtask
+
   // MAIN
   initial begin
     int seed;
@@ -808,6 +828,7 @@ module tb_prefetch;
             "core %0d: sent and dropped do not add up to the prefetches asked", core));
     end
     $display("%0d demand requests", demand_total);
+    phase_reset();
     report("tb_prefetch");
     $finish;
   end
