@@ -77,13 +77,19 @@ module bt_ingress_checker
                       prefetch_send[2][core] || prefetch_send[3][core]) |=>
                      prefetch_issued[core]);
 
+    // In the first cycle after a reset the previous cycle shows the state from before the
+    // reset, so properties that look back also require rst_n in the previous cycle.
     a_prefetch_drop_while_enabled :
-    assert property (@(posedge clk) disable iff (!rst_n) prefetch_dropped[core] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_dropped[core] && $past(
+        rst_n
+    ) |-> $past(
         prefetch_en
     ));
 
     a_prefetch_issue_after_send :
-    assert property (@(posedge clk) disable iff (!rst_n) prefetch_issued[core] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) prefetch_issued[core] && $past(
+        rst_n
+    ) |-> $past(
         prefetch_send[0][core] || prefetch_send[1][core] ||
         prefetch_send[2][core] || prefetch_send[3][core]
     ));
@@ -91,6 +97,10 @@ module bt_ingress_checker
     a_ports_closed_until_ready :
     assert property (@(posedge clk) !(&bank_ready) |-> !core_req_ready[core] &&
                      !core_snprsp_ready[core]);
+
+    // Not disabled by the reset, so that its first cycle is checked too.
+    a_ports_closed_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !core_req_ready[core] && !core_snprsp_ready[core]);
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_port
