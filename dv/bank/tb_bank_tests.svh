@@ -1056,6 +1056,7 @@
       "evict_retire": test_evict_retire();
       "evict_refetch": test_evict_refetch();
       "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
+      "evict_scrub_drop": test_evict_scrub_drop();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

@@ -221,3 +221,29 @@
     cfg.place_learned = 0;
     read_back('{x});
   endtask
+
+  // SCRUB DROP
+  // The patrol finds three flips in a clean MRAM line, which it cannot correct, and drops it.
+  task automatic test_evict_scrub_drop();
+    /*verilator no_inline_task*/
+    int unsigned set = 10;
+    line_t x = make_line(set, 3800);
+    int unsigned first;
+    tag_row_t row;
+    send_percent = 100;
+    cfg.place_learned = 1;
+    mram_line(x, set, 0);
+    flip_set_rows(set, random_flips(3));
+    settle_events();
+    first = place_log.size();
+    scrub_on();
+    wait_report(ERR_UNCORRECTABLE, ERR_STORE_MRAM_DATA, x, "clean line");
+    wait_scrub_free(x);
+    scrub_off();
+    settle_events();
+    read_tag_row(set, row);
+    expect_that(!row_holds(row, x), $sformatf("evict_scrub_drop: %h was kept", x));
+    expect_one_eviction("evict_scrub_drop", first, x, 1'b0);
+    cfg.place_learned = 0;
+    read_back('{x});
+  endtask
