@@ -1059,6 +1059,7 @@
       "evict_refetch": test_evict_refetch();
       "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
       "maint_gated": test_maint_gated();
+      "evict_scrub_drop": test_evict_scrub_drop();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();
