@@ -650,7 +650,7 @@ the bit.
 A line that leaves the L2 (eviction, invalidation or retirement) sends an eviction event to the
 signature stored with it, carrying its reused bit. A line's reused bit is set by the first hit
 after its fill, including a read hit that waits for snoops. A line dropped for an uncorrectable
-tag or way-state error sends no eviction event, because its stored signature cannot be trusted.
+tag error sends no eviction event, because its stored signature cannot be trusted.
 
 Each bank sends its events in the order its pipeline decides them. The predictor applies the
 events of one signature in the order it accepts them, and it accepts at most one event per cycle
