@@ -1314,7 +1314,10 @@ Bank clock gating
 With ``CTRL.clock_gate_en`` set, the clock of a bank stops once the bank has reported itself
 idle for ``GATE_IDLE`` consecutive cycles (a value below 2 acts as 2) with no wake source
 present. Idle means that nothing is queued or in flight in the bank, its egress streams and MRAM
-queues are empty, and none of its outputs will change until one of its inputs does. The clock
+queues are empty, and none of its outputs will change until one of its inputs does. A bank is
+therefore not idle while a committed maintenance operation waits for its write responses or its
+``op_done``, in the cycle of that ``op_done``, or while a write-back of a power-sequencer step waits
+for its response. The clock
 runs again in the same cycle as any wake source:
 
 * the ingress decodes a core request for the bank, or presents a request or a snoop response to
@@ -1352,7 +1355,11 @@ off as follows:
 Clearing the PAIR_GATE bit raises ``sram_pair_pwr_en`` again, invalidates both ways in every set
 (their tags are unknown after power-up), returns the pair to allocation and then clears its
 PAIR_STATUS bit. A PAIR_GATE change that arrives during a transition takes effect when the
-transition has ended. A bank runs one pair transition at a time, pair 0 first. Pair transitions
+transition has ended. A bank runs one pair transition at a time, pair 0 first. When one write
+changes both pairs, only pair 0 starts, and pair 1 keeps its enable, allocation and PAIR_STATUS
+until its own transition starts, so a change withdrawn before then has no effect. With no
+transition running, a pair's ``sram_pair_pwr_en`` bit is the inverse of its PAIR_STATUS bit, and
+the pair is out of allocation exactly when that bit is set. Pair transitions
 wait while a cluster power-down is in progress. ``STATUS.pwr_busy`` is high while a pair
 transition that has started, a power-down or a restore is in progress. It can be low for a cycle
 between two pair transitions while a PAIR_GATE change still waits, so software waits for
