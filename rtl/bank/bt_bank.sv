@@ -595,7 +595,7 @@ module bt_bank
   // EVENTS, SCRUB AND ERROR REPORTS
   // The controller's skip, verify, retire and forward events have no counter of their own.
   // Write-response errors reach the registers from the AXI master, not through the bank, and
-  // wake is for bank clock gating, which is not built.
+  // the wake signals drive the bank's clock gate in bt_l2.
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic unused;
