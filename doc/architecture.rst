@@ -371,7 +371,10 @@ at the priority of power and maintenance steps, and every other hook is a status
   reused 0. The SRAM ways and the ages are not touched.
 * ``bank_ready`` rises in the first cycle after the initialization walk in which
   ``restore_busy`` is low, and stays high until reset. Passes of the power port run from the end
-  of the walk, so the sequencer restores tags while the core ports are still closed.
+  of the walk, so the sequencer restores tags while the core ports are still closed. The ingress
+  opens the core request and snoop-response ports only while ``rst_n`` is high and every bank's
+  ``bank_ready`` is high. The ``rst_n`` term closes them in the first cycle of a reset, before the
+  reset edge clears ``bank_ready``.
 * ``quiesce_req`` stops P0 from taking core requests, which stay in the input queues.
   ``quiesced`` is high while ``quiesce_req`` is high and no pass is in P1 to P5 and no MSHR,
   eviction, awaiting-write-response, back-invalidation, replay, refetch or step is pending and

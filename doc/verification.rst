@@ -79,11 +79,12 @@ Testbenches
      - ``bt_regs``
      - every counter and the energy estimate against a model of the events it drives, 64-bit
        reads across a low-word wrap, counter writes in cycles with events, PERF counters, the
-       overflow interrupt
+       overflow interrupt, one-cycle resets with an interrupt pending and during events
    * - ``dv/ingress/tb_prefetch.sv``
      - ``bt_ingress`` with bank-side models
      - stride training, targets, the two-credit rule, drop rather than queue, demand priority,
-       enable, counts, and a request to a free bank passing one that waits for a credit
+       enable, counts, a request to a free bank passing one that waits for a credit, and a
+       one-cycle reset that closes both core ports in its first cycle
    * - ``dv/place/tb_place.sv``
      - ``bt_place``
      - see Placement below
@@ -1318,10 +1319,20 @@ carries them:
 * the order of the input queues against a flip-flop copy of every queue, and the RAM row rule,
   in ``bt_bank_inq_checker``;
 * the MSHR read hazard in ``bt_mshr_checker``;
+* the core, APB, AXI and ``l2_ready`` readies low in every cycle with ``rst_n`` low, in
+  ``bt_ingress_checker`` and ``bt_l2_checker``, with no reset disable so that the first cycle of a
+  reset is checked;
+* no ``op_done``, error report, event, message or memory request from a bank while its clock is
+  stopped, in ``bt_bank_checker`` on the ungated clock;
+* a pair at rest with its power enable and off request matching PAIR_STATUS, in
+  ``bt_pwr_checker``;
 * the write-once properties and the write bound of each sub-array engine in
   ``bt_mramc_subarray_write_checker``;
 * the write queue of the MRAM controller and its line RAM in ``bt_mramc_checker``, and the
   slot RAMs and response port of its read side in ``bt_mramc_read_checker``.
+
+A property that compares with the previous cycle also requires ``rst_n`` in that cycle, so a
+one-cycle reset is not compared with the state from before it.
 
 In simulation the write bound of ``bt_mramc_subarray_checker`` is 218 cycles from the start
 rather than 154. Each of the up to 16 reads let ahead of an aged command can wait two more
