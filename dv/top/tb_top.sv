@@ -329,18 +329,53 @@ module tb_top;
   end
 
   // RESET AND INITIALIZATION
-  // From the edge that samples reset low until l2_ready, no port may accept or present anything.
+  // The readies and l2_ready are checked against rst_n itself, so the first cycle of a reset is
+  // covered. Valid outputs may still be high in that cycle and must be low from the edge that
+  // samples rst_n low until l2_ready.
   bit reset_seen = 0;
   bit initializing = 0;
   longint reset_release_cycle;
   longint ready_cycle;
+  int first_reset_cycles = 0;
+  int first_cycle_requests = 0;  // first reset cycles with a core request presented
+  int first_cycle_snoop_responses = 0;
+
+  function automatic string readies_high();
+    /*verilator no_inline_task*/
+    string names;
+    names = "";
+    if (core_req_ready != 0) names = {names, $sformatf(" core_req_ready=%b", core_req_ready)};
+    if (core_snprsp_ready != 0) begin
+      names = {names, $sformatf(" core_snprsp_ready=%b", core_snprsp_ready)};
+    end
+    if (pready) names = {names, " pready"};
+    if (m_axi_rready) names = {names, " m_axi_rready"};
+    if (m_axi_bready) names = {names, " m_axi_bready"};
+    if (!rst_n && l2_ready) names = {names, " l2_ready"};
+    return names;
+  endfunction
 
   always @(posedge clk) begin
+    string readies;
+    readies = readies_high();
+    if (!rst_n && !reset_seen) begin
+      first_reset_cycles++;
+      if (core_req_valid != 0) first_cycle_requests++;
+      if (core_snprsp_valid != 0) first_cycle_snoop_responses++;
+    end
+    if ((!rst_n || reset_seen || (initializing && !l2_ready)) && readies != "") begin
+      soft_check(0, $sformatf(
+                 "ready high %s:%s (core_req_valid %b)",
+                 (!rst_n && !reset_seen) ? "in the first cycle of reset" :
+                     "during reset or initialization",
+                 readies,
+                 core_req_valid
+                 ));
+    end
     if (reset_seen || (initializing && !l2_ready)) begin
-      if (core_req_ready != 0 || core_snprsp_ready != 0 || m_axi_bready || m_axi_rready ||
-          pready || core_rsp_valid != 0 || core_snp_valid != 0 || m_axi_arvalid ||
-          m_axi_awvalid || m_axi_wvalid) begin
-        $fatal(1, "%s: cycle %0d: port active during reset or initialization", test_name, cycle);
+      if (core_rsp_valid != 0 || core_snp_valid != 0 || m_axi_arvalid || m_axi_awvalid ||
+          m_axi_wvalid) begin
+        soft_check(0, "valid output high during reset or initialization");
       end
     end
     if (!rst_n) begin
