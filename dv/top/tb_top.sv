@@ -1575,6 +1575,7 @@ module tb_top;
     string name;
     int seed;
     int ops;
+    int reset_cycles;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST=<name> given");
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     if (!$value$plusargs("OPS=%d", ops)) ops = 1500;
@@ -1585,7 +1586,8 @@ module tb_top;
 
     test_ops = ops;
 
-    apply_reset();
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 8;
+    apply_reset(reset_cycles);
     wait_ready();
     $display("%s: l2_ready after %0d cycles", name, cycle - reset_release_cycle);
 
@@ -1601,6 +1603,7 @@ module tb_top;
   `include "tb_top_gate_wake.svh"
   `include "tb_top_restore_counters.svh"
   `include "tb_top_probe.svh"
+  `include "tb_top_resets.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1667,6 +1670,8 @@ module tb_top;
       "probe_pair_pwr":      test_probe_pair_during_pwr();
       "probe_reset_mid_ops": test_probe_reset_mid_ops();
       "probe_clean_ack":     test_probe_clean_ack();
+      "reset_first_cycle":   test_reset_first_cycle();
+      "reset_one_cycle":     test_reset_one_cycle();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
