@@ -1604,6 +1604,7 @@ module tb_top;
   `include "tb_top_restore_counters.svh"
   `include "tb_top_probe.svh"
   `include "tb_top_resets.svh"
+  `include "tb_top_gate_flush.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1672,6 +1673,7 @@ module tb_top;
       "probe_clean_ack":     test_probe_clean_ack();
       "reset_first_cycle":   test_reset_first_cycle();
       "reset_one_cycle":     test_reset_one_cycle();
+      "gate_flush":          test_gate_flush();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
