@@ -356,21 +356,18 @@ module tb_top;
   endfunction
 
   always @(posedge clk) begin
-    string readies;
+    string readies, when;
     readies = readies_high();
+    when = "during reset or initialization";
     if (!rst_n && !reset_seen) begin
+      when = "in the first cycle of reset";
       first_reset_cycles++;
       if (core_req_valid != 0) first_cycle_requests++;
       if (core_snprsp_valid != 0) first_cycle_snoop_responses++;
     end
     if ((!rst_n || reset_seen || (initializing && !l2_ready)) && readies != "") begin
-      soft_check(0, $sformatf(
-                 "ready high %s:%s (core_req_valid %b)",
-                 (!rst_n && !reset_seen) ? "in the first cycle of reset" :
-                     "during reset or initialization",
-                 readies,
-                 core_req_valid
-                 ));
+      soft_check(0, $sformatf("ready high %s:%s (core_req_valid %b)", when, readies,
+                              core_req_valid));
     end
     if (reset_seen || (initializing && !l2_ready)) begin
       if (core_rsp_valid != 0 || core_snp_valid != 0 || m_axi_arvalid || m_axi_awvalid ||
