@@ -9,9 +9,28 @@ function automatic longint gate_flush_bound(input int dirty_lines);
       longint'(dirty_lines) * (u_mem.latency + 8);
 endfunction
 
-// Returns 0 when MAINT_CMD.start did not clear within the bound, so no later flush can start.
-task automatic gate_flush_round(input int round, input int set_step, input longint tag_base,
-                                output bit finished);
+line_t gate_flush_lines[$];
+
+// Every SRAM and MRAM way of every set of the bank dirty, so each bank's walk ends in a run of
+// write-backs that wait for their responses together. Core b fills bank b.
+task automatic fill_bank_dirty(input int bank, input longint tag_base);
+  /*verilator no_inline_task*/
+  for (int set = 0; set < SETS_PER_BANK; set++) begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      line_t x;
+      x = make_line(bank, set, tag_base + NUM_WAYS * set + way);
+      if (way < SRAM_WAYS) make_dirty_sram(bank, x);
+      else make_dirty_mram(bank, x);
+      gate_flush_lines.push_back(x);
+    end
+  end
+endtask
+
+// A set step of 0 makes every way of every set dirty, any other step gives the sets it picks one
+// dirty MRAM, one clean MRAM and one dirty SRAM line. Returns 0 when MAINT_CMD.start did not
+// clear within the bound.
+task automatic gate_flush_round(input int round, input int set_step, input int latency,
+                                input longint tag_base, output bit finished);
   /*verilator no_inline_task*/
   logic [31:0] earlier[PROBE_COUNTERS], later[PROBE_COUNTERS];
   logic [31:0] command, status;
@@ -21,18 +40,30 @@ task automatic gate_flush_round(input int round, input int set_step, input longi
   int sets[$];
   int total, stale, window;
   bit error;
-  string what;
-  what = $sformatf("round %0d", round);
+  string what, outcome;
+  what = $sformatf("round %0d (set step %0d, memory latency %0d)", round, set_step, latency);
+  u_mem.latency = latency;
 
   // dirty SRAM and MRAM lines in every bank, then the cores idle
-  power_lines.delete();
-  all_sets(sets, set_step);
-  populate(sets, tag_base);
+  gate_flush_lines.delete();
+  if (set_step == 0) begin
+    fork
+      fill_bank_dirty(0, tag_base);
+      fill_bank_dirty(1, tag_base);
+      fill_bank_dirty(2, tag_base);
+      fill_bank_dirty(3, tag_base);
+    join
+  end else begin
+    power_lines.delete();
+    all_sets(sets, set_step);
+    populate(sets, tag_base);
+    gate_flush_lines = power_lines;
+  end
   flush_cores();
   foreach (dirty[b]) dirty[b] = 0;
-  foreach (power_lines[i]) begin
-    if (memory_value(power_lines[i]) != current(power_lines[i])) begin
-      dirty[bank_of_line(power_lines[i])]++;
+  foreach (gate_flush_lines[i]) begin
+    if (memory_value(gate_flush_lines[i]) != current(gate_flush_lines[i])) begin
+      dirty[bank_of_line(gate_flush_lines[i])]++;
     end
   end
   total = 0;
@@ -67,10 +98,12 @@ task automatic gate_flush_round(input int round, input int set_step, input longi
       break;
     end
   end
+  outcome = "ended";
+  if (!finished) outcome = "still running";
   $display(
       "%s: %s: %0d dirty lines (%0d %0d %0d %0d by bank), flush all %s after %0d cycles, bound %0d",
-      test_name, what, total, dirty[0], dirty[1], dirty[2], dirty[3],
-      finished ? "ended" : "still running", cycle - started, bound);
+      test_name, what, total, dirty[0], dirty[1], dirty[2], dirty[3], outcome, cycle - started,
+      bound);
   soft_check(finished, $sformatf(
              "%s: MAINT_CMD.start still 1 %0d cycles after a flush all, bound %0d",
              what,
@@ -83,12 +116,12 @@ task automatic gate_flush_round(input int round, input int set_step, input longi
 
   // memory holds the latest value of every line
   stale = 0;
-  foreach (power_lines[i]) begin
-    if (memory_value(power_lines[i]) != current(power_lines[i])) begin
+  foreach (gate_flush_lines[i]) begin
+    if (memory_value(gate_flush_lines[i]) != current(gate_flush_lines[i])) begin
       stale++;
       if (stale <= 4) begin
-        $display("%s: %s: line %h of bank %0d stale in memory", test_name, what, power_lines[i],
-                 bank_of_line(power_lines[i]));
+        $display("%s: %s: line %h of bank %0d stale in memory", test_name, what,
+                 gate_flush_lines[i], bank_of_line(gate_flush_lines[i]));
       end
     end
   end
@@ -99,14 +132,14 @@ task automatic gate_flush_round(input int round, input int set_step, input longi
   // every line left the L2, so each read misses
   wait_quiet();
   read_counters_lo(earlier);
-  read_lines(power_lines);
+  read_lines(gate_flush_lines);
   wait_quiet();
   read_counters_lo(later);
-  soft_check(later[4] - earlier[4] == 32'(power_lines.size()), $sformatf(
+  soft_check(later[4] - earlier[4] == 32'(gate_flush_lines.size()), $sformatf(
              "%s: %0d misses reading back %0d lines after the flush",
              what,
              later[4] - earlier[4],
-             power_lines.size()
+             gate_flush_lines.size()
              ));
   flush_cores();
 endtask
@@ -114,13 +147,26 @@ endtask
 task automatic test_gate_flush();
   /*verilator no_inline_task*/
   longint gate_from;
+  int default_latency;
   bit finished;
   enable_clock_gating();
   gate_from = cycle;
+  default_latency = u_mem.latency;
   foreach (bank_clock_edges[b]) bank_clock_edges[b] = 0;
-  gate_flush_round(0, 1, 64'h3000, finished);
-  if (finished) gate_flush_round(1, 3, 64'h3400, finished);
-  else $display("%s: round 1 not run, the flush of round 0 never ended", test_name);
+
+  // A flush that never ends leaves MAINT_CMD busy, so no later round can start.
+  finished = 1;
+  for (int round = 0; round < 4 && finished; round++) begin
+    case (round)
+      0: gate_flush_round(round, 0, default_latency, 64'h3000, finished);
+      1: gate_flush_round(round, 3, default_latency, 64'h3400, finished);
+      2: gate_flush_round(round, 1, 20, 64'h3800, finished);
+      default: gate_flush_round(round, 0, 150, 64'h3C00, finished);
+    endcase
+    if (!finished)
+      $display("%s: the flush of round %0d never ended, later rounds not run", test_name, round);
+  end
+  u_mem.latency = default_latency;
   if (!finished) return;
   end_check();
   report_clock_gating(gate_from);
