@@ -366,8 +366,8 @@ module tb_top;
       if (core_snprsp_valid != 0) first_cycle_snoop_responses++;
     end
     if ((!rst_n || reset_seen || (initializing && !l2_ready)) && readies != "") begin
-      soft_check(0, $sformatf("ready high %s:%s (core_req_valid %b)", when, readies,
-                              core_req_valid));
+      soft_check(0, $sformatf("ready high %s:%s (core_req_valid %b)", when, readies, core_req_valid
+                 ));
     end
     if (reset_seen || (initializing && !l2_ready)) begin
       if (core_rsp_valid != 0 || core_snp_valid != 0 || m_axi_arvalid || m_axi_awvalid ||
