@@ -11,23 +11,25 @@ endfunction
 
 line_t gate_flush_lines[$];
 
-// Every SRAM and MRAM way of every set of the bank dirty, so each bank's walk ends in a run of
-// write-backs that wait for their responses together. Core b fills bank b.
-task automatic fill_bank_dirty(input int bank, input longint tag_base);
+// Every SRAM and MRAM way of every set of the bank filled, so each bank's walk ends in a run of
+// write-backs that wait for their responses together. With mixed set, every third MRAM line is
+// dirty and the others clean, so clean steps queue behind each write-back. Core b fills bank b.
+task automatic fill_bank(input int bank, input bit mixed, input longint tag_base);
   /*verilator no_inline_task*/
   for (int set = 0; set < SETS_PER_BANK; set++) begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       line_t x;
       x = make_line(bank, set, tag_base + NUM_WAYS * set + way);
       if (way < SRAM_WAYS) make_dirty_sram(bank, x);
+      else if (mixed && way % 3 != 0) make_clean_mram(bank, x);
       else make_dirty_mram(bank, x);
       gate_flush_lines.push_back(x);
     end
   end
 endtask
 
-// A set step of 0 makes every way of every set dirty, any other step gives the sets it picks one
-// dirty MRAM, one clean MRAM and one dirty SRAM line. Returns 0 when MAINT_CMD.start did not
+// A set step of 0 fills every way of every set, dirty, and -1 the mixed way. Any other step gives
+// the sets it picks one dirty MRAM, one clean MRAM and one dirty SRAM line. Returns 0 when MAINT_CMD.start did not
 // clear within the bound.
 task automatic gate_flush_round(input int round, input int set_step, input int latency,
                                 input longint tag_base, output bit finished);
@@ -46,12 +48,12 @@ task automatic gate_flush_round(input int round, input int set_step, input int l
 
   // dirty SRAM and MRAM lines in every bank, then the cores idle
   gate_flush_lines.delete();
-  if (set_step == 0) begin
+  if (set_step <= 0) begin
     fork
-      fill_bank_dirty(0, tag_base);
-      fill_bank_dirty(1, tag_base);
-      fill_bank_dirty(2, tag_base);
-      fill_bank_dirty(3, tag_base);
+      fill_bank(0, set_step < 0, tag_base);
+      fill_bank(1, set_step < 0, tag_base);
+      fill_bank(2, set_step < 0, tag_base);
+      fill_bank(3, set_step < 0, tag_base);
     join
   end else begin
     power_lines.delete();
@@ -156,15 +158,18 @@ task automatic test_gate_flush();
 
   // A flush that never ends leaves MAINT_CMD busy, so no later round can start.
   finished = 1;
-  for (int round = 0; round < 4 && finished; round++) begin
+  for (int round = 0; round < 6 && finished; round++) begin
     case (round)
       0: gate_flush_round(round, 0, default_latency, 64'h3000, finished);
       1: gate_flush_round(round, 3, default_latency, 64'h3400, finished);
-      2: gate_flush_round(round, 1, 20, 64'h3800, finished);
-      default: gate_flush_round(round, 0, 150, 64'h3C00, finished);
+      2: gate_flush_round(round, -1, default_latency, 64'h3800, finished);
+      3: gate_flush_round(round, 1, 20, 64'h3C00, finished);
+      4: gate_flush_round(round, -1, 150, 64'h4000, finished);
+      default: gate_flush_round(round, 0, 150, 64'h4400, finished);
     endcase
-    if (!finished)
+    if (!finished) begin
       $display("%s: the flush of round %0d never ended, later rounds not run", test_name, round);
+    end
   end
   u_mem.latency = default_latency;
   if (!finished) return;
