@@ -69,8 +69,12 @@ Testbenches
        read held on the memory read channel while writers of its line arrive
        (``bank_read_evict``), read hits of a line poisoned by an RRESP error
        (``bank_poison_hit``), a second miss of a set whose one usable way a first miss has
-       reserved (``bank_reserved_way_sram``, ``bank_reserved_way_mram``) and a ReadShared of a
-       poisoned line in a demotion (``bank_poison_demote_read``)
+       reserved (``bank_reserved_way_sram``, ``bank_reserved_way_mram``), a ReadShared of a
+       poisoned line in a demotion (``bank_poison_demote_read``), a WriteBack or ReadUnique miss
+       whose only usable SRAM way a swap holds (``bank_wake_*``), the training event of read
+       flows and the eviction event of every pass that removes a valid line (``bank_train_*``,
+       ``bank_evict_*``), and set/way operations over dirty lines on a gated clock at idle times
+       0 to 3 (``bank_maint_gated``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
@@ -181,6 +185,29 @@ Top-level tests
      - random traffic with 40 to 50% backpressure on every core and AXI channel
    * - ``top_reset_*``
      - reset in mid-traffic and a request in the first cycle of ``l2_ready``
+   * - ``top_reset_first_cycle_small``, ``top_reset_one_cycle_small``
+     - requests presented in the first cycle of a reset, idle and busy, and resets of exactly one
+       cycle at power-up and in mid-run, then traffic against the reference model. The port
+       monitor of every top test checks the readies against ``rst_n`` itself, so the first cycle
+       of every reset is checked
+   * - ``top_gate_flush_small_i0`` to ``_i3``
+     - flush all over dirty lines in every bank with clock gating at ``GATE_IDLE`` 0 to 3, memory
+       latencies of 20, 60 and 150, checker assertions on, memory against the reference model.
+       ``_i3`` also passes on a bank whose clock can stop with operations open, so only ``_i0``
+       to ``_i2`` catch that fault
+   * - ``top_pair_race_small``
+     - a PAIR_GATE write that turns pair 1 back off during pair 0's transition at offsets 3 to
+       40, and its mirror. At rest every ``sram_pair_pwr_en`` bit must match PAIR_STATUS and a
+       pair reported on must take fills
+   * - ``top_train_reads_small``, ``top_evict_events_small``
+     - PRED_DATA after a ReadUnique miss and CleanUnique with data (trained as reads), and the
+       dead counter after a core's CleanInvalid with no holder, a clean holder and a dirty
+       holder, against a clean-invalidate by address. The expected entries come from the
+       training rules in the reference model, not from the events the banks send
+   * - ``top_replay_wake_small``
+     - a WriteBack miss and a ReadUnique miss whose only usable SRAM way is named by a swap, sent
+       0 to 45 cycles after the swap's WriteBack, answered within a bound with no later miss in
+       the bank
    * - ``top_regs``, ``top_regs_small``
      - reset values and access types of the register map, ``pslverr``
    * - ``top_latency``
@@ -380,9 +407,8 @@ Two more paths let another core's CleanShared or CleanInvalid collect poisoned d
 an L1 by snoop. The memory write must carry the line's bit in ``wuser``. A read after the
 snooping CleanShared must be poisoned when it hits the L2 copy and clean when it reads memory,
 which the test tells apart by the AXI reads of the line, and a read after the snooping
-CleanInvalid must read memory. The test fails (``make test``, seed 408) on CleanInvalid and
-CleanShared, whose memory writes of a poisoned line carry ``wuser`` low in all eight cases, and
-is listed in ``dv/known_issues.txt``. Every other path carried the bit.
+CleanInvalid must read memory. It fails (seed 408) when the eviction entry of a CleanInvalid or
+CleanShared takes the request's poison bit instead of the way's.
 
 ``top_probe_pwr_release_small`` drops ``pwr_req`` before any answer and raises it again one
 cycle later. The interface says both that the request is held until accept or deny and that the
