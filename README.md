@@ -436,7 +436,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The top-level predictor comparison (`top_place_*`) trains the reference predictor with the events the banks send, so it checks the predictor's arithmetic, not which events the banks send. The training rules themselves are checked at the top only for the cases of `top_train_reads_small` and `top_evict_events_small`, and the eviction events of retirement, refetch and scrub drops at bank level only (`bank_evict_*`).
 - A bank stays awake while its operation queue holds an operation or `op_done` is high, and either term alone ends the flush-all hang under gating, because the gate waits at least two idle cycles. A fault that removes one of the two terms would pass every test. No gated bank test drives a power-sequencer step, so the term for a step's pending write-back is covered by reading only.
 - The checkers assert the readies low in every cycle of a reset, but not the rule that valids are low from the first reset edge until initialization ends. The top-level port monitor checks that rule in every top test.
-- `make format-check` reports 58 of the 230 SystemVerilog files as needing formatting with the installed Verible, which also moves aligned ports and the indentation of the included test files. The files were not reformatted, because that would move the lines that rows of `dv/mutants.tsv` name.
+- `make format-check` reports 58 of the 230 SystemVerilog files as needing formatting with the installed Verible, which also moves aligned ports and the indentation of the included test files. The files have not been reformatted. Reformatting moves lines that rows of `dv/mutants.tsv` name, so the rows would have to move with them and the table run again.
 - A reset asserted in the last cycles of a restore finds no valid checkpoint record and initializes the banks (`doc/interface.rst`, Wake and restore). With the MRAM model the window is three cycles before `l2_ready` would rise. The synthesis stand-in writes its row even in a cycle cut short by reset, so on a netlist the window would be four cycles.
 
 ## Builds and lists
