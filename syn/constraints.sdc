@@ -17,6 +17,8 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3.898 [all_outputs]
 
 # RESET
-# The reset is synchronous and reaches flip-flop data pins only. Before placement its net has
-# no buffer tree, so its paths are left out here and timed once the tree is built.
-set_false_path -from [get_ports rst_n]
+# The reset is synchronous. Its paths to register data pins and macro inputs are left out, because
+# before placement its net has no buffer tree, and the layout runs time them once the tree is built.
+# It also reaches outputs (l2_ready, m_axi_arvalid) and the bank clock-gate enables through logic,
+# and those paths stay timed here.
+set_false_path -from [get_ports rst_n] -to [all_registers -edge_triggered -data_pins]
