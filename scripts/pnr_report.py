@@ -26,16 +26,28 @@ def metric(data, key, path):
     return data[key]
 
 
+CHECKS = ("setup_wc", "hold_bc", "setup_bc", "hold_wc", "unrouted")
+
+
 def final_checks(path):
+    # Every check must appear exactly once with a number. A check printed as none had no path or
+    # no parsable count, and fails like a missing one.
     if not os.path.isfile(path):
         raise Missing(f"no {path}")
     values = {}
+    pattern = re.compile(r"^(" + "|".join(CHECKS) + r") (\S+)$")
     with open(path) as handle:
         for line in handle:
-            match = re.match(r"^(setup_wc|hold_bc|setup_bc|hold_wc|unrouted) (-?[0-9.]+)$", line)
-            if match:
-                values[match.group(1)] = float(match.group(2))
-    for key in ("setup_wc", "hold_bc", "unrouted"):
+            match = pattern.match(line.strip())
+            if not match:
+                continue
+            key, value = match.groups()
+            if key in values:
+                raise Missing(f"{key} twice in {path}")
+            if not re.fullmatch(r"-?[0-9]+(\.[0-9]+)?", value):
+                raise Missing(f"{key} {value} in {path}")
+            values[key] = float(value)
+    for key in CHECKS:
         if key not in values:
             raise Missing(f"no {key} line in {path}")
     return values
@@ -67,11 +79,12 @@ def unit_line(runs, unit):
     drc = max(route_drc, report_drc)
     tree_path = os.path.join(runs, unit, "tree.txt")
     tree = open(tree_path).read().strip() if os.path.isfile(tree_path) else "-"
-    passed = (checks["setup_wc"] >= 0 and checks["hold_bc"] >= 0 and drc == 0
-              and checks["unrouted"] == 0)
-    return passed, (f"{unit:<16} {cells:>8} {macros:>6} {area:>11.1f} {100 * utilization:>6.1f} "
-                    f"{checks['setup_wc']:>9.1f} {checks['hold_bc']:>8.1f} {drc:>5} "
-                    f"{int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL':<6} {tree}")
+    slacks = [checks[key] for key in ("setup_wc", "hold_bc", "setup_bc", "hold_wc")]
+    counts = [drc, checks["unrouted"]]
+    passed = min(slacks) >= 0 and max(counts) == 0
+    return passed, (f"{unit:<18} {cells:>8} {macros:>6} {area:>11.1f} {100 * utilization:>6.1f} "
+                    + " ".join(f"{slack:>9.1f}" for slack in slacks)
+                    + f" {drc:>5} {int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL':<6} {tree}")
 
 
 def main():
@@ -88,14 +101,15 @@ def main():
             sys.exit(f"pnr_report: {args.unit} is not in {args.table}")
         units = [args.unit]
 
-    print(f"{'unit':<16} {'cells':>8} {'macros':>6} {'area_um2':>11} {'util%':>6} "
-          f"{'setup_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8}  result tree   (ps at {PERIOD_PS})")
+    print(f"{'unit':<18} {'cells':>8} {'macros':>6} {'area_um2':>11} {'util%':>6} "
+          f"{'setup_WC':>9} {'hold_BC':>9} {'setup_BC':>9} {'hold_WC':>9} {'drc':>5} "
+          f"{'unrouted':>8}  result tree   (ps at {PERIOD_PS})")
     failed = []
     for unit in units:
         try:
             passed, line = unit_line(args.runs, unit)
         except Missing as error:
-            print(f"{unit:<16} MISSING  {error}")
+            print(f"{unit:<18} MISSING  {error}")
             failed.append(unit)
             continue
         print(line)

@@ -15,10 +15,16 @@ read_spef -corner BC $results/6_final.spef
 set_propagated_clock [all_clocks]
 
 # SLACK
-# The scene slacks come in seconds.
+# The scene slacks come in seconds. A check with no path at all prints none, which fails the run.
 foreach {name check corner} {setup_wc max WC hold_bc min BC setup_bc max BC hold_wc min WC} {
-  puts "$name [format %.1f [expr {1e12 * [sta::worst_slack_scene [sta::find_scene $corner] $check]}]]"
+  set slack [sta::worst_slack_scene [sta::find_scene $corner] $check]
+  if {abs($slack) > 1} {
+    puts "$name none"
+  } else {
+    puts "$name [format %.1f [expr {1e12 * $slack}]]"
+  }
 }
+
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay min -group_path_count 5 -format end
 report_checks -path_delay max -fields {fanout cap slew}
