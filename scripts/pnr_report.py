@@ -26,7 +26,7 @@ def metric(data, key, path):
     return data[key]
 
 
-CHECKS = ("setup_wc", "hold_bc", "setup_bc", "hold_wc", "unrouted")
+CHECKS = ("setup_wc", "hold_bc", "setup_bc", "hold_wc", "unclocked", "unconstrained", "unrouted")
 
 
 def final_checks(path):
@@ -80,11 +80,12 @@ def unit_line(runs, unit):
     tree_path = os.path.join(runs, unit, "tree.txt")
     tree = open(tree_path).read().strip() if os.path.isfile(tree_path) else "-"
     slacks = [checks[key] for key in ("setup_wc", "hold_bc", "setup_bc", "hold_wc")]
-    counts = [drc, checks["unrouted"]]
+    counts = [drc] + [checks[key] for key in ("unclocked", "unconstrained", "unrouted")]
     passed = min(slacks) >= 0 and max(counts) == 0
     return passed, (f"{unit:<18} {cells:>8} {macros:>6} {area:>11.1f} {100 * utilization:>6.1f} "
                     + " ".join(f"{slack:>9.1f}" for slack in slacks)
-                    + f" {drc:>5} {int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL':<6} {tree}")
+                    + f" {drc:>5} {int(checks['unclocked']):>9} {int(checks['unconstrained']):>13} "
+                    f"{int(checks['unrouted']):>8}  {'pass' if passed else 'FAIL':<6} {tree}")
 
 
 def main():
@@ -102,8 +103,8 @@ def main():
         units = [args.unit]
 
     print(f"{'unit':<18} {'cells':>8} {'macros':>6} {'area_um2':>11} {'util%':>6} "
-          f"{'setup_WC':>9} {'hold_BC':>9} {'setup_BC':>9} {'hold_WC':>9} {'drc':>5} "
-          f"{'unrouted':>8}  result tree   (ps at {PERIOD_PS})")
+          f"{'setup_WC':>9} {'hold_BC':>9} {'setup_BC':>9} {'hold_WC':>9} {'drc':>5} {'unclocked':>9} "
+          f"{'unconstrained':>13} {'unrouted':>8}  result tree   (ps at {PERIOD_PS})")
     failed = []
     for unit in units:
         try:

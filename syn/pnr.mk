@@ -44,7 +44,8 @@ else
 	@$(MAKE) --no-print-directory pnr-checks UNIT=$(UNIT)
 endif
 
-# Both corners and the unrouted nets on a finished run, and its line of the report.
+# Both corners, the untimed registers and endpoints and the unrouted nets of a finished run, and its
+# line of the report.
 pnr-checks:
 	@line="$$(awk -v unit=$(UNIT) '$$1 == unit' $(PNR_TABLE))"; \
 	[[ -n "$$line" ]] || { echo "pnr: $(UNIT) is not in $(PNR_TABLE)"; exit 1; }; \
@@ -54,7 +55,8 @@ pnr-checks:
 	bc_libs="$$(cd $$dir/flow && $$flow --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"; \
 	[[ -n "$$wc_libs" && -n "$$bc_libs" ]] || { echo "pnr: no corner libraries"; exit 1; }; \
 	echo "pnr: $(UNIT) corner checks, log in $$dir/final.txt"; \
-	PNR_RESULTS=$$dir/flow/results/asap7/$(UNIT)/base PNR_WC_LIBS="$$wc_libs" PNR_BC_LIBS="$$bc_libs" \
+	PNR_RESULTS=$$dir/flow/results/asap7/$(UNIT)/base PNR_BOUNDARY=$$dir/boundary.txt \
+	  PNR_WC_LIBS="$$wc_libs" PNR_BC_LIBS="$$bc_libs" \
 	  openroad -no_init -no_splash -exit syn/pnr/final_checks.tcl > $$dir/final.txt 2>&1 \
 	  || { tail -n 30 $$dir/final.txt; echo "pnr: $(UNIT) corner checks failed"; exit 1; }
 	@python3 scripts/pnr_report.py --table $(PNR_TABLE) --runs $(PNR_ROOT) --unit $(UNIT)

@@ -113,7 +113,7 @@ def classify(netlist, top):
                 output_of_bit.setdefault(bit, set()).add(name)
     through = {}
     for name, port in ports.items():
-        if port["direction"] != "input" or name == "clk":
+        if port["direction"] != "input" or name in ("clk", "clk_free"):
             continue
         reached = set()
         seen = set()

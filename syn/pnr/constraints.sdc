@@ -2,6 +2,13 @@
 set period 2083
 create_clock -name clk -period $period [get_ports clk]
 
+# A bank takes clk through its clock gate and clk_free straight from the clock of bt_l2. Where a
+# unit has the port, clk_free is a clock of the same period and edges, and the paths between the
+# two clocks are timed.
+if {[llength [get_ports -quiet clk_free]] > 0} {
+  create_clock -name clk_free -period $period [get_ports clk_free]
+}
+
 # BOUNDARY BUDGETS
 # A path between two units is split at the port. Where one side has only a register behind the
 # port, the other side may take 70% of the period, and where both sides have logic each takes
@@ -24,7 +31,7 @@ set output_min 0
 # synthesis the leaf clock is ideal, so the budgets are the same as from the port.
 # The reference is taken from a register that reaches an output through logic alone, because
 # the floorplan removes registers that drive nothing, and a removed reference pin crashed STA.
-set leaf_clocks [all_registers -clock_pins -edge_triggered]
+set leaf_clocks [all_registers -clock clk -clock_pins -edge_triggered]
 set reference {}
 if {[llength $leaf_clocks] > 0} {
   set live [dict create]

@@ -1,4 +1,5 @@
-# Both corners on the routed design, and the nets left without wires.
+# Both corners on the routed design, the registers and endpoints left untimed, and the nets left
+# without wires.
 set results $::env(PNR_RESULTS)
 
 define_corners WC BC
@@ -23,6 +24,39 @@ foreach {name check corner} {setup_wc max WC hold_bc min BC setup_bc max BC hold
   } else {
     puts "$name [format %.1f [expr {1e12 * $slack}]]"
   }
+}
+
+# CONSTRAINTS
+# Every register must have a clock and every endpoint a requirement. A gated bank clock output
+# takes no output delay because the bank's own run times it as its clock, so the outputs of the
+# clock class in boundary.txt are left out of the endpoint count and listed apart.
+set clock_outputs [dict create]
+set handle [open $::env(PNR_BOUNDARY)]
+while {[gets $handle line] >= 0} {
+  if {[lindex $line 0] eq "output" && [lindex $line 1] eq "clock"} {
+    dict set clock_outputs [lindex $line 2] 1
+  }
+}
+close $handle
+foreach {name flags} {unclocked {0 0 0 1 0 0 0} unconstrained {0 0 0 0 1 0 0}} {
+  set count 0
+  set parsed 1
+  foreach error [sta::check_timing_cmd {*}$flags] {
+    set objects [lrange $error 1 end]
+    if {![regexp {There (?:is|are) ([0-9]+) } [lindex $error 0] -> stated] || $stated != [llength $objects]} {
+      set parsed 0
+    }
+    foreach object $objects {
+      regsub {\[[0-9]+\]$} $object {} base
+      if {$name eq "unconstrained" && [dict exists $clock_outputs $base]} {
+        puts "clock_output $object"
+        continue
+      }
+      incr count
+      puts "${name}_pin $object"
+    }
+  }
+  puts "$name [expr {$parsed ? $count : "none"}]"
 }
 
 report_checks -path_delay max -group_path_count 5 -format end
