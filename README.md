@@ -125,14 +125,14 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
 | Formal proofs | every proof passes | 13 of 13, all unbounded; 16 of 16 deliberate faults found (F2 had not applied since the P5 stage rewrote its line and now names that line) | `make formal`, `make formal-faults` |
-| Self-checking tests from random initial state | every test passes | 224 of 224 pass in the `.ci/run` of this tree's candidate, and `dv/known_issues.txt` is empty | `make test` |
+| Self-checking tests from random initial state | every test passes | 247 of 247 pass, and `dv/known_issues.txt` is empty | `make test` |
 | Mutants, 52 rows | every row killed, at most two waived | 51 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in one run (see Mutants) | `make mutants` |
 | Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.6% of lines and 98.7% of branches, 136 of 136 points | `make coverage`, within `make ci` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The simulation figures come from one `.ci/run` on a clean clone of this tree's candidate with an empty HOME, on 8 cores, which differs from the tree that lands only in documents and in the F2 row of `dv/formal/faults.tsv`, which `make ci` does not read. The synthesis and layout rows name their own trees.
+The test, formal, coverage and mutant figures come from one `make -k ci JOBS=4` on a clean clone of commit 5e32568 with an empty HOME, which differs from the tree that lands only in documents and in the layout and synthesis scripts and constraints, which `make ci` does not read. The synthesis and layout rows name their own trees.
 
 The energy and release-regression figures come from `make regress` on a clean clone of the tree that lands (d1dd57e, which differs from it only in the README), with nothing else running. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -203,7 +203,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | `rtl/axi` | 29 of 29 (100.0%) | 38 of 38 (100.0%) |
-| `rtl/bank` | 371 of 378 (98.1%) | 740 of 750 (98.7%) |
+| `rtl/bank` | 371 of 378 (98.1%) | 744 of 754 (98.7%) |
 | `rtl/ecc` | 45 of 45 (100.0%) | 46 of 46 (100.0%) |
 | `rtl/ingress` | 78 of 78 (100.0%) | 80 of 80 (100.0%) |
 | `rtl/lib` | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
@@ -211,12 +211,12 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `rtl/migrate` | 40 of 41 (97.6%) | 71 of 72 (98.6%) |
 | `rtl/mramc` | 87 of 89 (97.8%) | 168 of 168 (100.0%) |
 | `rtl/place` | 74 of 74 (100.0%) | 78 of 78 (100.0%) |
-| `rtl/pwr` | 99 of 118 (83.9%) | 198 of 208 (95.2%) |
+| `rtl/pwr` | 97 of 116 (83.6%) | 198 of 208 (95.2%) |
 | `rtl/regs` | 95 of 100 (95.0%) | 72 of 72 (100.0%) |
 | `rtl/top` | 7 of 7 (100.0%) | 14 of 14 (100.0%) |
-| all shipped RTL | 961 of 995 (96.6%) | 1,545 of 1,566 (98.7%) |
+| all shipped RTL | 959 of 993 (96.6%) | 1,549 of 1,570 (98.7%) |
 
-These are the figures of `make coverage` in the `.ci/run` of this tree's candidate, from the coverage files of all 224 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
+These are the figures of `make coverage` in that `make ci` run, from the coverage files of all 247 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
 
 ### Mutants
 
@@ -224,27 +224,26 @@ These are the figures of `make coverage` in the `.ci/run` of this tree's candida
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
-In the `.ci/run` of this tree's candidate the whole table ran in one pass (400 s, 2,609 CPU s of builds): 51 rows were killed, M31 was proved equivalent, and no row survived or was waived. M33 survived `bank_random16_seed11` in an earlier run of this release, and its row now names `bank_migrate_demote_read`, which kills it (`doc/verification.rst`, "Mutants").
+In that `make ci` run the whole table ran in one pass (1,068 s on 4 jobs, 3,787 CPU s of builds): 51 rows were killed, M31 was proved equivalent, and no row survived or was waived. Rows M07, M10, M11, M33, M34, M38, M46 and M51 name the same statements as before at the lines the mends of this release moved them to. M33 survived `bank_random16_seed11` in an earlier run of this release, and its row now names `bank_migrate_demote_read`, which kills it (`doc/verification.rst`, "Mutants").
 
-Rows M45 to M53 were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine in 168 s (133 CPU s of builds), after first choices for M48 to M50 had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). The whole table has not run since these rows were added.
+Rows M45 to M53 were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine in 168 s (133 CPU s of builds), after first choices for M48 to M50 had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). The whole table, these rows included, ran in the `make ci` run above.
 
 ### CI time
 
 `.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
 
-In the `.ci/run` of this tree's candidate (a clean clone with an empty HOME, 8 cores, nothing else running):
+The `make -k ci JOBS=4` of commit 5e32568 (a clean clone with an empty HOME, 8 cores shared with a full-size synthesis and two layout runs) took 72 minutes:
 
 | Target | Result | Time |
 | --- | --- | --- |
-| lint | pass | 31 s |
-| elab | pass | 163 s |
-| test | 224 of 224 passed | 609 s: 20 builds in 3,655 CPU s (the two top-level builds 835 and 830 CPU s, a bank build about 277), 224 runs in 1,083 CPU s |
-| formal | 13 of 13 proofs | 179 s (108 s for `mramc_queue_order`) |
-| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 3 s |
-| mutants | 51 rows killed, M31 proved equivalent | 400 s (2,609 CPU s of builds) |
-| total | | 1,386 s (23 minutes), 8,002 CPU s, 67 minutes per core on two cores |
+| lint | pass | not timed |
+| elab | pass | not timed |
+| test | 247 of 247 passed | 2,636 s: 20 builds in 6,653 CPU s (the two top-level builds 1,581 and 1,569 CPU s, a bank build about 500), 247 runs in 3,230 CPU s |
+| formal | 13 of 13 proofs | 320 s (206 s for `mramc_queue_order`) |
+| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | not timed |
+| mutants | 51 rows killed, M31 proved equivalent | 1,068 s (3,787 CPU s of builds) |
 
-The CI run of this tree on the landing machine did not finish: test, formal and coverage passed, and `make mutants` printed no row for over 6,000 s, until the run's 120-minute limit stopped it. We have not reproduced the hang. The most likely cause is a full disk: the machine had about 7 GB free when the run started, and a run then left 16 GB behind, 11 GB of it in `build/mutants`. A row whose runner dies while it holds jobserver tokens leaves the other rows waiting for them, which a planted stop of one row showed before the fix below. `make mutants` now removes each row's copy and testbench after it has run, waits for a token no longer than the table's time limit, and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start. An earlier run, of the tree before its stress-traffic change and with another CI run beside it, took 30 minutes (1,781 s) and 5,998 CPU s. The test runs take about a tenth of the CPU time they took before the checker properties stopped indexing large arrays (7,161 CPU s for 180 runs).
+`.ci/run` itself was not run on this tree before it landed. On the previous release's candidate, with nothing else running on 8 cores, it took 1,386 s (23 minutes) and 8,002 CPU s, with each top-level build at about 830 CPU s. The builds of this run took about twice the CPU time of that one beside the synthesis, so the figures above are not a measure of an idle machine. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -408,8 +407,8 @@ Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. The `.ci/run` of this tree's candidate took 23 minutes (1,386 s) on 8 cores and 67 minutes of CPU time per core on two cores, within the targets. With other work on the machine the same targets took 37 minutes. The previous landing's CI run did not finish (CI time, above).
-- Testbench builds. Each top-level testbench build still takes about 730 CPU s with coverage in `make ci`, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
+- CI time. `.ci/run` was not run on this tree before it landed. Its `make -k ci JOBS=4` took 72 minutes beside a full-size synthesis, and the builds took about twice their CPU time on an idle machine. The previous release's `.ci/run` took 23 minutes (1,386 s) on 8 idle cores, which is 67 minutes of CPU time per core on two cores, above the half-hour aim.
+- Testbench builds. Each top-level testbench build still takes about 730 to 830 CPU s with coverage in `make ci` on an idle machine (1,570 to 1,580 CPU s in this release's run beside a synthesis), against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of bf81f93, whose RTL differs from this tree only in the poison fix of a core's clean, has a worst setup slack of -200.2 ps at the slow corner as synthesized, from an MSHR address register through the replay buffer's hazard logic to the read enable of its request RAM, and +10.8 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of bf81f93 gives 3,002,102 cells for the block (596,916 per bank, 2,387,664 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102), and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
