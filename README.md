@@ -254,7 +254,7 @@ No test is on both lists, and `make test` and `make regress` fail if one is. The
 
 ### Layout
 
-At full size `bt_l2` maps to about 3.5 million cells, too many to place and route whole on these machines. `make pnr` lays the block out unit by unit with the stock flow scripts, one configuration (`syn/pnr/config.mk`, which reads `syn/config.mk`) and one SDC (`syn/pnr/constraints.sdc`), and `UNIT=<run>` picks a line of `syn/pnr/units.txt`. Each line names a run, its top, the core utilization, the parts left out as black boxes and the top's parameters. A run synthesizes its top, places, builds the clock tree, routes and times the routed design with its SPEF at the WC and BC corners. It passes with every net routed, no DRC violation and no negative slack at either corner, and `scripts/pnr_report.py` prints one line per run (cells, macros, area, utilization, worst setup slack at WC, worst hold slack at BC, DRC count, unrouted nets, tree) and fails on a missing report or section.
+At full size `bt_l2` maps to about 3.5 million cells, too many to place and route whole on these machines. `make pnr` lays the block out unit by unit with the stock flow scripts, one configuration (`syn/pnr/config.mk`, which reads `syn/config.mk`) and one SDC (`syn/pnr/constraints.sdc`), and `UNIT=<run>` picks a line of `syn/pnr/units.txt`. Each line names a run, its top, the core utilization, the parts left out as black boxes and the top's parameters. A run synthesizes its top, places, builds the clock tree, routes and times the routed design with its SPEF at the WC and BC corners. It passes with every net routed, no DRC violation, no negative setup or hold slack at either corner, every register clocked and every endpoint constrained. `scripts/pnr_report.py` prints one line per run (cells, macros, area, utilization, the worst setup and hold slack at WC and at BC, DRC count, unclocked registers, unconstrained endpoints, unrouted nets, tree) and fails on a missing report, section or count. Where a run has the `clk_free` port (the banks' patrol interval counter), `clk_free` is a clock of the same period, so its registers and their paths to the gated bank clock are timed. The outputs that carry a gated bank clock are listed apart and not counted as unconstrained, because the bank's own runs time that clock.
 
 Units with a set count run at 16 sets per bank, the smallest size the RTL accepts. The set count sets the depth of the arrays and the width of the set fields, while the pipeline, MSHRs, queues and flip-flop arrays keep their full size. Units without a set count run at full size. A bank is split into its parts, and its pipeline and data path again into theirs, and the logic that joins the parts of a unit has its own glue run with the parts as black boxes (`syn/pnr/glue.tcl`). Ports that reach no cell of the glue are plain wires between the parts and are listed in `wires_only.txt` of the run. Every port is constrained from its class in the boundary timing table of `doc/architecture.rst`.
 
