@@ -302,7 +302,7 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_maint` | 1,133 | 0 | 127.1 | 44.6% | +452.7 | +22.7 | +545.8 | +42.4 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.3 | +21.0 | +580.8 | +46.5 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_pwr_glue` | 4,330 | 0 | 317.6 | 1.5% | +178.6 | +15.9 | +521.1 | +37.0 | 0 | 0 | 0 | 0 | pass | 43f619b |
-| `bt_bank_glue` | BANKGLUE_CELLS | 0 | BANKGLUE_AREA | BANKGLUE_UTIL | BANKGLUE_SWC | BANKGLUE_HBC | BANKGLUE_SBC | BANKGLUE_HWC | 0 | 0 | 0 | 0 | BANKGLUE_RESULT | 43f619b |
+| `bt_bank_glue` | 559 | 0 | 29.2 | 2.4% | +351.5 | +42.1 | +602.8 | +85.7 | 0 | 0 | 0 | 0 | pass | 43f619b |
 | `bt_bank_activity` | 1,566 | 0 | 121.8 | 3.0% | +266.0 | +29.3 | +541.9 | +59.7 | 0 | 0 | 0 | 0 | pass | 43f619b |
 | `bt_bank_refetch` | 9,349 | 0 | 1,135.7 | 42.2% | +289.1 | +20.6 | +552.7 | +44.0 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_bank_data_glue` | 4,346 | 0 | 275.5 | 2.1% | +191.2 | +42.6 | +486.1 | +87.4 | 0 | 0 | 0 | 0 | pass | b22216f |
@@ -323,7 +323,7 @@ The runs of b22216f and 43f619b shared the machine with a full-size synthesis an
 | `bt_maint` | 12 min 3 s | 1.3 GB | b22216f |
 | `bt_l2_glue` | 8 min 52 s | 1.0 GB | b22216f |
 | `bt_pwr_glue` | 24 min 27 s | 6.0 GB | 43f619b |
-| `bt_bank_glue` | BANKGLUE_TIME | BANKGLUE_MEM | 43f619b |
+| `bt_bank_glue` | 3 min 36 s | 1.2 GB | 43f619b |
 | `bt_bank_activity` | 21 min 27 s | 2.2 GB | 43f619b |
 | `bt_bank_refetch` | 1 h 7 min 35 s | 3.4 GB | b22216f |
 | `bt_bank_data_glue` | 19 min 17 s | 3.2 GB | b22216f |
