@@ -119,8 +119,8 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,585 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
-| Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 23.0% (read-heavy), 18.2% (write-heavy), 22.8% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 5.0 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
-| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 890 s on 4 jobs (1,511 CPU s of runs, 1,976 of builds). The 16-set stress runs take 41 to 48 s each, the 1,024-set runs 262 to 270 s, and each makes 857 to 1,064 maintenance operations and 7,823 to 9,047 back-invalidations | `make regress` |
+| Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 22.8% (read-heavy), 18.0% (write-heavy), 22.9% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
+| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,905 s on 3 jobs beside a synthesis (2,190 CPU s of runs, 2,495 of builds). The 16-set stress runs take 69 to 79 s each, the 1,024-set runs 344 to 526 s, and each makes 832 to 1,039 maintenance operations and 7,773 to 8,894 back-invalidations | `make regress` |
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
@@ -134,7 +134,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 
 The test, formal, coverage and mutant figures come from one `make -k ci JOBS=4` on a clean clone of commit 5e32568 with an empty HOME, which differs from the tree that lands only in documents and in the layout and synthesis scripts and constraints, which `make ci` does not read. The synthesis and layout rows name their own trees.
 
-The energy and release-regression figures come from `make regress` on a clean clone of the tree that lands (d1dd57e, which differs from it only in the README), with nothing else running. The `make model` rows come from a run on the current models (14 minutes).
+The energy and release-regression figures come from `make regress` on the same clean clone of 5e32568, whose RTL and testbenches are those of the tree that lands, while a full-size synthesis ran beside it. The `make model` rows come from a run on the current models (14 minutes).
 
 ### Synthesis
 
