@@ -230,20 +230,21 @@ Rows M45 to M53 were not drawn. Each was written for one assertion that had no p
 
 ### CI time
 
-`.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB.
+`.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB (164.5 MB in the `.ci/run` of this tree).
 
-The `make -k ci JOBS=4` of commit 5e32568 (a clean clone with an empty HOME, 8 cores shared with a full-size synthesis and two layout runs) took 72 minutes:
+The `.ci/run` of the tree that lands (26c28ce before this README section, a clean clone with an empty HOME, 8 cores, nothing else running) passed in 37 minutes:
 
 | Target | Result | Time |
 | --- | --- | --- |
-| lint | pass | not timed |
-| elab | pass | not timed |
-| test | 247 of 247 passed | 2,636 s: 20 builds in 6,653 CPU s (the two top-level builds 1,581 and 1,569 CPU s, a bank build about 500), 247 runs in 3,230 CPU s |
-| formal | 13 of 13 proofs | 320 s (206 s for `mramc_queue_order`) |
-| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | not timed |
-| mutants | 51 rows killed, M31 proved equivalent | 1,068 s (3,787 CPU s of builds) |
+| lint | pass | 42 s |
+| elab | pass | 250 s |
+| test | 247 of 247 passed | 1,175 s: 20 builds in 6,267 CPU s (the two top-level builds 1,467 and 1,463 CPU s, a bank build about 450), 247 runs in 2,687 CPU s |
+| formal | 13 of 13 proofs | 234 s (149 s for `mramc_queue_order`) |
+| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 5 s |
+| mutants | 51 rows killed, M31 proved equivalent | 494 s (3,367 CPU s of builds) |
+| total | | 2,200 s (37 minutes), 13,220 CPU s, 110 minutes per core on two cores |
 
-`.ci/run` itself was not run on this tree before it landed. On the previous release's candidate, with nothing else running on 8 cores, it took 1,386 s (23 minutes) and 8,002 CPU s, with each top-level build at about 830 CPU s. The builds of this run took about twice the CPU time of that one beside the synthesis, so the figures above are not a measure of an idle machine. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
+The figures of Measured results, Coverage and Mutants come from an earlier `make -k ci JOBS=4` of 5e32568 beside a synthesis, and this run gave the same counts and percentages. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -409,8 +410,8 @@ Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. `.ci/run` was not run on this tree before it landed. Its `make -k ci JOBS=4` took 72 minutes beside a full-size synthesis, and the builds took about twice their CPU time on an idle machine. The previous release's `.ci/run` took 23 minutes (1,386 s) on 8 idle cores, which is 67 minutes of CPU time per core on two cores, above the half-hour aim.
-- Testbench builds. Each top-level testbench build still takes about 730 to 830 CPU s with coverage in `make ci` on an idle machine (1,570 to 1,580 CPU s in this release's run beside a synthesis), against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
+- CI time. The `.ci/run` of this tree took 37 minutes (2,200 s) on 8 idle cores, within the 120-minute limit but above the half-hour aim, and 110 minutes of CPU time per core on two cores. The previous release's took 23 minutes (1,386 s).
+- Testbench builds. Each top-level testbench build takes about 1,465 CPU s with coverage in the `.ci/run` of this tree (164.5 MB of C++), up from about 830 CPU s in the previous release's CI run, and we have not found what made it grow, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of a246ab1, whose RTL is that of this tree but for one comment, has a worst setup slack of -137.0 ps at the slow corner as synthesized, at the read enables of the MRAM controller's queue-line RAM through two unbuffered NOR2 gates, and +68.2 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of a246ab1 gives 2,993,432 cells for the block (595,158 per bank, 2,380,632 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and this release's mends did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
