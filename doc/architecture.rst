@@ -481,7 +481,8 @@ sub-array's write engine is a ``bt_mramc_subarray``.
 When the queue holds ``WQ_THRESHOLD`` lines, fills that would go to MRAM go to SRAM, migrations
 pause, and a WriteBack that hits an MRAM line moves it to an SRAM way. Such a WriteBack counts as
 an SRAM write hit, because its data is written there, and every other taken WriteBack that hits
-counts in the region it hits. A dropped WriteBack and snoop data written into the L2 copy count
+counts in the region it hits. The moving WriteBack's MSHR carries the line's signature and a reused
+flag, and its fill writes both into the SRAM way, because the move is a hit and not a new fill. A dropped WriteBack and snoop data written into the L2 copy count
 no write hit.
 
 The BCH decoder passes a line with a zero syndrome in one cycle, so an MRAM hit costs one cycle

@@ -726,8 +726,9 @@ In learned mode a fill is placed as follows.
 * The write-queue threshold overrides the region: while the MRAM write queue of the bank holds
   ``WQ_THRESHOLD`` or more lines, fills go to SRAM. A taken WriteBack that hits an MRAM line while
   the queue holds ``WQ_THRESHOLD`` or more lines, as the bank decides it, moves the line to the
-  SRAM way that victim choice gives for the writing core and counts as an SRAM write hit. When
-  victim choice finds no SRAM way, the line is written in MRAM. An Atomic stays in MRAM.
+  SRAM way that victim choice gives for the writing core and counts as an SRAM write hit. The
+  move is not a fill, so the line keeps its signature, and its reused bit is set by the WriteBack
+  as by any hit. When victim choice finds no SRAM way, the line is written in MRAM. An Atomic stays in MRAM.
 
 Way masks apply in both modes and only to the fills of the requesting core. A fill goes to the
 other region when the chosen region has no usable way for the core (in its ``WAY_MASK`` field,

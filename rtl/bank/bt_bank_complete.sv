@@ -295,6 +295,7 @@ module bt_bank_complete
             new_state[current.way].state = MESI_E;
             new_state[current.way].dirty = 1'b1;
             new_state[current.way].poison = pass.poison;
+            new_state[current.way].reused = current.reused;
           end
         end
 

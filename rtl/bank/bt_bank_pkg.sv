@@ -205,6 +205,7 @@ package bt_bank_pkg;
     logic hold_sf;
     logic [SF_WAY_W-1:0] sf_way;
     logic [SIG_INDEX_W-1:0] sig;
+    logic reused;  // WriteBack that moves a hit line, whose fill keeps the reused bit
     logic [OFFSET_W-1:0] offset;
     amo_op_e amo_op;
     logic amo_size64;

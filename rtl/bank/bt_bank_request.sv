@@ -432,7 +432,10 @@ module bt_bank_request
               alloc.hold_sf = 1'b0;
               alloc.has_data = 1'b1;
               alloc.poison = pass.poison;
-              if (moved) alloc.sig = sig[hit_way];
+              if (moved) begin
+                alloc.sig = sig[hit_way];
+                alloc.reused = 1'b1;
+              end
             end
           end
         end
