@@ -432,7 +432,6 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - The Murphi models are cut down as `doc/protocol_models.rst` describes: one outstanding request per core in the message model; one set, two lines and one migration buffer in the pipeline model, with one write-queue entry in its runs with migration. The scrub against dirty back-invalidation answers runs with two requesters, but the model returns MRAM reads as of their service, so it shows that race for the SRAM way only, and the two-requester back-invalidation run leaves out dirty answers, because its liveness check did not finish within five minutes with them. `make model` has not run whole on these models.
 - A name declared in an included bank test file can still hide one of the names `tb_bank` imports from its package without a build error. Verilator `-Wall` and slang report it, but `make lint` lints only the shipped build. The memory model's controls are written with the package name and can no longer be hidden.
 - The specification gives no order among one core's snoop answers, and the late-snoop L1 model matches answers to snoops by ID and may answer out of order.
-- A taken WriteBack that hits an MRAM line above the write-queue threshold moves the line into an SRAM way with its reused bit clear, although the WriteBack was a hit, so the line's later eviction event says it was not reused. Carrying the bit needs a flag in the MSHR entry.
 - A tag-row write of the power sequencer rewrites the 12 MRAM tags of a set and sends no eviction event for a valid line it replaces. The sequencer writes tag rows only during a restore, when the ways hold nothing, and no check stops a write that would replace valid lines.
 - The pipeline model keeps a pass that lacks an MSHR, eviction entry, back-invalidation entry or victim awake in its slot, while the bank puts it to sleep in the replay buffer until a release that can end the wait. The model's liveness check therefore does not cover those waits, which is how a WriteBack whose only usable SRAM way a swap held could wait for an unrelated MSHR (now `bank_wake_*`, `top_replay_wake_small`). The snoop-filter form of that wait (no free filter entry while migrations hold some) has no test, because two migration buffers hold at most four of the eight entries of a filter set, so MSHRs hold the rest and their releases end the wait.
 - The top-level predictor comparison (`top_place_*`) trains the reference predictor with the events the banks send, so it checks the predictor's arithmetic, not which events the banks send. The training rules themselves are checked at the top only for the cases of `top_train_reads_small` and `top_evict_events_small`, and the eviction events of retirement, refetch and scrub drops at bank level only (`bank_evict_*`).
