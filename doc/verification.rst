@@ -204,6 +204,12 @@ Top-level tests
        dead counter after a core's CleanInvalid with no holder, a clean holder and a dirty
        holder, against a clean-invalidate by address. The expected entries come from the
        training rules in the reference model, not from the events the banks send
+   * - ``top_move_reused_small``, ``top_move_reused``
+     - PRED_DATA of the stored signature after a taken WriteBack moves its MRAM line to SRAM at
+       ``WQ_THRESHOLD`` 0 and another core's CleanInvalid removes it, for every core as writer,
+       with counter 2 moving by one per WriteBack. A line that is never hit and a WriteBack that
+       stays in MRAM are the controls. With ``E_SRAM_WR`` and ``E_MEM_RD`` at 700 and
+       ``E_TAG_WR`` at 0 a short and a medium write hit train alike
    * - ``top_replay_wake_small``
      - a WriteBack miss and a ReadUnique miss whose only usable SRAM way is named by a swap, sent
        0 to 45 cycles after the swap's WriteBack, answered within a bound with no later miss in

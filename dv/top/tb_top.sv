@@ -1605,6 +1605,7 @@ module tb_top;
   `include "tb_top_resets.svh"
   `include "tb_top_gate_flush.svh"
   `include "tb_top_pair_race.svh"
+  `include "tb_top_move.svh"
 
   // Every test is a task of its own, kept out of line, and this case is the only place that
   // names them. One line per test.
@@ -1678,6 +1679,7 @@ module tb_top;
       "reset_one_cycle":     test_reset_one_cycle();
       "gate_flush":          test_gate_flush();
       "pair_race":           test_pair_race();
+      "move_reused":         test_move_reused();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
