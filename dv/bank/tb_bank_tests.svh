@@ -1060,6 +1060,8 @@
       "evict_snoop_hit_reused": test_evict_snoop_hit_reused();
       "maint_gated": test_maint_gated();
       "evict_scrub_drop": test_evict_scrub_drop();
+      "move_reused": test_move_reused();
+      "evict_demote_drop": test_evict_demote_drop();
       default: fail($sformatf("unknown test %s", name));
     endcase
     wait_all();

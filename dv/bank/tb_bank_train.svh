@@ -247,3 +247,183 @@
     cfg.place_learned = 0;
     read_back('{x});
   endtask
+
+  // WRITEBACK THAT MOVES AN MRAM LINE
+  // A WriteBack that hits an MRAM line at the write-queue threshold moves the line to SRAM
+  // without a fill, so the line keeps its signature and the WriteBack sets its reused bit. A
+  // threshold of 0 holds the queue at or above it whatever the queue holds.
+  localparam int ARRAY_STATE_W = $bits(way_state_t);
+  localparam int ARRAY_STATE_CODE_W = ARRAY_STATE_W + secded_check_w(ARRAY_STATE_W);
+
+  task automatic peek_array(input int ram, input int unsigned row,
+                            output bt_sram_inject_pkg::row_mask_t data);
+    /*verilator no_inline_task*/
+    longint unsigned start = cycle;
+    bt_sram_inject_pkg::peek(ram, row);
+    while (bt_sram_inject_pkg::pending(ram)) begin
+      if (cycle - start > 100) fail($sformatf("move: RAM %s did not take the peek",
+                                              bt_sram_inject_pkg::instance_path[ram]));
+      tick();
+    end
+    data = bt_sram_inject_pkg::peek_data[ram];
+  endtask
+
+  // Ways of the set with a valid state and the line's tag, read from the array models.
+  task automatic ways_holding(input line_t line, input int unsigned set, output int ways[$]);
+    /*verilator no_inline_task*/
+    bt_sram_inject_pkg::row_mask_t row;
+    way_state_t stored[NUM_WAYS];
+    int ram;
+    ways.delete();
+    ram = bt_sram_inject_pkg::find($sformatf(".u_pipe.u_arrays.u_state.g_ram[%0d].", set % 4));
+    peek_array(ram, set / 4, row);
+    for (int w = 0; w < NUM_WAYS; w++)
+      stored[w] = way_state_t'(row[w*ARRAY_STATE_CODE_W+:ARRAY_STATE_W]);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      ram = bt_sram_inject_pkg::find($sformatf(".u_pipe.u_arrays.g_tag[%0d].", w));
+      peek_array(ram, set, row);
+      if (stored[w].state != MESI_I && row[SIG_INDEX_W+:TAG_BITS] == tag_of(line))
+        ways.push_back(w);
+    end
+  endtask
+
+  task automatic expect_region(input string name, input line_t line, input int unsigned set,
+                               input bit in_sram, input string when);
+    /*verilator no_inline_task*/
+    int ways[$];
+    ways_holding(line, set, ways);
+    $display("%s: %h is held in %0d ways %p %s", name, line, ways.size(), ways, when);
+    expect_that(ways.size() == 1, $sformatf("%s: %h is held in %0d ways %s, expected 1", name,
+                                            line, ways.size(), when));
+    if (ways.size() != 1) return;
+    expect_that((ways[0] < SRAM_WAYS) == in_sram, $sformatf(
+                "%s: %h sits in way %0d %s, expected an %s way", name, line, ways[0], when,
+                in_sram ? "SRAM" : "MRAM"));
+  endtask
+
+  // The line is filled in MRAM by a ReadShared miss of an untrained signature, then written back
+  // by its owner or only evicted, and finally invalidated by another core's CleanInvalid.
+  task automatic move_sequence(input string name, input int unsigned set, input int unsigned tag,
+                               input bit at_threshold, input bit write_back);
+    /*verilator no_inline_task*/
+    line_t x = make_line(set, tag);
+    longint writes_before = bt_mram_inject_pkg::writes_done[mram_macro(set)];
+    bit moves = at_threshold && write_back;
+    place_event_t accesses[$];
+    int unsigned evictions = 0;
+    int ways[$];
+    int unsigned first;
+
+    // fill in MRAM by the static rule
+    do_op(0, OP_LOAD, x);
+    wait_mram_write(set, writes_before, $sformatf("the fill of %h", x));
+    expect_that(state_of(0, x) == ST_E, $sformatf("%s: core 0 was not granted E on %h", name, x));
+    expect_region(name, x, set, 1'b0, "after its fill");
+    if (write_back) do_op(0, OP_STORE, x);
+    settle_events();
+
+    // write queue
+    if (at_threshold) cfg.wq_threshold = 5'd0;
+    tick(4);
+    expect_that(dut.mram_if.over_threshold == at_threshold, $sformatf(
+                "%s: the bank sees the write queue %s the threshold", name,
+                dut.mram_if.over_threshold ? "at or above" : "below"));
+
+    // WriteBack or Evict
+    first = place_log.size();
+    mark_events();
+    do_op(0, OP_EVICT, x);
+    settle_events();
+    show_events(name, first);
+    for (int i = int'(first); i < place_log.size(); i++)
+      if (place_log[i].eviction) evictions++;
+      else accesses.push_back(place_log[i]);
+    expect_that(evictions == 0, $sformatf("%s: %0d eviction events while %h stayed", name,
+                                          evictions, x));
+    expect_that(accesses.size() == (write_back ? 1 : 0), $sformatf(
+                "%s: %0d training events of %h, expected %0d", name, accesses.size(), x,
+                write_back ? 1 : 0));
+    if (write_back && accesses.size() == 1) begin
+      expect_that(accesses[0].sig_index == first_sig[x], $sformatf(
+                  "%s: WriteBack of %h trained signature %03h, the line's is %03h", name, x,
+                  accesses[0].sig_index, first_sig[x]));
+      expect_that(accesses[0].is_write, $sformatf("%s: WriteBack of %h trained as a read", name,
+                                                  x));
+      expect_that(accesses[0].reuse == REUSE_MEDIUM, $sformatf(
+                  "%s: WriteBack hit of MRAM line %h trained as %s, not medium", name, x,
+                  accesses[0].reuse.name()));
+    end
+    expect_that(events_since(EV_WRITE_HIT_SRAM) == (moves ? 1 : 0)
+                && events_since(EV_WRITE_HIT_MRAM) == (write_back && !moves ? 1 : 0), $sformatf(
+                "%s: %0d SRAM and %0d MRAM write hits for %h", name,
+                events_since(EV_WRITE_HIT_SRAM), events_since(EV_WRITE_HIT_MRAM), x));
+    expect_region(name, x, set, moves, write_back ? "after the WriteBack" : "after the Evict");
+    cfg.wq_threshold = 5'd12;
+    tick(4);
+
+    // invalidation
+    first = place_log.size();
+    do_op(1, OP_CLEAN_INVALID, x);
+    settle_events();
+    expect_one_eviction(name, first, x, write_back);
+    ways_holding(x, set, ways);
+    expect_that(ways.size() == 0, $sformatf("%s: %h is still held in way %0d after the CleanInvalid",
+                                            name, x, ways.size() != 0 ? ways[0] : -1));
+    read_back('{x});
+    evict_all();
+  endtask
+
+  task automatic test_move_reused();
+    /*verilator no_inline_task*/
+    send_percent = 100;
+    cfg.place_learned = 1;
+    move_sequence("move_reused", 11, 3900, 1'b1, 1'b1);
+    move_sequence("move_reused below threshold", 12, 3910, 1'b0, 1'b1);
+    move_sequence("move_reused no hit", 13, 3920, 1'b1, 1'b0);
+    cfg.place_learned = 0;
+  endtask
+
+  // DEMOTION DROPPED FOR AN UNCORRECTABLE LINE
+  // The four SRAM lines of the set are clean and reused, so the fill that pushes one out
+  // demotes it. Their data rows hold a double-bit error, so the demotion drops the line, which
+  // then leaves the L2 like an evicted one.
+  task automatic test_evict_demote_drop();
+    /*verilator no_inline_task*/
+    int unsigned set = 14;
+    line_t live[$];
+    line_t gone[$];
+    line_t newcomer = make_line(set, 4010);
+    int ways[$];
+    int unsigned first;
+    send_percent = 100;
+    cfg.place_learned = 1;
+
+    // core 1 has no MRAM way, and core 3's read is the hit
+    cfg.mram_way_mask[1] = '0;
+    for (int i = 0; i < SRAM_WAYS; i++) begin
+      live.push_back(make_line(set, 4000 + i));
+      do_op(1, OP_LOAD, live[i]);
+      do_op(1, OP_EVICT, live[i]);
+      do_op(3, OP_LOAD, live[i]);
+      do_op(3, OP_EVICT, live[i]);
+    end
+    cfg.mram_way_mask[1] = '1;
+    settle_events();
+    p5_flip_set(set);
+
+    first = place_log.size();
+    do_op(2, OP_STORE, newcomer);
+    wait_migrate_idle();
+    settle_events();
+    foreach (live[i]) begin
+      ways_holding(live[i], set, ways);
+      if (ways.size() == 0) gone.push_back(live[i]);
+    end
+    expect_that(gone.size() == 1, $sformatf("evict_demote_drop: %0d lines of set %0d left, expected 1",
+                                            gone.size(), set));
+    if (gone.size() == 1) expect_one_eviction("evict_demote_drop", first, gone[0], 1'b1);
+    cfg.place_learned = 0;
+    evict_all();
+    live.push_back(newcomer);
+    read_back(live);
+  endtask
