@@ -291,8 +291,10 @@
                                input bit in_sram, input string when);
     /*verilator no_inline_task*/
     int ways[$];
+    string listed = "";
     ways_holding(line, set, ways);
-    $display("%s: %h is held in %0d ways %p %s", name, line, ways.size(), ways, when);
+    foreach (ways[i]) listed = {listed, $sformatf(" %0d", ways[i])};
+    $display("%s: %h is held in way(s)%s %s", name, line, listed, when);
     expect_that(ways.size() == 1, $sformatf("%s: %h is held in %0d ways %s, expected 1", name,
                                             line, ways.size(), when));
     if (ways.size() != 1) return;
