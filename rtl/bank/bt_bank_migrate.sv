@@ -61,6 +61,7 @@ module bt_bank_migrate
     input logic         [       1:0] p5_result,
     input logic         [LINE_W-1:0] sram_line,
     input logic                      sram_uncorrectable,
+    output logic                     demote_dropped,  // a committed demotion dropped its line
 
     // status
     output logic [MIGRATE_BUFFERS-1:0]            freed,
@@ -170,6 +171,7 @@ module bt_bank_migrate
   logic demote_drop;
 
   assign demote_drop = p5_request.demote && sram_uncorrectable && !p5_request.cold_state.dirty;
+  assign demote_dropped = p5_pass.valid && p5_commit && p5_request.valid && demote_drop;
 
   always_comb begin
     mig_if.done_valid = p5_pass.valid && p5_pass.source == SOURCE_MIGRATE;

@@ -236,6 +236,7 @@ module bt_bank_pipe
   logic [1:0] p5_migrate_result;
   evict_alloc_t p5_evict_alloc;
   mshr_cmd_t p5_mshr_cmd;
+  logic demote_dropped;
 
   bt_bank_migrate #(
       .SETS(SETS)
@@ -273,6 +274,7 @@ module bt_bank_pipe
       .p5_result         (p5_migrate_result),
       .sram_line         (sram_line),
       .sram_uncorrectable(sram_uncorrectable),
+      .demote_dropped    (demote_dropped),
       .cold_data         (cold_data),
       .freed             (migrate_released),
       .idle              (migrate_idle),
@@ -500,8 +502,17 @@ module bt_bank_pipe
   );
 
   // PLACEMENT
+  // The line of a dropped demotion leaves the L2 in P5, so its eviction event is sent from there.
   place_decision_t decision;
   logic [3:0] bypass_count;
+  place_event_t drop_event;
+
+  always_comb begin
+    drop_event = '0;
+    drop_event.sig_index = p5_migrate_req.cold_sig;
+    drop_event.eviction = 1'b1;
+    drop_event.reused = p5_migrate_req.cold_state.reused;
+  end
 
   bt_bank_place u_place (
       .clk         (clk),
@@ -512,6 +523,8 @@ module bt_bank_pipe
       .read_valid  (p0_go),
       .read_index  (p0_sig),
       .decision    (decision),
+      .drop_push   (demote_dropped),
+      .drop_data   (drop_event),
       .event_push  (q_event_push & {2{p4.pass.valid}}),
       .event_data  (q_event_data),
       .free_count  (event_free),

@@ -16,7 +16,9 @@ module bt_bank_place
     input  logic            [SIG_INDEX_W-1:0] read_index,
     output place_decision_t                   decision,
 
-    // P4 events
+    // P5 eviction event of a dropped demotion, then P4 events
+    input  logic                                      drop_push,
+    input  place_event_t                              drop_data,
     input  logic         [                       1:0] event_push,
     input  place_event_t [                       1:0] event_data,
     output logic         [$clog2(EVENT_FIFO_DEPTH):0] free_count,
@@ -75,16 +77,18 @@ module bt_bank_place
       write_ptr <= '0;
       count <= '0;
     end else begin
-      write_ptr <= write_ptr + PTR_W'(event_push[0]) + PTR_W'(event_push[1]);
+      write_ptr <= write_ptr + PTR_W'(drop_push) + PTR_W'(event_push[0])
+          + PTR_W'(event_push[1]);
       if (pop) read_ptr <= read_ptr + PTR_W'(1);
-      count <= count + (PTR_W + 1)'(event_push[0]) + (PTR_W + 1)'(event_push[1])
-          - (PTR_W + 1)'(pop);
+      count <= count + (PTR_W + 1)'(drop_push) + (PTR_W + 1)'(event_push[0])
+          + (PTR_W + 1)'(event_push[1]) - (PTR_W + 1)'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (event_push[0]) queue[write_ptr] <= event_data[0];
-    if (event_push[1]) queue[write_ptr+PTR_W'(event_push[0])] <= event_data[1];
+    if (drop_push) queue[write_ptr] <= drop_data;
+    if (event_push[0]) queue[write_ptr+PTR_W'(drop_push)] <= event_data[0];
+    if (event_push[1]) queue[write_ptr+PTR_W'(drop_push)+PTR_W'(event_push[0])] <= event_data[1];
   end
 
 endmodule

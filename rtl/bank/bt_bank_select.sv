@@ -136,7 +136,8 @@ module bt_bank_select
     queues_ok = bank_ready
         && (6'(mram_rd_space) >= 6'(mram_read_pushed) + 6'(inflight_p14) + 6'd1)
         && (6'(mram_wr_space) >= 6'(mram_write_pushed) + 6'(inflight_p14) + 6'd1);
-    event_room = 6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'd2;
+    // A pass in P5 can still push the eviction event of a dropped demotion.
+    event_room = 6'(event_free) >= 6'(inflight_p14) * 6'd2 + 6'(p5.pass.valid) + 6'd2;
     resources_ok = queues_ok && event_room;
   end
 
