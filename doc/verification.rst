@@ -73,8 +73,10 @@ Testbenches
        poisoned line in a demotion (``bank_poison_demote_read``), a WriteBack or ReadUnique miss
        whose only usable SRAM way a swap holds (``bank_wake_*``), the training event of read
        flows and the eviction event of every pass that removes a valid line (``bank_train_*``,
-       ``bank_evict_*``), and set/way operations over dirty lines on a gated clock at idle times
-       0 to 3 (``bank_maint_gated``)
+       ``bank_evict_*``), the signature and reused bit that an MRAM line keeps when a taken
+       WriteBack at the write-queue threshold moves it to SRAM, beside a WriteBack below the
+       threshold and a line that was never hit (``bank_move_reused``), and set/way operations
+       over dirty lines on a gated clock at idle times 0 to 3 (``bank_maint_gated``)
    * - ``dv/mramc/tb_mramc.sv`` (write age)
      - ``bt_mramc``
      - a queued write finishing within its bound under a continuous read stream to its
