@@ -291,7 +291,9 @@ that every step pass gives exactly one result, in the order the passes entered P
 two step passes are in P4 and P5 in the same cycle.
 
 The demotion of a clean victim whose line is uncorrectable is dropped in P5, and a dirty victim
-goes to its buffer with its poison bit set. The commit writes the line into MRAM with a fresh
+goes to its buffer with its poison bit set. The dropped line has left the L2, so its eviction event
+is pushed from P5, ahead of the P4 events of the same cycle, and P0 keeps one more event FIFO
+entry free while a pass is in P5. The commit writes the line into MRAM with a fresh
 BCH code and the poison bit into the way state (see ECC and errors for where poison is kept). A
 demoted line with its poison bit is not answered from its buffer, whose copy carries no poison,
 so a ReadShared of it waits for the commit. The engine's free count is registered, and P3
@@ -428,13 +430,13 @@ Replacement
 ~~~~~~~~~~~
 
 Invalid ways are taken first. Otherwise every way has a 2-bit access-frequency count that
-increments on a hit, and a region's counts halve when one saturates. The victim is the least
-recently used of the region's ways with the lowest count. Victim choice skips retired, gated and
-masked ways, every way whose line is held by an MSHR, eviction, back-invalidation or migration,
-and every way reserved for a pending fill. Fallback to the other region and bypass are decided
-from the usable ways (in the requester's mask, not gated, not retired). A pair counts as gated
-from the cycle its ``pair_off_req`` rises. A pass waits only when a
-usable way exists but is held, because that wait is always ended by a release.
+increments on a read hit that needs no snoop and is answered from its way, and a region's counts
+halve when one saturates. The victim is the least recently used of the region's ways with the
+lowest count. Victim choice skips retired, gated and masked ways, every way whose line is held by
+an MSHR, eviction, back-invalidation or migration, and every way reserved for a pending fill.
+Fallback to the other region and bypass are decided from the usable ways (in the requester's mask,
+not gated, not retired). A pair counts as gated from the cycle its ``pair_off_req`` rises. A pass
+waits only when a usable way exists but is held, because that wait is always ended by a release.
 
 Misses, evictions and memory
 ----------------------------

@@ -650,7 +650,8 @@ the bit.
 A line that leaves the L2 (eviction, invalidation or retirement) sends an eviction event to the
 signature stored with it, carrying its reused bit. A line's reused bit is set by the first hit
 after its fill, including a read hit that waits for snoops. A line dropped for an uncorrectable
-tag error sends no eviction event, because its stored signature cannot be trusted.
+tag or way-state error sends no eviction event, because its stored signature or reused bit cannot
+be trusted.
 
 Each bank sends its events in the order its pipeline decides them. The predictor applies the
 events of one signature in the order it accepts them, and it accepts at most one event per cycle
@@ -728,7 +729,7 @@ In learned mode a fill is placed as follows.
   the queue holds ``WQ_THRESHOLD`` or more lines, as the bank decides it, moves the line to the
   SRAM way that victim choice gives for the writing core and counts as an SRAM write hit. The
   move is not a fill, so the line keeps its signature, and its reused bit is set by the WriteBack
-  as by any hit. When victim choice finds no SRAM way, the line is written in MRAM. An Atomic stays in MRAM.
+  as by any hit. The WriteBack trains as a hit in MRAM (medium). When victim choice finds no SRAM way, the line is written in MRAM. An Atomic stays in MRAM.
 
 Way masks apply in both modes and only to the fills of the requesting core. A fill goes to the
 other region when the chosen region has no usable way for the core (in its ``WAY_MASK`` field,
