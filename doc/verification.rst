@@ -1711,11 +1711,12 @@ design does. It is caught by ``mshr_read_hazard`` only.
 Checker rows of the mutant table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Rows M45 to M53 of ``dv/mutants.tsv`` were not drawn. Each was written to make one assertion
+Rows M45 to M55 of ``dv/mutants.tsv`` were not drawn. Each was written to make one assertion
 fire that had no planted fault, or one check of a new bank test fail. ``make mutants`` runs them
 as it runs every row, and the table gives the first failure in the log of the row's test in
 ``make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2``, which killed all nine in
-168 s with 133 CPU s of builds, every C++ file from the compiler cache. A run stops at the first
+168 s with 133 CPU s of builds, every C++ file from the compiler cache, and in
+``make mutants ROWS="M54 M55" JOBS=2``, which killed both in 22 s. A run stops at the first
 error, so each mutant's simulation was run once more from its copy with
 ``+verilator+error+limit+10`` to see what else fails in the same cycle.
 
@@ -1767,6 +1768,14 @@ error, so each mutant's simulation was run once more from its copy with
        poisoned
      - ``bank_poison_demote_read``
      - the test's check at cycle 1528, a ReadShared answered before the commit
+   * - M54
+     - a WriteBack that moves its MRAM line to SRAM does not carry the reused bit to the fill
+     - ``bank_move_reused``
+     - the test's check at cycle 1339, the moved line's eviction event with reused 0
+   * - M55
+     - a demotion dropped for uncorrectable SRAM data sends no eviction event
+     - ``bank_evict_demote_drop``
+     - the test's check at cycle 1601, no eviction event for the dropped line
 
 M48 and M50 are killed by their target assertion, but not by it alone. A demotion commit that names
 the wrong buffer also writes its line into a way while the true buffer still holds it, which
@@ -2312,7 +2321,7 @@ product: ``make mutants``, which is part of ``make ci``, applies each row to a c
 under ``build/mutants`` and checks that the row's test or proof catches it. The lines were drawn
 with ``shuf`` by ``scripts/mutants.py draw``, half on control logic and half on data, and each
 fault comes from the script's fixed operator list. A unit's rows were drawn when its own tests
-first passed, and later draws only add rows. Rows M45 to M53 were not drawn. Each was written to
+first passed, and later draws only add rows. Rows M45 to M55 were not drawn. Each was written to
 reach one assertion of a bound checker or one check of a new bank test, and Simulation
 assertions lists them. A row leaves the table only if it does not build or
 its line is gone, and at most two rows may be waived, each with its reason in the table.
