@@ -115,24 +115,24 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Four miss streams, R channel busy, 60-cycle memory | 80% | 81.9% | `make test`, `top_bandwidth_misses` |
 | Four miss streams over dirty MRAM lines (review case B4), R channel busy, 60-cycle memory | 80% | 81.8%, with the W channel busy 81.7% writing back the victims | `make test`, `top_bandwidth_misses_dirty` |
 | Four cores streaming read hits with an L1 that holds every line, data beats per core | 90% | 100.0% on every core | `make test`, `top_bandwidth_hits_data` |
-| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.5% to 79.3% data beats per core | `make test`, `top_bandwidth_rmw` |
+| Read-modify-write streams over resident MRAM lines (review case B5) | reported only | 77.2% to 79.8% data beats per core | `make test`, `top_bandwidth_rmw` |
 | Checkpoint, last SRAM write-back to accept, whole block at 1,024 sets per bank | 32,000 cycles | 8,585 cycles | `make test`, `top_power_measure` |
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 22.8% (read-heavy), 18.0% (write-heavy), 22.9% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
 | Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,905 s on 3 jobs beside a synthesis (2,190 CPU s of runs, 2,495 of builds). The 16-set stress runs take 69 to 79 s each, the 1,024-set runs 344 to 526 s, and each makes 832 to 1,039 maintenance operations and 7,773 to 8,894 back-invalidations | `make regress` |
-| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 700 and 145 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
-| Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 1,938 cycles | `make test`, `top_gate_scrub_small` |
+| Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 740 and 160 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
+| Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 2,036 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
 | Formal proofs | every proof passes | 13 of 13, all unbounded; 16 of 16 deliberate faults found (F2 had not applied since the P5 stage rewrote its line and now names that line) | `make formal`, `make formal-faults` |
-| Self-checking tests from random initial state | every test passes | 247 of 247 pass, and `dv/known_issues.txt` is empty | `make test` |
-| Mutants, 52 rows | every row killed, at most two waived | 51 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in one run (see Mutants) | `make mutants` |
+| Self-checking tests from random initial state | every test passes | 251 of 251 pass, and `dv/known_issues.txt` is empty | `make test` |
+| Mutants, 54 rows | every row killed, at most two waived | 53 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in one run (see Mutants) | `make mutants` |
 | Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.6% of lines and 98.7% of branches, 136 of 136 points | `make coverage`, within `make ci` |
 | Message model (two cores, two lines, one-entry snoop filter) | under 5 minutes | 566,535 states, 59 s, no error | `make model` |
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The test, formal, coverage and mutant figures come from one `make -k ci JOBS=4` on a clean clone of commit 5e32568 with an empty HOME, which differs from the tree that lands only in documents and in the layout and synthesis scripts and constraints, which `make ci` does not read. The synthesis and layout rows name their own trees.
+The test, formal, coverage and mutant figures come from the `.ci/run` of commit 6a40d61 on a clean clone with an empty HOME (CI time), which differs from the tree that lands only in this README. The synthesis and layout rows name their own trees.
 
 The energy and release-regression figures come from `make regress` on the same clean clone of 5e32568, whose RTL and testbenches are those of the tree that lands, while a full-size synthesis ran beside it. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -203,7 +203,7 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | `rtl/axi` | 29 of 29 (100.0%) | 38 of 38 (100.0%) |
-| `rtl/bank` | 371 of 378 (98.1%) | 744 of 754 (98.7%) |
+| `rtl/bank` | 372 of 379 (98.2%) | 747 of 756 (98.8%) |
 | `rtl/ecc` | 45 of 45 (100.0%) | 46 of 46 (100.0%) |
 | `rtl/ingress` | 78 of 78 (100.0%) | 80 of 80 (100.0%) |
 | `rtl/lib` | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
@@ -214,9 +214,9 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | `rtl/pwr` | 97 of 116 (83.6%) | 198 of 208 (95.2%) |
 | `rtl/regs` | 95 of 100 (95.0%) | 72 of 72 (100.0%) |
 | `rtl/top` | 7 of 7 (100.0%) | 14 of 14 (100.0%) |
-| all shipped RTL | 959 of 993 (96.6%) | 1,549 of 1,570 (98.7%) |
+| all shipped RTL | 960 of 994 (96.6%) | 1,552 of 1,572 (98.7%) |
 
-These are the figures of `make coverage` in that `make ci` run, from the coverage files of all 247 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
+These are the figures of `make coverage` in that `.ci/run`, from the coverage files of all 251 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
 
 ### Mutants
 
@@ -224,27 +224,27 @@ These are the figures of `make coverage` in that `make ci` run, from the coverag
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
-In that `make ci` run the whole table ran in one pass (1,068 s on 4 jobs, 3,787 CPU s of builds): 51 rows were killed, M31 was proved equivalent, and no row survived or was waived. Rows M07, M10, M11, M33, M34, M38, M46 and M51 name the same statements as before at the lines the mends of this release moved them to. M33 survived `bank_random16_seed11` in an earlier run of this release, and its row now names `bank_migrate_demote_read`, which kills it (`doc/verification.rst`, "Mutants").
+In that `.ci/run` the whole table ran in one pass (452 s on 8 jobs, 2,394 CPU s of builds): 53 rows were killed, M31 was proved equivalent, and no row survived or was waived. Rows M07, M10, M34, M49, M51 and M53 name the same statements as before at the lines the mends of this release moved them to.
 
-Rows M45 to M53 were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine in 168 s (133 CPU s of builds), after first choices for M48 to M50 had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). The whole table, these rows included, ran in the `make ci` run above.
+Rows M45 to M55 were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer, M54, a moved line's reused bit, and M55, the eviction event of a dropped demotion). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine in 168 s (133 CPU s of builds), after first choices for M48 to M50 had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). `make mutants ROWS="M54 M55" JOBS=2` killed both in 22 s through the checks of `bank_move_reused` and `bank_evict_demote_drop`. The whole table, these rows included, ran in the `.ci/run` above.
 
 ### CI time
 
-`.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB (164.5 MB in the `.ci/run` of this tree).
+`.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB (about 31 MB and 165 to 168 MB in the `.ci/run` of this tree).
 
-The `.ci/run` of the tree that lands (26c28ce before this README section, a clean clone with an empty HOME, 8 cores, nothing else running) passed in 37 minutes:
+The `.ci/run` of the tree that lands (6a40d61, before this README's figures, a clean clone with an empty HOME, 8 cores, beside a full-size synthesis and two layout runs of 2 cores each) passed in 27 minutes:
 
 | Target | Result | Time |
 | --- | --- | --- |
-| lint | pass | 42 s |
-| elab | pass | 250 s |
-| test | 247 of 247 passed | 1,175 s: 20 builds in 6,267 CPU s (the two top-level builds 1,467 and 1,463 CPU s, a bank build about 450), 247 runs in 2,687 CPU s |
-| formal | 13 of 13 proofs | 234 s (149 s for `mramc_queue_order`) |
-| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 5 s |
-| mutants | 51 rows killed, M31 proved equivalent | 494 s (3,367 CPU s of builds) |
-| total | | 2,200 s (37 minutes), 13,220 CPU s, 110 minutes per core on two cores |
+| lint | pass | 19 s |
+| elab | pass | 159 s |
+| test | 251 of 251 passed | 833 s: 20 builds in 3,292 CPU s (the two top-level builds 752 and 753 CPU s, a bank build about 245), 251 runs in 1,329 CPU s |
+| formal | 13 of 13 proofs | 149 s (92 s for `mramc_queue_order`) |
+| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 3 s |
+| mutants | 53 rows killed, M31 proved equivalent | 452 s (2,394 CPU s of builds) |
+| total | | 1,616 s (27 minutes), 7,581 CPU s, 63 minutes per core on two cores |
 
-The figures of Measured results, Coverage and Mutants come from an earlier `make -k ci JOBS=4` of 5e32568 beside a synthesis, and this run gave the same counts and percentages. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
+The figures of Measured results, Coverage and Mutants come from this run. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -303,10 +303,10 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_maint` | 1,133 | 0 | 127.1 | 44.6% | +452.7 | +22.7 | +545.8 | +42.4 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_l2_glue` | 182 | 0 | 9.8 | 4.9% | +522.3 | +21.0 | +580.8 | +46.5 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_pwr_glue` | 4,330 | 0 | 317.6 | 1.5% | +178.6 | +15.9 | +521.1 | +37.0 | 0 | 0 | 0 | 0 | pass | 43f619b |
-| `bt_bank_glue` | 559 | 0 | 29.2 | 2.4% | +351.5 | +42.1 | +602.8 | +85.7 | 0 | 0 | 0 | 0 | pass | 43f619b |
-| `bt_bank_activity` | 1,566 | 0 | 121.8 | 3.0% | +266.0 | +29.3 | +541.9 | +59.7 | 0 | 0 | 0 | 0 | pass | 43f619b |
+| `bt_bank_glue` | 559 | 0 | 29.2 | 2.4% | +351.5 | +42.1 | +602.8 | +85.7 | 0 | 0 | 0 | 0 | pass | bb38192 |
+| `bt_bank_activity` | 1,568 | 0 | 123.3 | 3.0% | +226.0 | +28.1 | +533.7 | +58.4 | 0 | 0 | 0 | 0 | pass | bb38192 |
 | `bt_bank_refetch` | 9,349 | 0 | 1,135.7 | 42.2% | +289.1 | +20.6 | +552.7 | +44.0 | 0 | 0 | 0 | 0 | pass | b22216f |
-| `bt_bank_data_glue` | 4,346 | 0 | 275.5 | 2.1% | +191.2 | +42.6 | +486.1 | +87.4 | 0 | 0 | 0 | 0 | pass | b22216f |
+| `bt_bank_data_glue` | 4,346 | 0 | 275.5 | 2.1% | +191.2 | +42.6 | +486.1 | +87.4 | 0 | 0 | 0 | 0 | pass | bb38192 |
 | `bt_bank_reports` | 16,441 | 0 | 2,272.2 | 41.4% | +96.0 | +18.9 | +352.8 | +43.9 | 0 | 0 | 0 | 0 | pass | b22216f |
 | `bt_regs` | 27,658 | 0 | 3,344.6 | 45.5% | +80.7 | +44.8 | not checked | not checked | 0 | not checked | not checked | 0 | pass with the older checks, ports timed from the clock port | c16c9f3 |
 | `bt_bank_power` | 1,294 | 0 | 100.1 | 2.8% | +382.6 | +25.2 | not checked | not checked | 0 | not checked | not checked | 0 | pass with the older checks, run since replaced by `bt_bank_activity` | d64861a |
@@ -314,6 +314,7 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_bank_replay` | 6,026 as synthesized | 13 | 2,151.2 at the floorplan | 25% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 70c7f90 |
 | `bt_bank_match` | 11,831 as synthesized | 0 | 1,527.7 at the floorplan | 6% | -570.4 (flow estimate after global routing) | not reached | not reached | not reached | not reached | not reached | not reached | not reached | stopped in detailed routing at 8.1 GB | 86ad2a9 |
 | `bt_axi` | 42,149 | 12 | 6,813.3 | 43.3% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | stopped in detailed routing | ff5661f |
+| `bt_bank_select` | 23,462 as synthesized | 0 | 2,280.9 as synthesized | 40% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed in pin placement: 20,277 port bits for 3,168 pin positions | bb38192 |
 
 The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. The runs of b22216f and 43f619b judge all four corner checks, the unclocked registers and the unconstrained endpoints. The RTL of the five runs of b22216f is the same in the tree that lands, and `bt_pwr_glue`, `bt_bank_glue` and `bt_bank_activity`, whose RTL changed in this release, were laid out on 43f619b, whose RTL is the tree that lands. Of the 29 runs of `syn/pnr/units.txt`, eight pass these checks (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), `bt_regs` and `bt_bank_power` passed only the older checks (setup at WC and hold at BC), `bt_bank_replay` fails, `bt_axi`, `bt_bank_pipe_glue` and `bt_bank_match` were stopped, and 16 have no result (known issues). `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. In `bt_bank_reports` clock tree synthesis builds a tree of its own for `clk_free` (32 sinks), and the worst setup path at WC runs from `mram_issue` to a `read_line` register of `u_errors`.
 
@@ -324,17 +325,20 @@ The runs of b22216f and 43f619b shared the machine with a full-size synthesis an
 | `bt_maint` | 12 min 3 s | 1.3 GB | b22216f |
 | `bt_l2_glue` | 8 min 52 s | 1.0 GB | b22216f |
 | `bt_pwr_glue` | 24 min 27 s | 6.0 GB | 43f619b |
-| `bt_bank_glue` | 3 min 36 s | 1.2 GB | 43f619b |
-| `bt_bank_activity` | 21 min 27 s | 2.2 GB | 43f619b |
+| `bt_bank_glue` | 2 min 21 s | 1.2 GB | bb38192 |
+| `bt_bank_activity` | 5 min 45 s | 2.3 GB | bb38192 |
 | `bt_bank_refetch` | 1 h 7 min 35 s | 3.4 GB | b22216f |
-| `bt_bank_data_glue` | 19 min 17 s | 3.2 GB | b22216f |
+| `bt_bank_data_glue` | 7 min 27 s | 3.0 GB | bb38192 |
 | `bt_bank_reports` | 1 h 17 min 3 s | 5.7 GB | b22216f |
 | `bt_bank_power` | 24 min 19 s | 2.3 GB | d64861a |
 | `bt_bank_replay` | 38 min 15 s, to the failure | 0.5 GB | 70c7f90 |
 | `bt_bank_pipe_glue` | 14 min 13 s, to the stop | 23.2 GB | 7dea810 |
 | `bt_bank_match` | 19 min 57 s, to the stop | 8.1 GB | 86ad2a9 |
+| `bt_bank_select` | 7 min 40 s, to the failure | 0.5 GB | bb38192 |
 
 `bt_bank_power`, `bt_bank_stages` and `bt_bank_match` have far more pins than their cells need room for. At 40% the die of `bt_bank_power` (2,343 pins) had a perimeter of 61.4 um against the 224.9 um its pins need, and its first run stopped in pin placement, so it runs at 2% like a glue run. `bt_bank_stages` (5,506 pins) is set to 12% and `bt_bank_match` (6,053 pins) to 6% for the same reason. The bank glue could not start, because `bt_bank_power` is instantiated inside `bt_bank_activity` and `syn/pnr/glue.tcl` black-boxes only parts that the glue's own top instantiates. `bt_bank_activity` is now a run of its own with `bt_bank_power` inside it, and the bank glue black-boxes it whole.
+
+`bt_bank_select` has the same problem at a larger scale. Its 77 ports carry 20,277 bits around 6 flip-flops (the MSHR buffers 4,096, the input queue heads 2,332, the two egress allocations 2,272 each, the MSHR entries 2,024 and each pass stage 799), so at 40% its die of 77.5 um has room for 3,168 pins, and its first layout stopped in pin placement. A die sized by its pins would be about 487 um square, about 1% utilization and larger than the die of `bt_bank_pipe_glue`, whose detailed router was stopped at 23.2 GB, so the run needs narrower ports or a split before it is tried again. Before placement, after the floorplan's repair, the flow estimated -4.4 ps of setup at WC on a path through the unit from `mshr` to `p0`, with 624.9 ps of budget on each side. The run was made on bb38192, and the tree that lands changes one line of `bt_bank_select` (the event FIFO room kept for a pass in P5), which does not change its ports.
 
 `bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` the setup repair of clock tree synthesis ended at +11.9 ps. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 796 endpoints started at -58.4 ps. The repair stopped at the flow's buffer limit after 1,853 hold buffers, at -23.1 ps against its 20 ps margin. Before placement, setup was limited by another path, from `releases` through the replay pick to the read enables of all 13 macros, which one unbuffered inverter and one gate drive (-485.4 ps on the wire-load model, -275.9 ps after the floorplan repair, which does not buffer).
 
@@ -359,7 +363,6 @@ The runs without a result were synthesized alone (`make pnr UNIT=<run> PNR_STEP=
 | `bt_bank_migrate` | 18,515 | 381958e |
 | `bt_bank_place` | 19,449 | d64861a |
 | `bt_snoopf` | 19,919 | 8311863 |
-| `bt_bank_select` | 20,478 | 70c7f90 |
 | `bt_pwr_decode` | 21,442 | 8311863 |
 | `bt_pwr_shadow_glue` | 21,963 | 7dea810 |
 | `bt_bank_inq` | 39,788 and 13 macros | 7dea810 |
@@ -410,8 +413,8 @@ Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. The `.ci/run` of this tree took 37 minutes (2,200 s) on 8 idle cores, within the 120-minute limit but above the half-hour aim, and 110 minutes of CPU time per core on two cores. The previous release's took 23 minutes (1,386 s).
-- Testbench builds. Each top-level testbench build takes about 1,465 CPU s with coverage in the `.ci/run` of this tree (164.5 MB of C++), up from about 830 CPU s in the previous release's CI run, and we have not found what made it grow, against "a few CPU minutes", and a bank testbench build about 250 CPU s. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
+- CI time. The `.ci/run` of this tree took 27 minutes (1,616 s) on 8 cores beside a synthesis and two layout runs, within the half-hour aim, but 63 minutes of CPU time per core on two cores, so a two-core machine would take about twice the aim. The previous release's run took 2,200 s and 13,220 CPU s on 8 idle cores against 7,581 CPU s here, and we have not found why.
+- Testbench builds. Each top-level testbench build took about 750 CPU s with coverage in the `.ci/run` of this tree (165 to 168 MB of C++), against "a few CPU minutes", and a bank testbench build about 245 CPU s. The previous release's CI run took about 1,465 CPU s for the same build and the one before about 830, and we have not found what made the previous run slower. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of a246ab1, whose RTL is that of this tree but for one comment, has a worst setup slack of -137.0 ps at the slow corner as synthesized, at the read enables of the MRAM controller's queue-line RAM through two unbuffered NOR2 gates, and +68.2 ps after `repair_design`, which only resized cells. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of a246ab1 gives 2,993,432 cells for the block (595,158 per bank, 2,380,632 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and this release's mends did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
@@ -433,6 +436,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - A name declared in an included bank test file can still hide one of the names `tb_bank` imports from its package without a build error. Verilator `-Wall` and slang report it, but `make lint` lints only the shipped build. The memory model's controls are written with the package name and can no longer be hidden.
 - The specification gives no order among one core's snoop answers, and the late-snoop L1 model matches answers to snoops by ID and may answer out of order.
 - A tag-row write of the power sequencer rewrites the 12 MRAM tags of a set and sends no eviction event for a valid line it replaces. The sequencer writes tag rows only during a restore, when the ways hold nothing, and no check stops a write that would replace valid lines.
+- A line restored from a checkpoint has signature index 0 and its reused bit clear, because the checkpoint holds neither (`doc/architecture.rst`, Power). Every restored line that later leaves the L2 without a hit therefore raises the dead counter of entry 0, the signature of core 0 for the PC hashes that give 0, and a restored line that is hit trains that entry too.
+- In `top_move_reused_small` the event counters read at the end show 27 MRAM line writes (counter 9) where the test's own tally of its fills and WriteBacks gives 28. No check reads that total, and we have not looked into it. It may be a write still in the queue when the counters were read.
 - The pipeline model keeps a pass that lacks an MSHR, eviction entry, back-invalidation entry or victim awake in its slot, while the bank puts it to sleep in the replay buffer until a release that can end the wait. The model's liveness check therefore does not cover those waits, which is how a WriteBack whose only usable SRAM way a swap held could wait for an unrelated MSHR (now `bank_wake_*`, `top_replay_wake_small`). The snoop-filter form of that wait (no free filter entry while migrations hold some) has no test, because two migration buffers hold at most four of the eight entries of a filter set, so MSHRs hold the rest and their releases end the wait.
 - The top-level predictor comparison (`top_place_*`) trains the reference predictor with the events the banks send, so it checks the predictor's arithmetic, not which events the banks send. The training rules themselves are checked at the top only for the cases of `top_train_reads_small` and `top_evict_events_small`, and the eviction events of retirement, refetch and scrub drops at bank level only (`bank_evict_*`).
 - A bank stays awake while its operation queue holds an operation or `op_done` is high, and either term alone ends the flush-all hang under gating, because the gate waits at least two idle cycles. A fault that removes one of the two terms would pass every test. No gated bank test drives a power-sequencer step, so the term for a step's pending write-back is covered by reading only.
