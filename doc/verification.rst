@@ -1353,6 +1353,8 @@ carries them:
 * the order of the input queues against a flip-flop copy of every queue, and the RAM row rule,
   in ``bt_bank_inq_checker``;
 * the MSHR read hazard in ``bt_mshr_checker``;
+* no push into a full predictor event queue, including the eviction event a dropped demotion
+  pushes from P5, in ``bt_bank_place_checker``;
 * the core, APB, AXI and ``l2_ready`` readies low in every cycle with ``rst_n`` low, in
   ``bt_ingress_checker`` and ``bt_l2_checker``, with no reset disable so that the first cycle of a
   reset is checked;

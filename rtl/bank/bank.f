@@ -43,6 +43,8 @@ rtl/bank/bt_bank_replay_checker.sv
 rtl/bank/bt_bank_replay_bind.sv
 rtl/bank/bt_mshr_checker.sv
 rtl/bank/bt_mshr_bind.sv
+rtl/bank/bt_bank_place_checker.sv
+rtl/bank/bt_bank_place_bind.sv
 rtl/bank/bt_bank_cover.sv
 rtl/bank/bt_bank_decision_cover.sv
 rtl/bank/bt_bank_cover_bind.sv

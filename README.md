@@ -444,6 +444,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - A tag-row write of the power sequencer rewrites the 12 MRAM tags of a set and sends no eviction event for a valid line it replaces. The sequencer writes tag rows only during a restore, when the ways hold nothing, and no check stops a write that would replace valid lines.
 - A line restored from a checkpoint has signature index 0 and its reused bit clear, because the checkpoint holds neither (`doc/architecture.rst`, Power). Every restored line that later leaves the L2 without a hit therefore raises the dead counter of entry 0, the signature of core 0 for the PC hashes that give 0, and a restored line that is hit trains that entry too.
 - In `top_move_reused_small` the event counters read at the end show 27 MRAM line writes (counter 9) where the test's own tally of its fills and WriteBacks gives 28. No check reads that total, and we have not looked into it. It may be a write still in the queue when the counters were read.
+- The room P0 keeps in the predictor event queue for the eviction event of a dropped demotion is reached by no test. With that term removed from `bt_bank_select` in a copy, `bank_stalls`, `bank_evict_demote_drop`, `bank_p5_demote_error` and two random bank tests still pass, because no test drops a demotion while the queue is nearly full. `a_event_room` of `bt_bank_place_checker` fires on a copy whose P0 keeps only one free entry (`bank_stalls`), so an overflow would be reported.
 - The pipeline model keeps a pass that lacks an MSHR, eviction entry, back-invalidation entry or victim awake in its slot, while the bank puts it to sleep in the replay buffer until a release that can end the wait. The model's liveness check therefore does not cover those waits, which is how a WriteBack whose only usable SRAM way a swap held could wait for an unrelated MSHR (now `bank_wake_*`, `top_replay_wake_small`). The snoop-filter form of that wait (no free filter entry while migrations hold some) has no test, because two migration buffers hold at most four of the eight entries of a filter set, so MSHRs hold the rest and their releases end the wait.
 - The top-level predictor comparison (`top_place_*`) trains the reference predictor with the events the banks send, so it checks the predictor's arithmetic, not which events the banks send. The training rules themselves are checked at the top only for the cases of `top_train_reads_small` and `top_evict_events_small`, and the eviction events of retirement, refetch and scrub drops at bank level only (`bank_evict_*`).
 - A bank stays awake while its operation queue holds an operation or `op_done` is high, and either term alone ends the flush-all hang under gating, because the gate waits at least two idle cycles. A fault that removes one of the two terms would pass every test. No gated bank test drives a power-sequencer step, so the term for a step's pending write-back is covered by reading only.
