@@ -316,8 +316,43 @@ def parse_endpoints(path):
             fail(f"{path}:{number}: cannot parse '{stripped}'")
         kind = match.group(2)
         unit = "port" if kind == "output" else unit_of(match.group(1))
-        endpoints.append((unit, float(match.group(5))))
+        endpoints.append((unit, float(match.group(5)), match.group(1)))
     return endpoints
+
+
+# MACRO INPUTS
+def ram_of(pin):
+    """The RAM wrapper instance of a macro input pin, folded over the banks, and the pin's name."""
+    instance, name = pin.replace("\\", "").rsplit("/", 1)
+    parts = re.split(r"([./])", instance)
+    for index in range(0, len(parts), 2):
+        if re.match(r"g_(macros|group|row)\b", parts[index]):
+            instance = "".join(parts[:max(index - 1, 1)])
+            break
+    return folded(instance), re.sub(r"\[\d+\]$", "", name)
+
+
+def print_macro_inputs(sta):
+    counts = read(os.path.join(sta, "buffered_macro_pins.txt"))
+    macros = re.search(r"^macros (\d+)$", counts, re.M)
+    pins = re.search(r"^macro input pins (\d+)$", counts, re.M)
+    margin = re.search(r"^margin (" + NUMBER + r")$", counts, re.M)
+    if not macros or not pins or not margin:
+        fail(f"cannot parse {os.path.join(sta, 'buffered_macro_pins.txt')}")
+    endpoints = parse_endpoints(os.path.join(sta, "buffered_macro_endpoints.txt"))
+    groups = OrderedDict()
+    for _, slack, pin in sorted(endpoints, key=lambda entry: entry[1]):
+        key = ram_of(pin)
+        count, worst = groups.get(key, (0, slack))
+        groups[key] = (count + 1, min(worst, slack))
+    print()
+    print(f"macro inputs with less than {float(margin.group(1)):.0f} ps of setup slack after repair_design "
+          f"({len(endpoints)} of {pins.group(1)} input pins of {macros.group(1)} macros, bank pins summed over the "
+          f"four banks)")
+    for (ram, name), (count, worst) in groups.items():
+        print(f"  {ram + '/' + name:70s} {count:6d} pins  worst {worst:8.1f}")
+    if not groups:
+        print("  none")
 
 
 def print_paths(items):
@@ -399,13 +434,23 @@ def main():
     for title, chosen in (("as synthesized", endpoints), ("after repair_design", buffered_endpoints)):
         print_endpoints(title, chosen)
 
+    print_macro_inputs(args.sta)
+
     for title, chosen in (("as synthesized", paths), ("after repair_design", buffered_paths)):
         print_worst(title, chosen)
+
+    # Hold is repaired in layout, so only setup after repair_design decides.
+    print()
+    if buffered_setup_wns < 0:
+        print(f"synth: setup fails at WC after repair_design, worst slack {buffered_setup_wns:.1f} ps at "
+              f"{len(buffered_endpoints)} endpoints")
+        sys.exit(1)
+    print(f"synth: setup met at WC after repair_design, worst slack {buffered_setup_wns:.1f} ps")
 
 
 def print_endpoints(title, endpoints):
     units = OrderedDict()
-    for unit, slack in sorted(endpoints, key=lambda entry: entry[1]):
+    for unit, slack, _ in sorted(endpoints, key=lambda entry: entry[1]):
         count, worst, total = units.get(unit, (0, slack, 0.0))
         units[unit] = (count + 1, min(worst, slack), total + slack)
     print()

@@ -74,3 +74,23 @@ report_checks -path_delay min -scenes BC -group_path_count 5 -endpoint_path_coun
   -no_line_splits -digits 1 > $report_dir/buffered_hold_paths.txt
 report_worst_slack -min -digits 1 > $report_dir/buffered_hold_wns.txt
 report_tns -min -digits 1 > $report_dir/buffered_hold_tns.txt
+
+# MACRO INPUTS
+# Every data and control input of a macro with less setup slack than the margin, so that a RAM
+# input driven through a long path, or by one gate for all its tiles, shows before it fails.
+set macro_margin 300
+set macros [get_cells -hierarchical -filter "ref_name =~ fake*"]
+set macro_pins [get_pins -of_objects $macros -filter "direction == input"]
+set macro_inputs {}
+foreach pin $macro_pins {
+  if {![string match "*clk*" [get_property $pin lib_pin_name]]} {
+    lappend macro_inputs $pin
+  }
+}
+set out [open $report_dir/buffered_macro_pins.txt w]
+puts $out "macros [llength $macros]"
+puts $out "macro input pins [llength $macro_inputs]"
+puts $out "margin $macro_margin"
+close $out
+report_checks -path_delay max -scenes WC -to $macro_inputs -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max $macro_margin -format end -digits 1 > $report_dir/buffered_macro_endpoints.txt
