@@ -33,6 +33,8 @@ module bt_mramc
   localparam int SPACE_W = $clog2(MRAM_WQ_ENTRIES + 1);
   localparam logic [SPACE_W-1:0] ENTRY_COUNT = SPACE_W'(unsigned'(ENTRIES));
   localparam logic [SPACE_W-1:0] SLOT_COUNT = SPACE_W'(unsigned'(SLOTS));
+  localparam int READERS = MRAM_SUBARRAYS + 1;  // queue-copy requesters, the last is the retirement
+  localparam int READER_W = $clog2(READERS);
 
   if (SETS < 2 * MRAM_SUBARRAYS || (1 << SET_W) != SETS) begin : g_sets_error
     $error("bt_mramc: SETS must be a power of two and at least 8");
@@ -104,6 +106,7 @@ module bt_mramc
   logic         [   ENTRY_W-1:0] alloc_entry;
   logic                          alloc_found;
   logic         [   ENTRY_W-1:0] rd_hit_entry;
+  logic         [   ENTRIES-1:0] rd_hit_first;  // one-hot form of rd_hit_entry
   logic         [   ENTRY_W-1:0] wr_hit_entry;
 
   always_comb begin
@@ -130,6 +133,15 @@ module bt_mramc
     end
   end
 
+  always_comb begin
+    logic [ENTRIES-1:0] below;
+    below = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      rd_hit_first[e] = rd_hit[e] && (rd_hit & below) == '0;
+      below[e] = 1'b1;
+    end
+  end
+
   // QUEUE LINES
   // Each accepted write goes to a stage register and reaches the RAM row of its entry in the
   // next cycle, so a reader always finds the entry as it was before this cycle's accept stage.
@@ -139,6 +151,7 @@ module bt_mramc
   // because the register-file macros leave a same-row read and write undefined.
   logic                  write_stage_valid_q;
   logic [   ENTRY_W-1:0] write_stage_entry_q;
+  logic [   ENTRIES-1:0] write_stage_select;
   logic [MRAM_ROW_W-1:0] write_stage_row_q;
   logic                  line_bypass_row_load;
   logic [MRAM_ROW_W-1:0] line_bypass_row_q;
@@ -151,6 +164,8 @@ module bt_mramc
   logic [MRAM_ROW_W-1:0] forward_row;  // the entry forwarded last cycle
 
   logic                  line_read;
+  logic [   READERS-1:0] reader_grant;  // one-hot
+  logic [   READERS-1:0] reader_bypass;
   logic [   ENTRY_W-1:0] line_read_entry;
   logic                  line_bypass;
   logic                  line_ram_read;
@@ -181,9 +196,18 @@ module bt_mramc
     if (line_bypass_row_load) line_bypass_row_q <= write_stage_row_q;
   end
 
+  // Both bypass decisions work on one-hot selects, and the queue copy compares every
+  // requester's entry with the stage beside the grant rather than after it. This keeps the read
+  // enable and address of each RAM, which fan out to 12 tiles, a few gates from registers.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      write_stage_select[e] = write_stage_entry_q == ENTRY_W'(unsigned'(e));
+    end
+  end
+
   // forward copy
   assign forward_bypass = line_forward && write_stage_valid_q &&
-      write_stage_entry_q == rd_hit_entry;
+      (rd_hit_first & write_stage_select) != '0;
   assign forward_ram_read = line_forward && !forward_bypass;
 
   bt_ram_1r1w #(
@@ -202,8 +226,8 @@ module bt_mramc
   assign forward_row = forward_bypass_q ? line_bypass_row_q : forward_ram_row;
 
   // queue copy
-  assign line_bypass = line_read && write_stage_valid_q && write_stage_entry_q == line_read_entry;
-  assign line_ram_read = line_read && !line_bypass;
+  assign line_bypass = (reader_grant & reader_bypass) != '0;
+  assign line_ram_read = (reader_grant & ~reader_bypass) != '0;
 
   bt_ram_1r1w #(
       .DEPTH(ENTRIES),
@@ -549,13 +573,11 @@ module bt_mramc
 
   // LINE READ TURN
   // The four engine starts and the retirement request take the queue copy in round-robin
-  // order, so a waiting reader gets the port within four cycles. Requester 4 is the retirement.
-  localparam int READERS = MRAM_SUBARRAYS + 1;
-  localparam int READER_W = $clog2(READERS);
-
-  logic [READERS-1:0] reader_request;
+  // order, so a waiting reader gets the port within four cycles.
+  logic [ READERS-1:0] reader_request;
+  logic [ READERS-1:0] reader_turn;
   logic [READER_W-1:0] reader_turn_q;  // requester with the highest priority
-  logic [READER_W-1:0] reader_grant;
+  logic [READER_W-1:0] reader_turn_next;
 
   assign line_forward = rd_in_valid_q && read_hit;
 
@@ -565,32 +587,56 @@ module bt_mramc
   end
 
   always_comb begin
-    logic [READER_W-1:0] index;
-    line_read = 1'b0;
-    reader_grant = '0;
-    index = reader_turn_q;
-    for (int offset = 0; offset < READERS; offset++) begin
-      if (!line_read && reader_request[index]) begin
-        line_read = 1'b1;
-        reader_grant = index;
+    for (int s = 0; s < MRAM_SUBARRAYS; s++) begin
+      reader_bypass[s] = write_stage_valid_q && write_stage_entry_q == sub_head_entry[s];
+    end
+    reader_bypass[MRAM_SUBARRAYS] = write_stage_valid_q && write_stage_entry_q == retire_pick;
+  end
+
+  // A request is granted unless another one lies between the turn and it.
+  always_comb begin
+    for (int r = 0; r < READERS; r++) reader_turn[r] = reader_turn_q == READER_W'(r);
+    for (int r = 0; r < READERS; r++) begin
+      logic passed;
+      passed = 1'b0;
+      reader_grant[r] = reader_request[r];
+      for (int d = 1; d < READERS; d++) begin
+        passed = passed || reader_turn[(r - d + 1 + READERS) % READERS];
+        if (reader_request[(r - d + READERS) % READERS] && !passed) reader_grant[r] = 1'b0;
       end
-      index = index == READER_W'(READERS - 1) ? '0 : index + 1'b1;
+    end
+  end
+
+  assign line_read = reader_grant != '0;
+
+  always_comb begin
+    reader_turn_next = reader_turn_q;
+    for (int r = 0; r < READERS; r++) begin
+      if (reader_grant[r]) reader_turn_next = READER_W'((r + 1) % READERS);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reader_turn_q <= '0;
-    end else if (line_read) begin
-      reader_turn_q <= reader_grant == READER_W'(READERS - 1) ? '0 : reader_grant + 1'b1;
+    end else begin
+      reader_turn_q <= reader_turn_next;
     end
   end
 
-  assign retire_load = line_read && reader_grant == READER_W'(MRAM_SUBARRAYS);
-  assign line_read_entry = retire_load ? retire_pick : sub_head_entry[reader_grant[SUB_W-1:0]];
+  // Requester 0 also names the address when nothing is granted.
+  always_comb begin
+    line_read_entry = reader_grant[READERS-1:1] == '0 ? sub_head_entry[0] : '0;
+    for (int s = 1; s < MRAM_SUBARRAYS; s++) begin
+      if (reader_grant[s]) line_read_entry |= sub_head_entry[s];
+    end
+    if (reader_grant[MRAM_SUBARRAYS]) line_read_entry |= retire_pick;
+  end
+
+  assign retire_load = reader_grant[MRAM_SUBARRAYS];
 
   for (genvar s = 0; s < MRAM_SUBARRAYS; s++) begin : g_start_grant
-    assign sub_start_grant[s] = line_read && reader_grant == READER_W'(unsigned'(s));
+    assign sub_start_grant[s] = reader_grant[s];
   end
 
   // EVENTS
