@@ -157,14 +157,16 @@ module bt_bank_replay_formal
 
   always_ff @(posedge clk) begin
     read_q <= u_replay.ram_read;
-    read_row_q <= u_replay.next_pick[REPLAY_W-1:0];
+    read_row_q <= u_replay.read_row;
     insert_q <= u_replay.insert;
     insert_row_q <= u_replay.insert_index;
   end
 
+  p_read_enable :
+  assert property (@(posedge clk) !rst_n || u_replay.ram_read == u_replay.read_pick[REPLAY_W]);
   p_no_row_clash :
   assert property (@(posedge clk) !rst_n || !u_replay.ram_read || !u_replay.insert
-                   || u_replay.next_pick[REPLAY_W-1:0] != u_replay.insert_index);
+                   || u_replay.read_row != u_replay.insert_index);
   p_read_row :
   assert property (@(posedge clk) !rst_n || !pick_valid || u_replay.bypass_q
                    || (read_q && read_row_q == pick_index));

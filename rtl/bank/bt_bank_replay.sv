@@ -77,16 +77,21 @@ module bt_bank_replay
   end
 
   // NEXT STATE
+  logic result_awake;
+  logic [REPLAY_ENTRIES-1:0] stays;
+  logic [REPLAY_ENTRIES-1:0] stay_awake;
+  logic [REPLAY_ENTRIES-1:0] stay_inflight;
   logic [REPLAY_ENTRIES-1:0] valid_next;
   logic [REPLAY_ENTRIES-1:0] awake_next;
   logic [REPLAY_ENTRIES-1:0] inflight_next;
   logic [REPLAY_ENTRIES-1:0][REPLAY_ENTRIES-1:0] older_next;
 
+  assign result_awake = awake || released(blocker, releases);
+
   always_comb begin
-    valid_next = entry_valid;
-    awake_next = entry_awake;
-    inflight_next = inflight;
-    older_next = older;
+    stays = entry_valid;
+    stay_awake = entry_awake;
+    stay_inflight = inflight;
 
     for (int i = 0; i < REPLAY_ENTRIES; i++) begin
       if (entry_valid[i] && !entry_awake[i]) begin
@@ -95,30 +100,40 @@ module bt_bank_replay
             ) || (wait_on[i].kind == BLOCK_WRITE && write_done(
                 wait_on[i].id, write_done_count
             ))) begin
-          awake_next[i] = 1'b1;
+          stay_awake[i] = 1'b1;
         end
       end
     end
 
-    if (pick_take) inflight_next[pick_index] = 1'b1;
+    if (pick_take) stay_inflight[pick_index] = 1'b1;
 
     if (update_valid) begin
-      inflight_next[update_index] = 1'b0;
-      awake_next[update_index] = awake || released(blocker, releases);
+      stay_inflight[update_index] = 1'b0;
+      stay_awake[update_index] = result_awake;
     end
 
     if (free_valid) begin
-      valid_next[update_index] = 1'b0;
-      inflight_next[update_index] = 1'b0;
+      stays[update_index] = 1'b0;
+      stay_inflight[update_index] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    valid_next = stays;
+    awake_next = stay_awake;
+    inflight_next = stay_inflight;
+    older_next = older;
+
+    if (free_valid) begin
       for (int j = 0; j < REPLAY_ENTRIES; j++) older_next[j][update_index] = 1'b0;
     end
 
     if (insert) begin
       valid_next[insert_index] = 1'b1;
-      awake_next[insert_index] = awake || released(blocker, releases);
+      awake_next[insert_index] = result_awake;
       inflight_next[insert_index] = 1'b0;
       for (int j = 0; j < REPLAY_ENTRIES; j++) begin
-        older_next[j][insert_index] = entry_valid[j] && !(free_valid && update_index == REPLAY_W'(j));
+        older_next[j][insert_index] = stays[j];
         older_next[insert_index][j] = 1'b0;
       end
     end
@@ -161,23 +176,33 @@ module bt_bank_replay
   assign free_event_index = update_index;
 
   // REQUEST RAM
-  // The picked request must be there in the cycle of its pick, so the RAM reads the entry that
-  // the next state will pick. A request inserted in the cycle that reads it is not in the RAM
-  // yet, and is taken from a bypass register instead.
-  logic [REPLAY_W:0] next_pick;
+  // The RAM reads the row of the next cycle's pick. An inserted entry is younger than every
+  // entry that stays, so it is picked next only when none of those is ready, and it then comes
+  // from the bypass register. The order among the staying entries does not change, so their
+  // pick uses the registered matrix.
+  logic [REPLAY_ENTRIES-1:0] stay_ready;
+  // The age order is total, so the OR of the ready entries equals the found bit of their pick
+  // and drives the read enable instead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REPLAY_W:0] read_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [REPLAY_W-1:0] read_row;
+  logic ram_read;
   logic bypass;
   logic bypass_q;
-  logic ram_read;
   bank_req_t bypass_req_q;
   bank_req_t ram_req;
 
-  assign next_pick = oldest_ready(valid_next & awake_next & ~inflight_next, older_next);
-  assign bypass = insert && next_pick == {1'b1, insert_index};
-  assign ram_read = next_pick[REPLAY_W] && !bypass;
+  assign stay_ready = stays & stay_awake & ~stay_inflight;
+  assign read_pick = oldest_ready(stay_ready, older);
+  assign read_row = read_pick[REPLAY_W-1:0];
+  assign ram_read = |stay_ready;
+  assign bypass = insert && result_awake && !ram_read;
 
+  // Read only in the cycle after a bypass, so it loads on every insert.
   always_ff @(posedge clk) begin
     bypass_q <= bypass;
-    if (bypass) bypass_req_q <= insert_req;
+    if (insert) bypass_req_q <= insert_req;
   end
 
   bt_ram_1r1w #(
@@ -186,7 +211,7 @@ module bt_bank_replay
   ) u_request (
       .clk      (clk),
       .rd_en_i  (ram_read),
-      .rd_addr_i(next_pick[REPLAY_W-1:0]),
+      .rd_addr_i(read_row),
       .rd_data_o(ram_req),
       .wr_en_i  (insert),
       .wr_addr_i(insert_index),

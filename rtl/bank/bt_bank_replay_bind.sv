@@ -16,6 +16,6 @@ bind bt_bank_replay bt_bank_replay_checker u_checker (
     .insert_req  (insert_req),
     .entry_line  (entry_line),
     .ram_read    (ram_read),
-    .ram_read_row(next_pick[REPLAY_W-1:0])
+    .read_pick   (read_pick)
 );
 `endif

@@ -19,7 +19,7 @@ module bt_bank_replay_checker
     input bank_req_t                                          insert_req,
     input logic      [REPLAY_ENTRIES-1:0][   LINE_ADDR_W-1:0] entry_line,
     input logic                                               ram_read,
-    input logic      [      REPLAY_W-1:0]                     ram_read_row
+    input logic      [        REPLAY_W:0]                     read_pick
 );
 
   default clocking @(posedge clk);
@@ -102,9 +102,14 @@ module bt_bank_replay_checker
     else $error("replay: entry %0d line does not match its request", i);
   end
 
+  // The read enable is the OR of the entries ready in the next cycle, not the pick itself.
+  a_read_enable :
+  assert property (ram_read == read_pick[REPLAY_W])
+  else $error("replay: request RAM read enable %0b without a matching pick", ram_read);
+
   // The register-file macros leave a read and a write of one row in one cycle undefined.
   a_ram_rows :
-  assert property (ram_read && insert |-> ram_read_row != insert_index)
+  assert property (ram_read && insert |-> read_pick[REPLAY_W-1:0] != insert_index)
   else $error("replay: request row %0d read and written in one cycle", insert_index);
 
 endmodule
