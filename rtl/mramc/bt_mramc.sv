@@ -197,8 +197,8 @@ module bt_mramc
   end
 
   // Both bypass decisions work on one-hot selects, and the queue copy compares every
-  // requester's entry with the stage beside the grant rather than after it. This keeps the read
-  // enable and address of each RAM, which fan out to 12 tiles, a few gates from registers.
+  // requester's entry with the stage in parallel with the grant. This keeps the entry mux and the
+  // encoded compare off the read enables, each of which drives 12 tiles.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       write_stage_select[e] = write_stage_entry_q == ENTRY_W'(unsigned'(e));
