@@ -1,12 +1,12 @@
 // Synthesis views of the RAM and MRAM wrappers against their simulation models.
 module tb_ramsyn;
 
-  localparam int SP_CONFIGS = 8;
-  localparam int SpDepth[SP_CONFIGS] = '{16, 64, 128, 193, 193, 300, 1024, 3072};
-  localparam int SpWidth[SP_CONFIGS] = '{8, 64, 75, 64, 21, 40, 576, 21};
-  localparam int TP_CONFIGS = 4;
-  localparam int TpDepth[TP_CONFIGS] = '{16, 1024, 128, 200};
-  localparam int TpWidth[TP_CONFIGS] = '{8, 3, 64, 100};
+  localparam int SP_CONFIGS = 9;
+  localparam int SpDepth[SP_CONFIGS] = '{16, 64, 128, 193, 193, 300, 1024, 3072, 16};
+  localparam int SpWidth[SP_CONFIGS] = '{8, 64, 75, 64, 21, 40, 576, 21, 130};
+  localparam int TP_CONFIGS = 5;
+  localparam int TpDepth[TP_CONFIGS] = '{16, 1024, 128, 200, 8};
+  localparam int TpWidth[TP_CONFIGS] = '{8, 3, 64, 100, 583};
   localparam int MRAM_CONFIGS = 3;
   localparam int MramRows[MRAM_CONFIGS] = '{64, 193, 3072};
 

@@ -49,6 +49,8 @@ module bt_ram_1r1w #(
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
     localparam int RowW = Rows > 1 ? $clog2(Rows) : 1;
+    localparam int UsedAddrW = AddrW < MacroAddrW ? AddrW : MacroAddrW;
+    localparam int ControlW = 2 * UsedAddrW + 2;
 
     logic [Columns*MacroWidth-1:0] wide_wdata;
     logic [Rows-1:0][Columns*MacroWidth-1:0] row_rdata;
@@ -73,16 +75,41 @@ module bt_ram_1r1w #(
     end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic [ControlW-1:0] row_control;
+
+      assign row_control = {
+        rd_en_i && read_row == RowW'(r),
+        read_addr[UsedAddrW-1:0],
+        wr_en_i && write_row == RowW'(r),
+        write_addr[UsedAddrW-1:0]
+      };
+
       for (genvar c = 0; c < Columns; c++) begin : g_column
+        logic [ControlW-1:0] tile_control;
+
+        // Every tile of a wide row takes its controls through buffers of its own. ABC does not
+        // see the macro pin loads and otherwise drives the whole row from one small gate.
+        // Address bits above the wrapper's own address are tied low and skip the buffers.
+        if (Columns > 1) begin : g_buffered
+          for (genvar b = 0; b < ControlW; b++) begin : g_bit
+            BUFx2_ASAP7_75t_R u_buffer (
+                .A(row_control[b]),
+                .Y(tile_control[b])
+            );
+          end
+        end else begin : g_direct
+          assign tile_control = row_control;
+        end
+
         bt_ram_1r1w_macro #(
             .MACRO(Macro)
         ) u_tile (
             .clk      (clk),
-            .rd_en_i  (rd_en_i && read_row == RowW'(r)),
-            .rd_addr_i(read_addr),
+            .rd_en_i  (tile_control[ControlW-1]),
+            .rd_addr_i(MacroAddrW'(tile_control[ControlW-2-:UsedAddrW])),
             .rd_data_o(row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .wr_en_i  (wr_en_i && write_row == RowW'(r)),
-            .wr_addr_i(write_addr),
+            .wr_en_i  (tile_control[UsedAddrW]),
+            .wr_addr_i(MacroAddrW'(tile_control[UsedAddrW-1:0])),
             .wr_data_i(wide_wdata[c*MacroWidth+:MacroWidth])
         );
       end

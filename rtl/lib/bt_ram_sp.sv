@@ -83,14 +83,37 @@ module bt_ram_sp #(
         assign row_wdata = wide_wdata;
       end
 
+      localparam int UsedAddrW = AddrW < MacroAddrW ? AddrW : MacroAddrW;
+      localparam int ControlW = UsedAddrW + 2;
+
+      logic [ControlW-1:0] row_control;
+
+      assign row_control = {row_en, row_we, row_addr[UsedAddrW-1:0]};
+
       for (genvar c = 0; c < Columns; c++) begin : g_column
+        logic [ControlW-1:0] tile_control;
+
+        // Every tile of a wide row takes its controls through buffers of its own. ABC does not
+        // see the macro pin loads and otherwise drives the whole row from one small gate.
+        // Address bits above the wrapper's own address are tied low and skip the buffers.
+        if (Columns > 1) begin : g_buffered
+          for (genvar b = 0; b < ControlW; b++) begin : g_bit
+            BUFx2_ASAP7_75t_R u_buffer (
+                .A(row_control[b]),
+                .Y(tile_control[b])
+            );
+          end
+        end else begin : g_direct
+          assign tile_control = row_control;
+        end
+
         bt_ram_sp_macro #(
             .MACRO(Macro)
         ) u_tile (
             .clk    (clk),
-            .en_i   (row_en),
-            .we_i   (row_we),
-            .addr_i (row_addr),
+            .en_i   (tile_control[ControlW-1]),
+            .we_i   (tile_control[UsedAddrW]),
+            .addr_i (MacroAddrW'(tile_control[UsedAddrW-1:0])),
             .wdata_i(row_wdata[c*MacroWidth+:MacroWidth]),
             .rdata_o(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
