@@ -12,6 +12,8 @@ SEQUENTIAL = ("$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", 
               "$aldffe", "$dffsr", "$dffsre")
 # Cells whose outputs follow no input in the same cycle: registers, macros and the clock gate.
 MACRO_PREFIXES = ("fakeram", "fakeregfile", "ICG")
+# The buffer that the RAM wrappers put in front of each macro tile.
+TILE_BUFFER = "BUFx2_ASAP7_75t_R"
 
 
 def run_yosys(top, params, flist, blackboxes, folder, json_path):
@@ -67,17 +69,23 @@ def classify(netlist, top):
             or cell["type"].startswith("$mem")
 
     # INPUTS
-    # An input is register-fed when every load of every bit is a register or macro pin.
+    # An input is register-fed when every load of every bit is a register or macro pin. A tile
+    # buffer counts as the macro pins it drives.
+    def register_fed(bit):
+        for cell_name, pin in loads.get(bit, []):
+            cell = cells[cell_name]
+            if cell["type"] == TILE_BUFFER:
+                if not all(register_fed(out) for out in cell["connections"]["Y"] if not isinstance(out, str)):
+                    return False
+            elif not (is_sequential(cell) and data_pin(cell, pin)):
+                return False
+        return True
+
     input_class = {}
     for name, port in ports.items():
         if port["direction"] != "input":
             continue
-        direct = True
-        for bit in port["bits"]:
-            for cell_name, pin in loads.get(bit, []):
-                cell = cells[cell_name]
-                if not (is_sequential(cell) and data_pin(cell, pin)):
-                    direct = False
+        direct = all(register_fed(bit) for bit in port["bits"])
         input_class[name] = "register" if direct else "logic"
 
     # OUTPUTS
