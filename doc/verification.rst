@@ -35,8 +35,9 @@ Testbenches
      - random reads and writes against a model, read-first behaviour of ``bt_ram_1r1w``
    * - ``dv/ramsyn/tb_ramsyn.sv``
      - synthesis views of the RAM wrappers and the MRAM stand-in (``ramsyn``, ``ramsyn_seed2``)
-     - every read of seven ``bt_ram_sp`` sizes, four ``bt_ram_1r1w`` sizes and the stand-in at
-       64, 193 and 3,072 rows against the simulation models on the same random traffic
+     - every read of nine ``bt_ram_sp`` sizes, five ``bt_ram_1r1w`` sizes and the stand-in at
+       64, 193 and 3,072 rows against the simulation models on the same random traffic. The
+       tile buffer cell is modelled in ``dv/ramsyn/cell_models.sv``
    * - ``dv/ecc/tb_ecc.sv``
      - SECDED and BCH codecs
      - every galois vector (0 to 5 flipped bits, check and parity bits included), every single
@@ -1131,8 +1132,9 @@ with four rows, and ``bt_mramc``, which is proved with 8 sets.
      - entries are counted in and out, the age order is strict and total, an awake entry is
        always offered and only older entries pass it, and no entry becomes older than a
        waiting one. The request of the pick comes from the RAM row read in the cycle before,
-       or from the bypass register when its row was written in that cycle, and no row is read
-       and written in one cycle
+       or from the bypass register when its row was written in that cycle, no row is read
+       and written in one cycle, and the RAM is read exactly when the pick among the staying
+       entries finds one
      - k-induction, k = 2
      - 300 s
    * - ``bank_egress_order``
@@ -1468,9 +1470,11 @@ All eleven faults were caught in 270 s on the same machine. ``F9`` (a command th
 is caught by the helper assertion that bounds the command's age, within 30 cycles, and ``F11``
 (a command that does not age while reads wait) by the budget assertion of the write bound.
 ``F10`` is mutant M14. ``F12`` (a replay bypass that is never taken) came with the replay
-RAM, after that run. ``make formal-faults PROOFS=bank_replay`` caught ``F6`` and ``F12`` in
-4 s, and ``make formal PROOFS=bank_replay`` passed in 29 s. The other proofs and faults were
-not rerun.
+RAM, after that run, and sits on the bypass term of the pick among the staying entries.
+``make formal-faults PROOFS=bank_replay`` caught ``F6`` in 4.1 s and ``F12`` in 3.6 s, and
+``make formal PROOFS=bank_replay`` passed in 33.8 s. The read-enable property of the harness
+and ``a_read_enable`` of the checker have no planted fault of their own. The other proofs and
+faults were not rerun.
 
 The write-queue proofs came after those runs. ``make formal`` passed all thirteen proofs in
 178 s on the shared machine, with 37.0 s for ``mramc_queue``, 110.5 s for
@@ -1677,9 +1681,11 @@ properties they test are about the unit's neighbours.
    * - ``bt_bank_replay_checker.a_pick_request``
      - the RAM reads the row of the current pick rather than the next
      - fired
-   * - ``bt_bank_replay_checker.a_ram_rows``
-     - the bypass is never taken (formal fault ``F12``)
-     - fired, beside ``a_pick_request``
+   * - ``bt_bank_replay_checker.a_pick_request``
+     - the bypass is never taken (formal fault ``F12``), run in a copy of the tree with
+       ``bank_random16_seed11``
+     - fired (entry 0). ``a_ram_rows`` cannot fire on this fault, because the RAM reads only
+       entries that stay
    * - ``bt_bank_replay_checker.a_entry_line``
      - the kept line of an entry is taken one address bit too low
      - fired (entry 0)

@@ -92,14 +92,14 @@ Every target builds under `build/<target>/`, prints a one-line summary and exits
 | `model` | Runs the Murphi models with rumur (about 14 minutes, outside CI) |
 | `format` | Formats the SystemVerilog under `rtl/` and `dv/` in place |
 | `format-check` | Fails if a file would change under `format` |
-| `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, and the worst paths by unit. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
+| `synth` | Synthesizes `bt_l2` at full size on ASAP7 with the OpenROAD flow scripts (`$FLOW_HOME`, `synth-flow`), then times the netlist (`synth-timing`): OpenSTA setup at the slow corner and hold at the fast corner as synthesized, then again after OpenROAD `repair_design`. `scripts/synth_report.py` prints both, cells and area by unit, the macro inputs with less than 300 ps of setup slack after `repair_design`, and the worst paths by unit, and fails on a negative setup slack at the slow corner after `repair_design`. Hold is reported and not judged, because synthesis does no hold repair. `SYNTH_TOP=<module>` with `SYNTH_PARAMS="name value ..."` runs a unit. Outside CI |
 | `pnr` | Lays out one unit (`UNIT=<run>`) or every run of `syn/pnr/units.txt` with the OpenROAD flow scripts and prints the report line of each run (`scripts/pnr_report.py`). `pnr-checks UNIT=<run>` repeats the corner checks of a finished run. Outside CI |
 | `gate` | Runs the reset X check on a small unit and on a copy of its netlist with a planted X (`gate-unit`), then synthesizes `bt_l2` at 16 sets per bank (`gate-netlist`), runs the reset X check on one bank of that netlist (`gate-bank`) and on the whole netlist in Icarus (`gate-x`) and `top_flows_small` in Verilator (`gate-test`) on the netlist. Outside CI |
 | `equiv` | Proves with eqy that the mutant rows marked `equivalent:` in `dv/mutants.tsv` cannot change the unit's outputs (`scripts/equiv.py`, `ROWS=<id>` for one row). Outside CI |
 
 The test command is `make ci`. `.ci/run` installs what the image lacks from Debian, checks the tools, runs `make -k ci` on all cores and prints the time of every target, the total and the CPU time of the run. Locally `JOBS` (default 4) sets the parallelism, `TESTS="name ..."` runs a subset and `CACHE=<folder>` names the compiler cache (default `build/ccache`).
 
-Elaboration and synthesis read the RAM wrappers' synthesis views, which tile each array onto the ASAP7 fakeram and fakeregfile macros (the rule is in `doc/architecture.rst`, "Memories and macros"). The MRAM sub-arrays stand in as SRAM macros of their width. Elaboration reads the macros as port views generated from their Liberty files (`syn/macro_blackboxes.sv`, by `syn/macro_views.py`).
+Elaboration and synthesis read the RAM wrappers' synthesis views, which tile each array onto the ASAP7 fakeram and fakeregfile macros (the rule is in `doc/architecture.rst`, "Memories and macros"). The MRAM sub-arrays stand in as SRAM macros of their width. Every tile of a row of several macros takes its enables and addresses through a buffer cell of its own. Elaboration reads the macros, the clock-gating cell and that buffer as port views generated from their Liberty files (`syn/macro_blackboxes.sv`, by `syn/macro_views.py`).
 
 ## Measured results
 
