@@ -584,6 +584,8 @@ line in the cycle after the read:
 * The five readers of the queue lines (the engine starts of sub-arrays 0 to 3 and the
   retirement request) take the port in round-robin order. The turn moves past each grant, so a
   waiting reader is granted after at most four grants to the others, within 4 cycles. The
+  grant is one-hot, and each reader's entry is compared with the stage register beside the
+  grant, so the read enable, the bypass and the address follow from the grant by AND-OR. The
   engine copies the line in the next cycle, and a fill that issues in that cycle takes it
   straight from the RAM port, so a start adds no cycle.
 * The retirement request reads its entry as it is raised and keeps the line in a 512-bit copy
@@ -624,13 +626,11 @@ cycle with no decoder input, no correction in the decoder's last stage and no ne
 which leaves the response port free in the next cycle. Under load a waiting line therefore leaves
 later than it did from flip-flops, and only after a cycle without decoder input.
 
-In unit synthesis of tree a80f3b9 (``make synth-flow`` and ``make synth-timing`` with
-``SYNTH_TOP=bt_mramc``), which had one queue-line RAM for all three readers, the worst setup
-slack is +187.1 ps, against +313.6 ps in the run of tree 4771a0d with the flip-flop arrays. It
-is on the path from the accepted read's set through the queue match and the read arbiter to the
-address of the queue-line RAM. Hold before any repair is -1.7 ps, from the stage register to the
-data pins of the queue-line RAM. The forward copy takes the read arbiter off that path, and the
-tree with the copy has not been synthesized.
+In unit synthesis (``make synth SYNTH_TOP=bt_mramc SYNTH_PARAMS="SETS 1024"``, tree 3a9a6a3)
+the worst setup slack is +171.7 ps, from ``rst_n`` to ``evt_read_o``, and every macro input has
+more than 300 ps. On tree 2defca4, before the tile buffers, the read enable of the queue lines
+had +841.8 ps on 18 cells from a register and the one of the forward copy +902.8 ps on 10. The write pins of
+both RAMs come straight from registers.
 
 The bound checkers ``bt_mramc_checker`` and ``bt_mramc_read_checker`` assert that each RAM never
 sees a read and a write of one row in the same cycle, that at most one reader takes the queue
@@ -1658,10 +1658,11 @@ which OpenSTA separated on the run's netlist. The buffered slack is the one afte
      - 39,788, was 55,656
      - +342.4 ps
      - ``req`` to ``head``, port to port. Hold -41.1 ps at the RAM tiles
-   * - ``bt_bank_replay`` (172ea45)
-     - 6,026, was 22,326
-     - -68.8 ps, +44.2 ps after ``repair_design``
-     - ``releases`` through the next-state pick to the address of every RAM tile
+   * - ``bt_bank_replay`` (3a9a6a3)
+     - 5,889, was 22,326
+     - +718.1 ps
+     - ``blocker`` through the wake-up and the pick among the staying entries to the read
+       enable, 14 cells
    * - ``bt_bank_select`` (31c69b6)
      - 17,556
      - -57.3 ps, buffered not measured
@@ -1700,10 +1701,9 @@ period on every port). A unit with interface ports keeps them as flat ports, and
    * - ``bt_pwr_shadow``, 1,024 sets
      - +803.5 ps
      - a stand-in's read valid through the BCH decoder into the group buffers
-   * - ``bt_mramc``, with the forward copy (bf81f93)
-     - +414.4 ps
-     - a stand-in row register through the write engine's word compare to the space register,
-       35 cells, register to register
+   * - ``bt_mramc`` (3a9a6a3)
+     - +171.7 ps
+     - ``rst_n`` to ``evt_read_o``, port to port. Every macro input has more than 300 ps
    * - ``bt_ingress``
      - +534.3 ps
      - ``bank_ready`` of a bank to ``core_snprsp_ready``, port to port
@@ -1804,7 +1804,7 @@ the bank's 596,916 cells.
        tile gating and SECDED decoders (56,900), the placement table in flip-flops (17,800),
        the P1 and P2 matches, the snoop filter, the migration engine and the stage registers
    * - ``bt_mramc``
-     - 163,021 (343,959 with the queue lines and read slots in flip-flops)
+     - 164,146 (343,959 with the queue lines and read slots in flip-flops)
      - the tiling of the four sub-array stand-ins (89,880), the engines, the BCH decoder and
        encoder, the write-queue control, the read slots and the queue-line, forward-copy,
        parked-row and waiting-line RAMs as 48 register-file macros

@@ -148,6 +148,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_bank_arrays`, before the P5 data stage | 57,932 | 146,644.4 | +52.0 ps | -23.6 ps | 495dc29 |
 | `bt_bank_inq`, queue RAM | 39,788 | 6,131.9 | +342.4 ps | -41.1 ps | 97a0bee |
 | `bt_bank_inq`, whole queue in flip-flops | 55,656 | 7,829.3 | +643.1 ps | not reported | 495dc29 |
+| `bt_bank_replay`, request RAM read from the staying entries, tile buffers | 5,889 | 1,871.9 | +718.1 ps | -42.2 ps | 3a9a6a3 |
 | `bt_bank_replay`, request RAM | 6,026 | 1,894.7 | -68.8 ps, +44.2 ps after `repair_design` (no cells added) | -42.2 ps | 172ea45 |
 | `bt_bank_replay`, requests in flip-flops | 22,326 | 3,384.3 | not timed (`make synth-flow` only) | not timed | 97a0bee |
 | `bt_bank_select` (P0) | 17,556 | 1,786.2 | -57.3 ps (buffered run not made) | not reported | 31c69b6 |
@@ -157,6 +158,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_mramc` | 343,959 | 315,302.2 | +313.6 ps | +15.6 ps | 4771a0d |
 | `bt_mramc`, queue lines and read slots in RAMs | 161,975 | 297,576.0 | +187.1 ps | -1.7 ps | a80f3b9 |
 | `bt_mramc`, with the forward copy of the queue lines | 163,021 | 298,704.3 | +414.4 ps | +1.7 ps | bf81f93 |
+| `bt_mramc`, parallel bypass compares, tile buffers | 164,146 | 298,930.3 | +171.7 ps (`rst_n` to `evt_read_o`, port to port) | +1.7 ps | 3a9a6a3 |
 | `bt_pwr_shadow` | 158,372 | 44,990.9 | +803.5 ps | -2.0 ps | 4771a0d |
 | `bt_pwr_shadow`, check bits in macros | 73,770 | 34,426.1 | not timed (`make synth-flow` only) | not timed | c6de24a |
 | `bt_ingress` | 226,643 | 31,021.8 | +534.3 ps | +8.3 ps | 4771a0d, cells again on 97a0bee |
@@ -166,7 +168,7 @@ Unit synthesis is `make synth SYNTH_TOP=<module>` at full size (1,024 sets) on A
 | `bt_maint` | 1,114 | 140.8 | +1,020.8 ps | +16.6 ps | 4771a0d |
 | `bt_regs` | not recorded | not recorded | +461.8 ps | not reported | an earlier tree, before this release |
 
-Hold is before any hold repair. The `bt_mramc` row of a80f3b9 has one queue-line RAM, and the forward copy adds a second one of 14 cells and 989.0 um2, so the controller grew by 1,046 cells. `bt_bank_pipe` holds the P3 decision (with `bt_bank_decide`, `bt_bank_lookup` and `bt_bank_outcome`), `bt_bank_match`, `bt_bank_arrays`, the snoop filter, the migration engine, the placement table, `bt_bank_read_errors` and `bt_bank_stages`, and `bt_bank_data` holds `bt_mshr`, `bt_bank_refetch` and `bt_bank_egress`. The constraints clock `clk` alone, so the patrol-scrub registers of `bt_bank_reports`, which run on `clk_free`, are not timed in its run. `bt_pwr` and `bt_bank_activity` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies the earlier figures out by instance and does not have the rows of bf81f93. The runs of bf81f93 took 6 to 19 minutes each for `make synth` whole (1 minute for `bt_bank_reports`), with at most 879 MB in Yosys and 1,479 MB in OpenROAD.
+Hold is before any hold repair. In the runs of 3a9a6a3, whose RTL of those units is that of the tree that lands, no macro input of either unit has less than 300 ps of setup slack, On 2defca4, before the tile buffers, the read enable of the queue-line RAMs had +841.8 ps on a path of 18 cells from a register, against +432.5 ps and 25 cells before the parallel compares (OpenSTA on the unit netlists). The `bt_mramc` row of a80f3b9 has one queue-line RAM, and the forward copy adds a second one of 14 cells and 989.0 um2, so the controller grew by 1,046 cells. `bt_bank_pipe` holds the P3 decision (with `bt_bank_decide`, `bt_bank_lookup` and `bt_bank_outcome`), `bt_bank_match`, `bt_bank_arrays`, the snoop filter, the migration engine, the placement table, `bt_bank_read_errors` and `bt_bank_stages`, and `bt_bank_data` holds `bt_mshr`, `bt_bank_refetch` and `bt_bank_egress`. The constraints clock `clk` alone, so the patrol-scrub registers of `bt_bank_reports`, which run on `clk_free`, are not timed in its run. `bt_pwr` and `bt_bank_activity` have no unit figure. `doc/architecture.rst` ("Where the cells go") multiplies the earlier figures out by instance and does not have the rows of bf81f93. The runs of bf81f93 took 6 to 19 minutes each for `make synth` whole (1 minute for `bt_bank_reports`), with at most 879 MB in Yosys and 1,479 MB in OpenROAD.
 
 The stage boundaries inside `bt_bank_pipe` are registers, so its register-to-register paths are timed against the whole period. Most of its ports are registers on one side as well. The stage outputs `p1` to `p5`, the P4 decision outputs (`q_*`, `mram_read`, `mram_read_tag`, `mram_read_way`) and the P4 error and scrub results leave from registers, and `cfg`, `over_threshold`, `pair_off`, `mshr`, the eviction and await tables and `replay_older` come from registers in `bt_regs`, `bt_mramc`, `bt_pwr`, `bt_mshr` and `bt_bank_replay`. Three groups are port paths with logic on both sides in the bank. `p0` is built by P0 selection without a register. The P5 results `sram_line`, `sram_corrected`, `sram_uncorrectable` and `sram_error` leave the SECDED decode of the SRAM line unregistered and are used in `bt_bank_data` and `bt_bank_reports`. The free counts and next indices of the egress streams and eviction entries are derived in `bt_bank_data` from P4 registers and used in P3.
 
