@@ -313,14 +313,14 @@ Every module of `bt_l2` lies inside at least one run (`python3 syn/pnr/coverage.
 | `bt_regs` | 27,658 | 0 | 3,344.6 | 45.5% | +80.7 | +44.8 | not checked | not checked | 0 | not checked | not checked | 0 | pass with the older checks, ports timed from the clock port | c16c9f3 |
 | `bt_bank_power` | 1,294 | 0 | 100.1 | 2.8% | +382.6 | +25.2 | not checked | not checked | 0 | not checked | not checked | 0 | pass with the older checks, run since replaced by `bt_bank_activity` | d64861a |
 | `bt_bank_pipe_glue` | 6,595 as synthesized | 0 | 658.5 at the floorplan | 1% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | stopped by the kernel in detailed routing at 23.2 GB | 7dea810 |
-| `bt_bank_replay` | 6,026 as synthesized | 13 | 2,151.2 at the floorplan | 25% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 70c7f90 |
+| `bt_bank_replay` | 6,552 at the floorplan | 13 | 2,157.4 at the floorplan | 25% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed hold repair in clock tree synthesis | 78afa8f |
 | `bt_bank_match` | 11,831 as synthesized | 0 | 1,527.7 at the floorplan | 6% | -570.4 (flow estimate after global routing) | not reached | not reached | not reached | not reached | not reached | not reached | not reached | stopped in detailed routing at 8.1 GB | 86ad2a9 |
 | `bt_axi` | 42,149 | 12 | 6,813.3 | 43.3% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | stopped in detailed routing | ff5661f |
 | `bt_bank_select` | 23,462 as synthesized | 0 | 2,280.9 as synthesized | 40% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed in pin placement: 20,277 port bits for 3,168 pin positions | bb38192 |
 | `bt_bank_migrate` | 17,433 as synthesized | 0 | 2,314.6 as synthesized | 40% | not reached | not reached | not reached | not reached | not reached | not reached | not reached | not reached | failed in pin placement: 4,712 port bits for 3,188 pin positions | 57bd3ee |
 | `bt_bank_place` | 20,406 | 0 | 2,784.7 | 41.8% | -55.5 | +27.4 | +242.8 | +54.6 | 0 | 0 | 0 | 0 | fails setup at WC | 57bd3ee |
 
-The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. The runs of b22216f, 43f619b, bb38192 and 57bd3ee judge all four corner checks, the unclocked registers and the unconstrained endpoints. The modules of the five runs of b22216f and of `bt_pwr_glue` (43f619b) are the same in the tree that lands, and the one change of `bt_bank_pkg` since then, a field of the MSHR entry, is in a type none of them uses. `bt_bank_glue`, `bt_bank_activity`, `bt_bank_data_glue` and `bt_bank_select`, which carry the MSHR entries, were laid out on bb38192, whose RTL for those units is that of the tree that lands except one line of `bt_bank_select` (below). `bt_bank_migrate` and `bt_bank_place`, which the eviction event of a dropped demotion changed, were laid out on 57bd3ee, whose RTL is that of the tree that lands but for the bound event-queue checker, which synthesis does not read. Of the 29 runs of `syn/pnr/units.txt`, eight pass these checks (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), `bt_regs` and `bt_bank_power` passed only the older checks (setup at WC and hold at BC), `bt_bank_replay` and `bt_bank_place` fail timing, `bt_bank_select` and `bt_bank_migrate` fail in pin placement, `bt_axi`, `bt_bank_pipe_glue` and `bt_bank_match` were stopped, and 13 have no result (known issues). The runs touched by the MSHR entry field that were not laid out again are `bt_mshr` and `bt_bank_decision`, both above the 60,000 cells a run may have, and `bt_bank_pipe_glue` and `bt_bank_match`, whose detailed routers were stopped for memory. `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. In `bt_bank_reports` clock tree synthesis builds a tree of its own for `clk_free` (32 sinks), and the worst setup path at WC runs from `mram_issue` to a `read_line` register of `u_errors`.
+The figures are the report lines of `make pnr UNIT=<run>` (`scripts/pnr_report.py`) at 2,083 ps, and the tree is the commit each run was made on. The runs of b22216f, 43f619b, bb38192 and 57bd3ee judge all four corner checks, the unclocked registers and the unconstrained endpoints. The modules of the five runs of b22216f and of `bt_pwr_glue` (43f619b) are the same in the tree that lands, and the one change of `bt_bank_pkg` since then, a field of the MSHR entry, is in a type none of them uses. `bt_bank_glue`, `bt_bank_activity`, `bt_bank_data_glue` and `bt_bank_select`, which carry the MSHR entries, were laid out on bb38192, whose RTL for those units is that of the tree that lands except one line of `bt_bank_select` (below). `bt_bank_migrate` and `bt_bank_place`, which the eviction event of a dropped demotion changed, were laid out on 57bd3ee, whose RTL is that of the tree that lands but for the bound event-queue checker, which synthesis does not read. The tile buffers of the RAM wrappers and the shorter read paths of the MRAM controller's queue lines and the replay buffer's request RAM change no run that passes, because none of those runs holds a macro, `bt_mramc` or `bt_bank_replay` (the bank glue keeps the last two as black boxes with unchanged ports), and `syn/pnr/boundary.py` gives every port of a run without tile buffers the class it had. `bt_bank_replay` was laid out again on 78afa8f, whose RTL is that of the tree that lands, and `bt_mramc` is above the 60,000 cells a run may have. Of the 29 runs of `syn/pnr/units.txt`, eight pass these checks (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), `bt_regs` and `bt_bank_power` passed only the older checks (setup at WC and hold at BC), `bt_bank_replay` and `bt_bank_place` fail timing, `bt_bank_select` and `bt_bank_migrate` fail in pin placement, `bt_axi`, `bt_bank_pipe_glue` and `bt_bank_match` were stopped, and 13 have no result (known issues). The runs touched by the MSHR entry field that were not laid out again are `bt_mshr` and `bt_bank_decision`, both above the 60,000 cells a run may have, and `bt_bank_pipe_glue` and `bt_bank_match`, whose detailed routers were stopped for memory. `bt_l2_glue` has no edge-triggered register of its own, so its ports are still timed from the clock port. An earlier `bt_l2_glue` run, with the gated bank clocks constrained as data outputs, failed setup at -515.6 ps, and the gated clocks now have their own port class. In `bt_bank_reports` clock tree synthesis builds a tree of its own for `clk_free` (32 sinks), and the worst setup path at WC runs from `mram_issue` to a `read_line` register of `u_errors`.
 
 The runs of b22216f, 43f619b, bb38192 and 57bd3ee shared the machine with a full-size synthesis and test builds and ran with `NUM_CORES=2`. Peak memory is the largest resident set of one process of the flow (`time.txt` of the run).
 
@@ -335,7 +335,7 @@ The runs of b22216f, 43f619b, bb38192 and 57bd3ee shared the machine with a full
 | `bt_bank_data_glue` | 7 min 27 s | 3.0 GB | bb38192 |
 | `bt_bank_reports` | 1 h 17 min 3 s | 5.7 GB | b22216f |
 | `bt_bank_power` | 24 min 19 s | 2.3 GB | d64861a |
-| `bt_bank_replay` | 38 min 15 s, to the failure | 0.5 GB | 70c7f90 |
+| `bt_bank_replay` | 6 min 7 s, to the failure | 0.5 GB | 78afa8f |
 | `bt_bank_pipe_glue` | 14 min 13 s, to the stop | 23.2 GB | 7dea810 |
 | `bt_bank_match` | 19 min 57 s, to the stop | 8.1 GB | 86ad2a9 |
 | `bt_bank_select` | 7 min 40 s, to the failure | 0.5 GB | bb38192 |
@@ -350,7 +350,7 @@ The runs of b22216f, 43f619b, bb38192 and 57bd3ee shared the machine with a full
 
 `bt_bank_place` was laid out whole for the first time and fails setup at WC on three endpoints, the read data register of its decision array (-55.5, -51.0 and -46.1 ps), with the next endpoint at +251.6 ps. The path runs from the `read_index` port through an input buffer, two placement buffers (fanout 58) and the 1,024-to-1 read multiplexer of the 3,072-bit decision array, which stays in flip-flops below the 4,096-bit macro threshold. `syn/pnr/boundary.py` classes `read_index` as a port that ends at a register, because it counts every memory cell as sequential, so the port gets 1,458.1 ps of input delay (70% of the period) and the unit keeps about 592 ps for a path of 647.6 ps. Clock tree synthesis left -54.3 ps after 244 resizes and 28 buffers. The class is right for a RAM macro, whose address is registered at its pins, and wrong for a flip-flop array, so other runs with small arrays in flip-flops can have the same wrong class. The decision array is read by the P0 pass, whose signature index leaves `bt_bank_select` through logic, so on the assembled bank the path has logic on both sides.
 
-`bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` the setup repair of clock tree synthesis ended at +11.9 ps. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 796 endpoints started at -58.4 ps. The repair stopped at the flow's buffer limit after 1,853 hold buffers, at -23.1 ps against its 20 ps margin. Before placement, setup was limited by another path, from `releases` through the replay pick to the read enables of all 13 macros, which one unbuffered inverter and one gate drive (-485.4 ps on the wire-load model, -275.9 ps after the floorplan repair, which does not buffer).
+`bt_bank_replay` and `bt_bank_inq` each hold 13 `fakeregfile_32x46` macros (102 um2 each, 210 um2 with the halo). At 40% the macros and their halos would take about half of the core of `bt_bank_replay`, so it runs at 25%. `bt_bank_inq` has 5,060 um2 of cells beside its macros and is set to 35% to leave routing room at the macro pins, a first choice that has not been laid out. In `bt_bank_replay` (78afa8f, the RTL that lands) the floorplan's worst setup slack is +301.5 ps, and the setup repair of clock tree synthesis took the read address pins of the request RAM from -15.6 ps to +16.9 ps with three resized cells, short of its 20 ps margin on two endpoints. Hold then failed on the write data pins of the request RAM, which take `insert_req` straight from the port. The macro needs 50 ps of hold at every data pin and the port gives 0 ps of minimum delay, so 585 endpoints started at -72.2 ps. The repair stopped at the flow's buffer limit after 1,753 hold buffers, at -9.4 ps against its 20 ps margin. The run before the shorter read path (70c7f90) stopped the same way at -23.1 ps, and its setup before placement was limited by the path from `releases` through the replay pick to the read enables of all 13 macros (-275.9 ps after the floorplan repair).
 
 The bank pipeline glue first stopped in the floorplan with a crash in OpenSTA. The reference register of its port delays drove nothing in the glue, and the floorplan's removal of dead logic deleted it under the constraints. The reference is now the first register that reaches an output through logic alone, and the crash is gone on the same netlist (checked by hand in OpenROAD, which crashes with the old constraints and times the netlist with the new ones). The rerun then reached detailed routing, where the router grew to 9.3 GB at 10% and 19.2 GB at 20% of its first iteration and was stopped by the kernel at 23.2 GB. At 1% the die is 258.6 um square (65,806 um2 of core for 658.5 um2 of cells), while its 6,227 pins need a side of about 150 um (3.5%). We have not found why the router needs that much memory, and the run should not be repeated on a shared machine until we have.
 
@@ -426,7 +426,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of 57bd3ee, whose synthesized RTL is that of this tree, has a worst setup slack of -275.6 ps at the slow corner as synthesized, at the request RAM of the replay buffer, and -159.3 ps after `repair_design`, which only resized cells, at the read enables of the MRAM controller's queue-line RAM, whose last two gates each drive 12 to 13 macro pins. The previous release's run met setup after `repair_design` (+68.2 ps) with the same `bt_mramc`, so the path depends on how ABC maps the flattened bank, and the RTL needs a registered or duplicated read enable for that RAM before the figure can be relied on. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of 57bd3ee gives 3,012,288 cells for the block (599,759 per bank, 2,399,036 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and the mends since then did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
-- Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, eight pass with setup and hold checked at both corners and no unclocked register or unconstrained endpoint (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), and 13 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_select` (20,277 port bits) and `bt_bank_migrate` (4,712) stop in pin placement at their 40% utilization, and `bt_bank_select` needs narrower ports or a split, because a die sized by its pins would be larger than the one whose router was stopped at 23.2 GB. `bt_bank_place` fails setup at WC by -55.5 ps from `read_index` through the read multiplexer of its flip-flop decision array, which `syn/pnr/boundary.py` gives the input budget of a port that ends at a register, and the same wrong class can apply to any port that addresses a small array kept in flip-flops. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -23.1 ps against its 20 ps margin. Its setup before placement is limited by the replay pick from `releases` to the read enables of its 13 macros. The detailed routers of `bt_bank_pipe_glue` and `bt_bank_match`, whose dies are sized by about 6,000 pins, grew to 23.2 GB and 8.1 GB early in their first iteration and were stopped, for a reason we have not found. `bt_bank_match` also fails setup by about -570 ps after global routing, on the path from `lookup_valid` to the `step_busy` register and on paths from `p1_pass` and `lookup_tag`. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port, checked at two corners only, and needs a rerun with the leaf reference and the four corner checks, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start. The outputs of `bt_l2_glue` that carry a gated bank clock take no output delay and are not counted as unconstrained endpoints, because the banks' own runs time that clock, and the assembled path from the gate to a bank register has not been timed. Two layout runs beside each other and the synthesis reached about 6 GB each (`bt_pwr_glue` 6.0 GB, `bt_bank_reports` 5.7 GB), more than their earlier runs, and we have not looked for the cause.
+- Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, eight pass with setup and hold checked at both corners and no unclocked register or unconstrained endpoint (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), and 13 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_select` (20,277 port bits) and `bt_bank_migrate` (4,712) stop in pin placement at their 40% utilization, and `bt_bank_select` needs narrower ports or a split, because a die sized by its pins would be larger than the one whose router was stopped at 23.2 GB. `bt_bank_place` fails setup at WC by -55.5 ps from `read_index` through the read multiplexer of its flip-flop decision array, which `syn/pnr/boundary.py` gives the input budget of a port that ends at a register, and the same wrong class can apply to any port that addresses a small array kept in flip-flops. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -9.4 ps against its 20 ps margin. The detailed routers of `bt_bank_pipe_glue` and `bt_bank_match`, whose dies are sized by about 6,000 pins, grew to 23.2 GB and 8.1 GB early in their first iteration and were stopped, for a reason we have not found. `bt_bank_match` also fails setup by about -570 ps after global routing, on the path from `lookup_valid` to the `step_busy` register and on paths from `p1_pass` and `lookup_tag`. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port, checked at two corners only, and needs a rerun with the leaf reference and the four corner checks, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start. The outputs of `bt_l2_glue` that carry a gated bank clock take no output delay and are not counted as unconstrained endpoints, because the banks' own runs time that clock, and the assembled path from the gate to a bank register has not been timed. Two layout runs beside each other and the synthesis reached about 6 GB each (`bt_pwr_glue` 6.0 GB, `bt_bank_reports` 5.7 GB), more than their earlier runs, and we have not looked for the cause.
 - The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
 - Older copies of a line. The copy checker (`bt_bank_copy_checker`, bound in every bank and top test) now checks every data write into a way against the MSHR and migration buffers and the latest line of each MRAM row, but not the order of the eviction entries' memory writes, and the refetch entry writes no way, so nothing checks it. Each of its assertions now fires against a planted fault, seven of them through rows M46 to M52 of `dv/mutants.tsv`, but `a_migrate_copy_known` and `a_mram_retire_current` only in the same cycle as another assertion (`doc/verification.rst`, "Checker rows of the mutant table"). Thirteen of the fifteen pairs of the table in `doc/architecture.rst` ("Older copies of a line") that had no test now have one (`bank_copies_*`). The scrub read against a retirement of its way and the refetch entry against a store that dirties its line have none, because the bank's ports give no way to order those races, and some rows are covered only for part of their changes, as the table marks.
