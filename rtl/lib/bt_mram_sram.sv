@@ -115,7 +115,8 @@ module bt_mram_sram
 
     // Every group registers its own enable, write and row a cycle ahead, because one shared
     // net to the macros of all groups is too slow. The group's write enable in the load
-    // condition keeps synthesis from merging the copies.
+    // condition keeps synthesis from merging the copies, except where every group is written
+    // alike (the tag-shadow slots), which leaves one copy with ample slack.
     assign ram_en_next = read_issue_next || (write_commit_next && write_wen_q[g]);
 
     always_ff @(posedge clk) begin
