@@ -1484,7 +1484,10 @@ passed. ``mramc_queue`` took 75 s, 42 s and 40 s of wall time (28 s to 32 s of C
 ``mramc_queue_order`` took 173 s, 103 s and 104 s (92 s to 106 s of CPU time), and an earlier
 run with other proof runs of ours on the machine took 400 s (113 s of CPU time).
 ``mramc_port_wait`` took 9.4 s, 9.4 s and 10.7 s. ``make formal-faults PROOFS="mramc_port_wait
-mramc_queue mramc_queue_order"`` caught ``F13`` to ``F16`` in 35 s:
+mramc_queue mramc_queue_order"`` caught ``F13`` to ``F16`` in 35 s. With the one-hot grant of
+the queue lines, ``F13`` sits on the grant of each requester, and ``make formal-faults
+PROOFS="mramc_queue mramc_port_wait"`` caught ``F13``, ``F14`` and ``F15`` again in 9.6 s,
+33.8 s and 36.2 s:
 
 * ``F13`` lets no engine start in a cycle with a forwarded read, the fault that
   ``a_start_wait`` found in simulation. Bmc fails the helper on the turn at step 5, and with
