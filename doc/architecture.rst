@@ -1615,13 +1615,13 @@ worst path between two registers is in P2 (+192.7 ps, 40 cells), from the P1 tag
 through the tag decode and the compare of a step's line against the MSHR, eviction,
 back-invalidation and replay tables, and the P3 decision has +444.1 ps between registers.
 
-The full-size ``make synth`` of ``bt_l2`` on commit bf81f93 meets setup at the slow corner
-after ``repair_design`` (+10.8 ps, no cells added, no wire load) and has -200.2 ps as
-synthesized. Every violating endpoint before resizing is inside a bank: the read enable of the
-replay request RAM and the bypass register of the replay buffer, which the MSHR hazard compares
-reach through one NAND2 with 17 loads, the queue-line RAM of the MRAM controller and the input
-queue RAM. Hold is -42.2 ps at the fast corner before any hold repair, from the AXI read data
-port to the first-beat macro.
+The full-size ``make synth`` of ``bt_l2`` on commit 78afa8f meets setup at the slow corner
+with +127.5 ps as synthesized and after ``repair_design`` (no cells added, no wire load). The
+worst paths run from ``rst_n`` to the AXI and APB readies, and inside a bank from the P2 tag
+stage to the step-busy register (+275.2 ps). No macro input has less than 300 ps. The read
+enables of the replay request RAM and of the queue-line RAM have +585.4 ps and +889.9 ps. Hold is
+-42.2 ps at the fast corner before any hold repair, from the AXI read data port to the
+first-beat macro.
 
 The bank parts were also synthesized on their own (``make synth SYNTH_TOP=<module>``, ASAP7 at
 2,083 ps, slow corner, before placement, 1,024 sets). Every port carries 30% of the period
@@ -1726,8 +1726,7 @@ A path from an input port to an output port is checked against 40% of the period
 side takes 30%. In the full-size netlist of the whole design the tag-shadow registers behind the
 banks' ``tag_rd_ready``, ``tag_wr_ready`` and ``tag_rsp_valid`` had -269 to -622 ps. The engine
 now sends its tag reads and writes through two-entry queues, and those three signals reach only
-queue pointers and a registered count. In the full-size run of bf81f93 no violating path
-starts or ends outside a bank.
+queue pointers and a registered count. In the full-size run of 78afa8f no path violates.
 
 Where the cells go
 ~~~~~~~~~~~~~~~~~~
@@ -1735,7 +1734,9 @@ Where the cells go
 The full-size ``make synth`` of ``bt_l2`` on commit bf81f93 keeps every module above 2,000
 NAND2 equivalents as its own hierarchy, except that the bank body is flattened, mapped once and
 counted four times. Macros count as one cell each (3,748 in the block). The block has 3,002,102
-cells and 2,178,044 um2, against a budget of 2,000,000 cells.
+cells and 2,178,044 um2, against a budget of 2,000,000 cells. The run of 78afa8f, with the tile
+buffers, has 3,017,011 cells and 2,176,341 um2, and the table below keeps the split of
+bf81f93.
 
 .. list-table::
    :header-rows: 1

@@ -172,7 +172,7 @@ Hold is before any hold repair. In the runs of 3a9a6a3, whose RTL of those units
 
 The stage boundaries inside `bt_bank_pipe` are registers, so its register-to-register paths are timed against the whole period. Most of its ports are registers on one side as well. The stage outputs `p1` to `p5`, the P4 decision outputs (`q_*`, `mram_read`, `mram_read_tag`, `mram_read_way`) and the P4 error and scrub results leave from registers, and `cfg`, `over_threshold`, `pair_off`, `mshr`, the eviction and await tables and `replay_older` come from registers in `bt_regs`, `bt_mramc`, `bt_pwr`, `bt_mshr` and `bt_bank_replay`. Three groups are port paths with logic on both sides in the bank. `p0` is built by P0 selection without a register. The P5 results `sram_line`, `sram_corrected`, `sram_uncorrectable` and `sram_error` leave the SECDED decode of the SRAM line unregistered and are used in `bt_bank_data` and `bt_bank_reports`. The free counts and next indices of the egress streams and eviction entries are derived in `bt_bank_data` from P4 registers and used in P3.
 
-The full-size `make synth` of `bt_l2` ran on commit 57bd3ee, whose RTL and constraints are those of the tree that lands but for the bound event-queue checker, which synthesis does not read. `syn/constraints.sdc` cuts the reset only where it ends at a register data pin, so the paths from `rst_n` to `l2_ready`, the core, APB and AXI readies, `m_axi_arvalid` and the bank clock-gate enables are timed. The flow took 55 minutes with 10.2 GB at most, beside test builds and layout runs, and gave 3,012,288 cells and 2,181,498 um2, macros included (each macro counted as one cell). As synthesized, the worst setup slack at the slow corner is -275.6 ps (total -180.2 ns, 2,432 violating endpoints, all inside the banks): 52 endpoints at the request RAM of the replay buffer, on paths of 35 cells from an MSHR entry register, 48 at the read enables of the MRAM controller's queue-line RAM (-159.3 ps), and 2,332 other replay-buffer registers (-69.0 ps). `repair_design` added no cells and only resized, after which 100 endpoints still fail at the slow corner. The worst are the 48 queue-line read enables at -159.3 ps, on paths of 35 cells from a bank register whose last two gates (an AOI21 and an AND2) each drive 12 to 13 macro pins with 60 fF, and the replay request RAM follows at -14.2 ps. No endpoint outside the banks violates as synthesized or after `repair_design`, so the timed reset paths to the outputs meet setup, and this run did not report their slack on its own. The worst hold slack at the fast corner is -42.2 ps (total -30.6 ns) before any hold repair, from the AXI read data port to the first-beat macro of `bt_axi`, which takes the port's minimum input delay of 0 ps. OpenSTA took 2.7 minutes and 9.4 GB for each corner, and the buffered run 14.1 minutes and 17.5 GB. These figures come from synthesis and carry no wire load, so they are not a layout result. The previous run, on a246ab1 before the two training mends, gave 2,993,432 cells, -137.0 ps as synthesized and +68.2 ps after `repair_design`, where resizing had cleared the queue-line read enables, then driven by two NOR2 gates. The RTL of `bt_mramc` is the same in both runs, and the bank body is flattened and mapped by ABC as a whole, so its gates on that path differ from run to run. The run on bf81f93, with the wider reset cut, gave 3,002,102 cells, -200.2 ps as synthesized and +10.8 ps after `repair_design`, and the run on 9020177, before the P5 stage and the RAM cuts, gave 4,006,693 cells. The full-size statistics give the bank as a whole (599,759 cells per bank) and its parts come from the unit runs above.
+The full-size `make synth` of `bt_l2` ran on commit 78afa8f, whose RTL and constraints are those of the tree that lands but for one comment of `bt_mram_sram`. `syn/constraints.sdc` cuts the reset only where it ends at a register data pin, so the paths from `rst_n` to `l2_ready`, the core, APB and AXI readies, `m_axi_arvalid` and the bank clock-gate enables are timed. The flow took 1 hour 47 minutes with 10.1 GB at most, beside a `.ci/run` and layout and test builds, and gave 3,017,011 cells and 2,176,341 um2, macros and the 20,712 tile buffers included (each macro counted as one cell). Setup at the slow corner is met as synthesized and after `repair_design`, which added no cells: the worst slack is +127.5 ps, from `rst_n` through four cells to `m_axi_bready`, `m_axi_rready` and `pready`, with 30% of the period outside the block on each side. Inside the banks the worst path has +275.2 ps, from the P2 tag stage register of `bt_bank_arrays` to the step-busy register of `bt_bank_match`. No input of any of the 3,748 macros has less than 300 ps of setup slack (228,568 pins). In bank 0 (OpenSTA on the same netlist at the slow corner, as synthesized) the read enable of the MRAM controller's queue-line RAM has +889.9 ps and its address +894.6 ps, the forward copy's read enable +1,212.9 ps, and the replay buffer's request RAM +585.4 ps at its read enable and +529.8 ps at its address, both on paths from an MSHR entry register. The input queue RAM (+647.1 ps at its address) and the tag RAMs (+613.2 ps) follow. The worst hold slack at the fast corner is -42.2 ps (total -32.2 ns) before any hold repair, from the AXI read data port to the first-beat macro of `bt_axi`, which takes the port's minimum input delay of 0 ps. OpenSTA took 4.2 minutes and 9.3 GB for each corner, and the buffered run 19.9 minutes and 18.3 GB. These figures come from synthesis and carry no wire load, so they are not a layout result. The same flow and summary on the tree before the shorter read paths and the tile buffers (1eac204) give -275.6 ps as synthesized and -159.3 ps after `repair_design` at 100 endpoints (the queue-line read enables, then the replay request RAM at -14.2 ps), and `make synth` fails there. The full-size statistics give the bank as a whole (601,035 cells per bank) and its parts come from the unit runs above.
 
 The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`, modules above 2,000 NAND2 equivalents kept, `syn/config.mk`), and the four banks share one mapped body (`syn/share_bank.tcl`). ABC's area script is not used.
 
@@ -424,8 +424,8 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - CI time. The `.ci/run` of this tree took 20 minutes (1,222 s) on 8 idle cores, within the half-hour aim, but 59 minutes of CPU time per core on two cores, so a two-core machine would take about twice the aim. The previous release's run took 2,200 s and 13,220 CPU s on 8 idle cores against 7,119 CPU s here, and we have not found why.
 - Testbench builds. Each top-level testbench build took about 710 CPU s with coverage in the `.ci/run` of this tree (165 to 168 MB of C++), against "a few CPU minutes", and a bank testbench build about 226 CPU s. The previous release's CI run took about 1,465 CPU s for the same build and the one before about 830, and we have not found what made the previous run slower. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
-- Timing at 480 MHz is not shown with wires. The full-size `make synth` of 57bd3ee, whose synthesized RTL is that of this tree, has a worst setup slack of -275.6 ps at the slow corner as synthesized, at the request RAM of the replay buffer, and -159.3 ps after `repair_design`, which only resized cells, at the read enables of the MRAM controller's queue-line RAM, whose last two gates each drive 12 to 13 macro pins. The previous release's run met setup after `repair_design` (+68.2 ps) with the same `bt_mramc`, so the path depends on how ABC maps the flattened bank, and the RTL needs a registered or duplicated read enable for that RAM before the figure can be relied on. Its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
-- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of 57bd3ee gives 3,012,288 cells for the block (599,759 per bank, 2,399,036 for the four banks), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and the mends since then did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
+- Timing at 480 MHz is not shown with wires. The full-size `make synth` of 78afa8f meets setup at the slow corner with +127.5 ps as synthesized and after `repair_design`, and its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
+- Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of 78afa8f gives 3,017,011 cells for the block (601,035 per bank, 2,404,140 for the four banks, and 20,712 tile buffers in all), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and the mends since then did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
 - Layout. `make pnr` does not pass. Of the 29 runs of `syn/pnr/units.txt`, eight pass with setup and hold checked at both corners and no unclocked register or unconstrained endpoint (`bt_maint`, `bt_l2_glue`, `bt_pwr_glue`, `bt_bank_glue`, `bt_bank_activity`, `bt_bank_refetch`, `bt_bank_data_glue` and `bt_bank_reports`), and 13 have no result, because a run of a few tens of thousands of cells took one to two and a half hours next to the other work of the machine. `bt_bank_select` (20,277 port bits) and `bt_bank_migrate` (4,712) stop in pin placement at their 40% utilization, and `bt_bank_select` needs narrower ports or a split, because a die sized by its pins would be larger than the one whose router was stopped at 23.2 GB. `bt_bank_place` fails setup at WC by -55.5 ps from `read_index` through the read multiplexer of its flip-flop decision array, which `syn/pnr/boundary.py` gives the input budget of a port that ends at a register, and the same wrong class can apply to any port that addresses a small array kept in flip-flops. `bt_bank_replay` fails hold in clock tree synthesis on the write data pins of its request RAM, which take `insert_req` from the port with no logic, and the repair reaches the flow's buffer limit at -9.4 ps against its 20 ps margin. The detailed routers of `bt_bank_pipe_glue` and `bt_bank_match`, whose dies are sized by about 6,000 pins, grew to 23.2 GB and 8.1 GB early in their first iteration and were stopped, for a reason we have not found. `bt_bank_match` also fails setup by about -570 ps after global routing, on the path from `lookup_valid` to the `step_busy` register and on paths from `p1_pass` and `lookup_tag`. `bt_axi` was stopped in detailed routing (after global routing it had 42,149 cells, 12 macros, 43.3% utilization and flow estimates of +38.1 ps setup and +20.0 ps hold). `bt_regs` was timed from the clock port, checked at two corners only, and needs a rerun with the leaf reference and the four corner checks, and timed that way after its clock tree synthesis, before any repair, it has -89.8 ps setup at WC. Six runs are above the 60,000 cells a run may have: `bt_ingress` (226,643 cells in unit synthesis), `bt_bank_arrays` (116,574 at 16 sets, as synthesized by its run), `bt_bank_egress` (113,940), `bt_mshr` (90,632), `bt_mramc` (89,003 at 16 sets) and `bt_bank_decision` (74,947), all at the size their run uses. Each needs a split in the RTL before it can be laid out. The port budgets do not include the skew of a gated bank clock (about 100 ps in `bt_l2_glue`), and a path that crosses a unit through logic alone can be over budget when both neighbours also take half the period, both of which need a check on the assembled block. OpenSTA warns that some XOR, XNOR and half-adder arcs of the fast-corner Liberty files have no match in the slow-corner files, and we have not checked how those arcs are timed. `syn/pnr/coverage.py` counts a module as laid out in a glue run even when `syn/pnr/glue.tcl` cannot black-box one of that run's parts, as happened to the bank glue before `bt_bank_activity` became a run, so a passing coverage check does not show that every glue run can start. The outputs of `bt_l2_glue` that carry a gated bank clock take no output delay and are not counted as unconstrained endpoints, because the banks' own runs time that clock, and the assembled path from the gate to a bank register has not been timed. Two layout runs beside each other and the synthesis reached about 6 GB each (`bt_pwr_glue` 6.0 GB, `bt_bank_reports` 5.7 GB), more than their earlier runs, and we have not looked for the cause.
 - The gate-level test (`make gate`) has no result on the whole of `bt_l2`. Its 16-set netlist now synthesizes (1 hour 11 minutes, 3,165,791 cells), and the reset X check passes on five unit netlists and on one bank of the block netlist (`make gate-bank`) and fails on their planted X, but the Icarus compiler was stopped for lack of memory at 15.6 GB and at 10.1 GB on the block, which needs about 28 GB by the figures of one bank, and `top_flows_small` against the netlist, estimated at 28 GB in Verilator, was not started (Gate-level test).
 - Long runs. `make regress` passes whole on this tree (Measured results). A patrol scrub that read a line before a dirty back-invalidation answer wrote it no longer rewrites its older copy (`bank_race_scrub_backinv`), and `top_regress_small_s401` and `top_stress_hotset_small_s322` pass. The 1,024-set runs keep their pool and streams to 16 sets per bank and make one flush all under traffic, near the end, so most of their sets see only that flush, and their prefetch streams leave their page every 16 lines, which cut the prefetches sent from about 9,000 to 4,890 to 6,270 per run (`doc/verification.rst`, "Stress tests").
@@ -452,6 +452,7 @@ Every failing test, missed target and feature not yet built is listed here, a li
 - A bank stays awake while its operation queue holds an operation or `op_done` is high, and either term alone ends the flush-all hang under gating, because the gate waits at least two idle cycles. A fault that removes one of the two terms would pass every test. No gated bank test drives a power-sequencer step, so the term for a step's pending write-back is covered by reading only.
 - The checkers assert the readies low in every cycle of a reset, but not the rule that valids are low from the first reset edge until initialization ends. The top-level port monitor checks that rule in every top test.
 - `make format-check` reports 58 of the 230 SystemVerilog files as needing formatting with the installed Verible, which also moves aligned ports and the indentation of the included test files. The files have not been reformatted. Reformatting moves lines that rows of `dv/mutants.tsv` name, so the rows would have to move with them and the table run again.
+- `tb_mramc` fails `a_write_bound` ("write still in its sub-array after 219 cycles") with two of 50 further seeds of its random traffic, on this tree and on the tree before the shorter queue-line read path alike, found with a copy of the testbench that takes a seed offset. In both cases the test forced the macro busy for 61 to 77 cycles inside the failing write attempt, and the checker keeps counting the attempt's age while the macro is held busy, against its 218-cycle limit. The listed seeds avoid it, and the testbench's random traffic does not follow `+verilator+seed`, so its listed runs cannot vary. The checker or the busy injection has not been changed, and no such test is in the lists.
 - A reset asserted in the last cycles of a restore finds no valid checkpoint record and initializes the banks (`doc/interface.rst`, Wake and restore). With the MRAM model the window is three cycles before `l2_ready` would rise. The synthesis stand-in writes its row even in a cycle cut short by reset, so on a netlist the window would be four cycles.
 
 ## Builds and lists
