@@ -120,7 +120,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Restore, end of reset to ready, whole block at 1,024 sets per bank | 8,000 cycles | 4,129 cycles | `make test`, `top_power_measure` |
 | Checkpoint with one shadow word failing past the retry limit, power sequencer against a bank model | 32,000 cycles | 9,044 cycles | `make test`, `pwr_verify_fail` |
 | Learned placement against the static rule, energy from the array and memory access counts, four traces at 64 sets per bank | 15% less energy, miss rate at most one point higher | 22.8% (read-heavy), 18.0% (write-heavy), 22.9% (mixed), 22.6% (streaming) less energy, miss rate 2.3 to 4.9 points lower, counter 15 equal to the weighted counts in every run | `make regress`, `energy_*` |
-| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,149 s on 3 jobs beside a synthesis and a layout run (1,373 CPU s of runs, 1,597 of builds). The 16-set stress runs take 41 to 48 s each, the 1,024-set runs 237 to 250 s, and each makes 832 to 1,039 maintenance operations and 7,773 to 8,983 back-invalidations | `make regress` |
+| Release regression, the 14 tests of `dv/regress.txt` | every test passes | 14 of 14 pass in 1,450 s on 4 jobs, partly beside an OpenSTA run of the full-size netlist (2,438 CPU s of runs, 3,207 of builds). The 16-set stress runs take 65 to 78 s each, the 1,024-set runs 411 to 440 s, and each makes 832 to 1,039 maintenance operations and 7,773 to 8,983 back-invalidations | `make regress` |
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 740 and 160 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 2,036 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
@@ -134,7 +134,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 
 The test, formal, coverage and mutant figures come from the `.ci/run` of commit dba949d on a clean clone with an empty HOME (CI time), which differs from the tree that lands only in this README. The synthesis and layout rows name their own trees.
 
-The energy and release-regression figures come from `make regress` on a clean clone of 6a40d61, whose RTL and testbenches are those of the tree that lands but for the event-queue checker of `bt_bank_place`, while a full-size synthesis ran beside it. The four energy comparisons gave the same savings and miss-rate differences, to the tenth, as on the previous release's tree. The `make model` rows come from a run on the current models (14 minutes).
+The energy and release-regression figures come from `make regress` on a clean clone of 4fac71f, whose RTL and testbenches are those of the tree that lands. The four energy comparisons gave the same savings and miss-rate differences, to the tenth, and the stress runs the same maintenance and back-invalidation counts, as on the tree before the shorter read paths and the tile buffers. The `make model` rows come from a run on the current models (14 minutes).
 
 ### Synthesis
 
