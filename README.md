@@ -124,7 +124,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Gated idle bank, patrol passes in 6,000 cycles | one per SCRUB_INTERVAL + 1 cycles | 40 at interval 150 (38 to 41 allowed) and 15 at interval 400 (13 to 16), bank clock running 740 and 160 of the 6,000 cycles | `make test`, `bank_scrub_gated` |
 | Gated idle banks in the whole block, MRAM scrub reads in 20,012 cycles at SCRUB_INTERVAL 200 | 44 to 102 per bank | 50 in each of banks 1 to 3, bank clocks running 2,036 cycles | `make test`, `top_gate_scrub_small` |
 | Prefetches with the block otherwise idle, two streams per core | every prefetch asked for is sent | 80 asked, 80 sent, 0 dropped; on serial streams 76 useful prefetches by the reference model and 76 read hits | `make test`, `top_prefetch` |
-| Formal proofs | every proof passes | 13 of 13, all unbounded; 16 of 16 deliberate faults found (F2 had not applied since the P5 stage rewrote its line and now names that line) | `make formal`, `make formal-faults` |
+| Formal proofs | every proof passes | 13 of 13, all unbounded; 16 of 16 deliberate faults found in 108 s on this tree | `make formal`, `make formal-faults` |
 | Self-checking tests from random initial state | every test passes | 251 of 251 pass, and `dv/known_issues.txt` is empty | `make test` |
 | Mutants, 54 rows | every row killed, at most two waived | 53 killed (M14 by the proof `mshr_read_hazard`, M16 by `top_gate_wake_small`), M31 proved equivalent by eqy, none waived, in one run (see Mutants) | `make mutants` |
 | Line and branch coverage of the shipped RTL, cover points | 90% each, every point hit | 96.6% of lines and 98.7% of branches, 136 of 136 points | `make coverage`, within `make ci` |
