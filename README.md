@@ -132,7 +132,7 @@ Elaboration and synthesis read the RAM wrappers' synthesis views, which tile eac
 | Pipeline model (one bank set, cycle by cycle, two requesters, migration) | under 5 minutes | 2,933,268 states, 148 s, no error | `make model` |
 | Pipeline model variants (two write-queue entries; migration with scrub, one requester; back-invalidation; migration with back-invalidation, one requester) | under 5 minutes each | 612,491, 1,144,826, 2,072,912 and 568,628 states, 21 to 123 s, no error | `make model` |
 
-The test, formal, coverage and mutant figures come from the `.ci/run` of commit dba949d on a clean clone with an empty HOME (CI time), which differs from the tree that lands only in this README. The synthesis and layout rows name their own trees.
+The test, formal, coverage and mutant figures come from the `.ci/run` of commit 72b6662 on a clean clone with an empty HOME (CI time), which differs from the tree that lands only in this README. The latency and bandwidth rows kept their figures in that run. The synthesis and layout rows name their own trees.
 
 The energy and release-regression figures come from `make regress` on a clean clone of 4fac71f, whose RTL and testbenches are those of the tree that lands. The four energy comparisons gave the same savings and miss-rate differences, to the tenth, and the stress runs the same maintenance and back-invalidation counts, as on the tree before the shorter read paths and the tile buffers. The `make model` rows come from a run on the current models (14 minutes).
 
@@ -205,18 +205,18 @@ The full-size runs use the flow's hierarchical synthesis (`SYNTH_HIERARCHICAL=1`
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | `rtl/axi` | 29 of 29 (100.0%) | 38 of 38 (100.0%) |
-| `rtl/bank` | 372 of 379 (98.2%) | 747 of 756 (98.8%) |
+| `rtl/bank` | 373 of 380 (98.2%) | 749 of 758 (98.8%) |
 | `rtl/ecc` | 45 of 45 (100.0%) | 46 of 46 (100.0%) |
 | `rtl/ingress` | 78 of 78 (100.0%) | 80 of 80 (100.0%) |
 | `rtl/lib` | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
 | `rtl/maint` | 31 of 31 (100.0%) | 28 of 28 (100.0%) |
 | `rtl/migrate` | 40 of 41 (97.6%) | 71 of 72 (98.6%) |
-| `rtl/mramc` | 87 of 89 (97.8%) | 168 of 168 (100.0%) |
+| `rtl/mramc` | 98 of 100 (98.0%) | 170 of 170 (100.0%) |
 | `rtl/place` | 74 of 74 (100.0%) | 78 of 78 (100.0%) |
 | `rtl/pwr` | 97 of 116 (83.6%) | 198 of 208 (95.2%) |
 | `rtl/regs` | 95 of 100 (95.0%) | 72 of 72 (100.0%) |
 | `rtl/top` | 7 of 7 (100.0%) | 14 of 14 (100.0%) |
-| all shipped RTL | 960 of 994 (96.6%) | 1,552 of 1,572 (98.7%) |
+| all shipped RTL | 972 of 1,006 (96.6%) | 1,556 of 1,576 (98.7%) |
 
 These are the figures of `make coverage` in that `.ci/run`, from the coverage files of all 251 tests. All 136 cover points were hit, and no point is waived. Verilator counts line points per statement block, not per source line.
 
@@ -226,7 +226,7 @@ These are the figures of `make coverage` in that `.ci/run`, from the coverage fi
 
 No row of the table has been redrawn or given another fault. M14 (the read-hazard loop of `bt_mshr` reading one entry past its arrays, which simulation reads as a fixed value) is now caught by the proof `mshr_read_hazard`, and M16 (the early bank wake raised for the wrong banks) by `top_gate_wake_small`, which checks that idle banks keep their clocks stopped while another bank takes traffic, so neither is waived any more. M31 is proved equivalent by eqy inside `make mutants`. M32 left the table once while it survived, against the table's rule, and is back on the same statement, killed by `bank_migrate_fill_busy`. M17 (`bank <= NUM_BANKS` in the header of the response crossbar loop of `bt_ingress`) left early with no recorded reason; the same fault on today's loop header does not build (Verilator stops on `port_if[4]`), so it stays out. `doc/verification.rst` ("Mutants") gives the table's whole history.
 
-In that `.ci/run` the whole table ran in one pass (334 s on 8 jobs, 2,162 CPU s of builds): 53 rows were killed, M31 was proved equivalent, and no row survived or was waived. Rows M07, M10, M34, M49, M51 and M53 name the same statements as before at the lines the mends of this release moved them to.
+In that `.ci/run` the whole table ran in one pass (763 s on 8 jobs, 5,253 CPU s of builds): 53 rows were killed, M31 was proved equivalent, and no row survived or was waived. Rows M04, M45 and M50 of `bt_mramc` name the same statements as before at the lines the shorter queue-line read path moved them to.
 
 Rows M45 to M55 were not drawn. Each was written for one assertion that had no planted fault (`a_retire_wait` of the MRAM controller checker and the seven remaining assertions of the copy checker) or for one check of a new bank test (M53, a poisoned demoted line answered from its buffer, M54, a moved line's reused bit, and M55, the eviction event of a dropped demotion). `make mutants ROWS="M45 M46 M47 M48 M49 M50 M51 M52 M53" JOBS=2` killed all nine in 168 s (133 CPU s of builds), after first choices for M48 to M50 had survived or fired another assertion. The target assertion of rows M45 to M52 fired in the first failing cycle, alone except for M48, beside `a_demoted_line_in_no_way`, and M50, beside the controller's `a_retire_data`, which checks the same handshake (`doc/verification.rst`, "Checker rows of the mutant table"). `make mutants ROWS="M54 M55" JOBS=2` killed both in 22 s through the checks of `bank_move_reused` and `bank_evict_demote_drop`. The whole table, these rows included, ran in the `.ci/run` above.
 
@@ -234,19 +234,19 @@ Rows M45 to M55 were not drawn. Each was written for one assertion that had no p
 
 `.ci/run` runs `make -k ci` on all cores: lint, elab, test (every test of `dv/tests.txt` once, on builds with line, branch and user coverage), formal, coverage (the merge only) and mutants. Each testbench is built once per configuration, one jobserver shares the cores between Verilator runs, C++ compiles and simulations, and the longest build and its tests start first. Tasks, tests and the larger scoreboard functions of the bank and top-level testbenches are kept out of line (`doc/verification.rst`, "Testbench builds"), which cut the bank testbench from 51.6 MB of C++ to 22.5 MB and the top-level testbench from 214 MB to 133 MB (about 31 MB and 165 to 168 MB in the `.ci/run` of this tree).
 
-The `.ci/run` of the tree that lands (dba949d, before this README's figures, a clean clone with an empty HOME, 8 cores, nothing else running) passed in 20 minutes:
+The `.ci/run` of the tree that lands (72b6662, before this README's figures, a clean clone with an empty HOME, 8 cores, nothing else running) passed in 43 minutes:
 
 | Target | Result | Time |
 | --- | --- | --- |
-| lint | pass | 22 s |
-| elab | pass | 149 s |
-| test | 251 of 251 passed | 570 s: 20 builds in 3,064 CPU s (the two top-level builds 715 and 705 CPU s, a bank build about 226), 251 runs in 1,344 CPU s |
-| formal | 13 of 13 proofs | 143 s (89 s for `mramc_queue_order`) |
-| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 3 s |
-| mutants | 53 rows killed, M31 proved equivalent | 334 s (2,162 CPU s of builds) |
-| total | | 1,222 s (20 minutes), 7,119 CPU s, 59 minutes per core on two cores |
+| lint | pass | 27 s |
+| elab | pass | 215 s |
+| test | 251 of 251 passed | 1,231 s: 20 builds in 6,380 CPU s (the two top-level builds 1,473 and 1,448 CPU s, a bank build about 470), 251 runs in 3,165 CPU s |
+| formal | 13 of 13 proofs | 325 s (205 s for `mramc_queue_order`) |
+| coverage | 96.6% of lines, 98.7% of branches, 136 of 136 cover points | 6 s |
+| mutants | 53 rows killed, M31 proved equivalent | 763 s (5,253 CPU s of builds) |
+| total | | 2,568 s (43 minutes), 15,883 CPU s, 132 minutes per core on two cores |
 
-The figures of Measured results, Coverage and Mutants come from this run. A `.ci/run` of 6a40d61, before the event-queue checker, passed with the same counts in 1,616 s beside a synthesis and two layout runs. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
+The figures of Measured results, Coverage and Mutants come from this run. A `.ci/run` of 4fac71f, whose code is that of the tree that lands, passed with the same counts in 3,095 s beside the full-size synthesis. `make mutants` removes each row's copy and testbench after it has run, waits for a jobserver token no longer than the table's time limit and prints each row as it ends, and `.ci/run` prints the free disk space and memory at its start, because a full disk once stopped the table.
 
 | List | Run by | Tests |
 | --- | --- | --- |
@@ -421,8 +421,8 @@ Neither check on the whole of `bt_l2` has a result. The Icarus compiler of `make
 
 Every failing test, missed target and feature not yet built is listed here, a line each.
 
-- CI time. The `.ci/run` of this tree took 20 minutes (1,222 s) on 8 idle cores, within the half-hour aim, but 59 minutes of CPU time per core on two cores, so a two-core machine would take about twice the aim. The previous release's run took 2,200 s and 13,220 CPU s on 8 idle cores against 7,119 CPU s here, and we have not found why.
-- Testbench builds. Each top-level testbench build took about 710 CPU s with coverage in the `.ci/run` of this tree (165 to 168 MB of C++), against "a few CPU minutes", and a bank testbench build about 226 CPU s. The previous release's CI run took about 1,465 CPU s for the same build and the one before about 830, and we have not found what made the previous run slower. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
+- CI time. The `.ci/run` of this tree took 43 minutes (2,568 s) and 15,883 CPU s on 8 cores with nothing else running, over the half-hour aim, and 132 minutes of CPU time per core on two cores. The run of the previous tree took 1,222 s and 7,119 CPU s on the same kind of machine, with the same C++ sizes and every compile and mutant build taking about twice the CPU time here, and the release before that 2,200 s and 13,220 CPU s. We have not found what makes the CPU time of one build double from run to run.
+- Testbench builds. Each top-level testbench build took about 1,460 CPU s with coverage in the `.ci/run` of this tree (165 to 168 MB of C++), against "a few CPU minutes", and a bank testbench build about 470 CPU s. The run of the previous tree took about 710 and 226 CPU s for the same builds, and earlier runs about 1,465 and 830 CPU s for the top-level build, and we have not found what makes them differ. Most of the top-level C++ is the design. The four banks are now one module with the bank index as a port, but Verilator 5.052 still writes the code of each instance on its own, so the build did not shrink (`doc/verification.rst`, "Bank copies"). Together with moving the tasks out of line this is our second attempt, and the figure stays listed as missed.
 - Formal. `mramc_queue` proves the write queue of `bt_mramc` (merging, restarts, forwarding, the start of each sub-array's head) on way 0 of each of 8 sets, so at most 8 of the 16 entries are in use and each sub-array order holds two. With ways 0 and 1 the induction step was stopped undecided after 20 minutes with Bitwuzla and after about 5 minutes with Boolector, and other rows, ways and the full line are covered by the simulation assertions of `bt_mramc_checker` only. The per-sub-array arrival order is proved on the same rows by `mramc_queue_order`, which took 103 s to 400 s in four runs. The three write-queue proofs run at k = 1, so they have no row in `dv/mutants.tsv`, whose proof rows need a counterexample from the base case (`doc/verification.rst`). The simulation bound of a queued write (218 cycles, for the four sub-arrays that share one read issue) is worked out from the round-robin read issue and not proved. The proved bound of 158 cycles assumes that the reads ahead of an aged write issue as soon as the macro is free, and that the controller grants the queue-line port to an idle engine within 4 cycles, which `mramc_port_wait` now proves. In `bt_mshr_checker`, `a_read_hazard` and the entry half of `a_read_clear` fire against planted faults, but a read started without looking at the read hazard is caught by no bank test, because no test reaches a read candidate whose line an eviction entry holds. `mshr_read_hazard` covers the choice of a read, not an eviction of the same line that is allocated afterwards while the chosen read waits for `rd_ready`. `bank_read_evict` holds such a read and sends every writer of its line, and finds that the bank allocates no such eviction, but it cannot build the exact sequence through the bank's ports. The snoop-filter proof (`bank_filter_exclusive`) covers one P3 decision and assumes that the row read keeps the rules, that an MSHR pass comes after its snoops are answered, that a ReadUnique or CleanUnique MSHR serves its requester alone and that an MSHR that answers a core finds its line in the filter. The replay grant bound is counted in entries, not cycles.
 - Timing at 480 MHz is not shown with wires. The full-size `make synth` of 78afa8f meets setup at the slow corner with +127.5 ps as synthesized and after `repair_design`, and its worst hold slack at the fast corner is -42.2 ps before any hold repair, from the AXI read data port to the first-beat macro. These figures carry no wire load, and no layout of a bank or of the block exists, so the block is not shown to close at 2,083 ps. In unit synthesis of the current pipeline (`make synth SYNTH_TOP=bt_bank_pipe`, tree bf81f93) the worst setup slack is +13.2 ps, from an SRAM data tile's row register through the P5 SECDED check to the `sram_error` port (31 cells), with 30% of the period outside the port, and no endpoint violates. We split its paths by their ends with OpenSTA on the netlist of that run (`report_checks` from register clock pins to register data pins, and from the input ports). The worst path between two registers has +192.7 ps and runs from the P1 tag register through the P2 tag decode and the compare of a set/way step's line against the MSHR, eviction, back-invalidation and replay tables to the registered step-busy flag (40 cells). The P3 decision has +444.1 ps between registers, from the registered snoop-filter hit way to the P4 MRAM row tag (35 cells). The worst path from an input port has +37.2 ps, from `cfg` to the same P4 register (32 cells), and `over_threshold`, `pair_off` and `replay_older` follow at +60.4, +65.1 and +83.2 ps. All four start at registers in neighbouring units, so the 625 ps left to them outside the unit is spent on a clock-to-output delay (107 to 135 ps at the `bt_bank_pipe` outputs) and the wire. The figures of `bt_bank_decision` (-1,215.4 ps) and `bt_bank_match` (-183.7 ps) come from the tree before the P5 data stage and no longer describe the design. `bt_bank_select` has -57.3 ps port to port with 30% of the period on every port (tree 31c69b6). The P5 users in `bt_bank_data` were timed by hand on its netlist with the input arrivals measured at the `bt_bank_pipe` outputs (1,038.4 ps for `sram_line`, 1,242.7 ps for `sram_uncorrectable`, 107 to 135 ps for the P4 registers), which gives +416.3 ps, from `sram_uncorrectable` into the refetch queue. The same check on the `bt_bank_reports` netlist, with `sram_error` arriving at 1,444.9 ps, gives +153.1 ps into the error-report queue and -185.3 ps to the ECC event counts on the `events` port (4 cells), which `bt_regs` registers on the far side of the block, with 30% of the period left for that wire. `bt_pwr` and `bt_bank_activity` have no unit figure. Hold before clock-tree synthesis is negative in `bt_axi` (-42.2 ps), `bt_bank_arrays` (-23.6 ps), `bt_bank_pipe` (-14.6 ps), `bt_bank_match` (-12.2 ps), `bt_bank_data` (-6.3 ps), `bt_place` (-5.5 ps), `bt_bank_egress` (-4.4 ps) and `bt_pwr_shadow` (-2.0 ps). In `bt_bank_pipe`, `bt_bank_data` and `bt_bank_egress` every hold violation starts at an input port, whose minimum delay is zero, and the worst hold slack between two registers is +16.8, +37.2 and +37.3 ps.
 - Cells. The tag-shadow check bits now sit in macros, which took `bt_pwr_shadow` from 158,372 to 73,770 cells in unit synthesis (`make synth-flow SYNTH_TOP=bt_pwr_shadow`), about 338,000 fewer in the block. The MRAM controller keeps its write-queue lines and read slots in register-file RAMs, which took it from 343,959 to 161,975 cells per bank in unit synthesis (tree a80f3b9). With the forward copy of the queue lines it has 163,021 cells (`make synth SYNTH_TOP=bt_mramc`, tree bf81f93). On the same tree the bank pipeline (`bt_bank_pipe`) has 208,496 cells and the data side (`bt_bank_data`) 214,575, of which 113,940 are the egress streams. These three parts alone come to 586,092 cells per bank. The full-size `make synth` of 78afa8f gives 3,017,011 cells for the block (601,035 per bank, 2,404,140 for the four banks, and 20,712 tile buffers in all), against the budget of 2,000,000. The budget is missed after two full-size rounds of cuts (4,006,693 cells on 9020177, then 3,002,102 on bf81f93), and the mends since then did not change the count much, and the largest parts left are the egress streams (113,940 per bank), the MSHR and eviction buffers (90,769), the MRAM stand-in tiling (89,880), the P3 decision (70,136), the bank arrays (56,900) and `bt_ingress` (226,447).
